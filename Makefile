@@ -1,0 +1,65 @@
+PYTHON ?= python3
+BUILD ?= build
+SEED ?= 1
+
+include tools/sim.mk
+
+RTL_F := rtl/hsd.f
+SIM_F := dv/sim.f
+KNOWN := dv/known_failures.txt
+
+UNIT_TESTS := alloc_ctrl ingest qr rotate engine llr
+TOP_TESTS := smoke mixed flow reset regs review
+
+.PHONY: all lint test elab measure model-test clean
+
+all: lint test elab
+
+# LINT
+lint:
+	mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_F) --top-module hsd_top \
+	  > $(BUILD)/lint/verilator.log 2>&1 || (cat $(BUILD)/lint/verilator.log; exit 1)
+	verilator --lint-only -Wall -DHSD_ASAP7_MACROS lint/verilator.vlt syn/asap7_macros.sv \
+	  -F $(RTL_F) --top-module hsd_top > $(BUILD)/lint/verilator_macros.log 2>&1 \
+	  || (cat $(BUILD)/lint/verilator_macros.log; exit 1)
+	slang -F $(RTL_F) --top hsd_top > $(BUILD)/lint/slang.log 2>&1 \
+	  || (cat $(BUILD)/lint/slang.log; exit 1)
+	slang -DHSD_ASAP7_MACROS syn/asap7_macros.sv -F $(RTL_F) --top hsd_top \
+	  > $(BUILD)/lint/slang_macros.log 2>&1 || (cat $(BUILD)/lint/slang_macros.log; exit 1)
+	! grep -iE 'warning' $(BUILD)/lint/slang.log $(BUILD)/lint/slang_macros.log
+
+# ELABORATION BY SYNTHESIS
+elab:
+	mkdir -p $(BUILD)/elab
+	$(call synth_lint,$(RTL_F),hsd_top,$(BUILD)/elab/elab.log) || (tail -40 $(BUILD)/elab/elab.log; exit 1)
+
+# SIMULATION
+run-unit-%:
+	$(call sim_cocotb,dv/unit/$*/files.f,hsd_$*,test_$*,$(BUILD)/unit-$*,$(SEED),,dv/unit/$*)
+
+run-top-%:
+	$(call sim_cocotb,$(SIM_F),hsd_top,test_$*,$(BUILD)/top-$*,$(SEED),$(call SIM_RANDOM_STATE,$(SEED),hsd_top),dv/top)
+
+unit-%: run-unit-%
+	$(PYTHON) dv/check_results.py $(BUILD)/unit-$*/results.xml
+
+top-%: run-top-%
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/top-$*/results.xml
+
+model-test:
+	mkdir -p $(BUILD)/model
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
+	  tail -3 $(abspath $(BUILD))/model/pytest.log
+
+test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TOP_TESTS)) model-test
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/model/results.xml \
+	  $(foreach t,$(UNIT_TESTS),$(BUILD)/unit-$(t)/results.xml) \
+	  $(foreach t,$(TOP_TESTS),$(BUILD)/top-$(t)/results.xml)
+
+measure: run-top-measure
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/top-measure/results.xml
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,154 @@
+Architecture
+============
+
+Himalaya-SD is a soft-output depth-first sphere detector for four receive
+antennas and one to four layers, QPSK to 256-QAM. It runs on one 384 MHz
+clock and is sized for one full NR carrier, 3,276 subcarriers by 28 symbols
+per millisecond, which is 91.728 million REs per second or 4.186 cycles per
+RE. The work per RE is bounded by a node budget and a finish-by time, so rate
+and latency never depend on the channel.
+
+.. code-block:: text
+
+                 APB                                                     irq
+                  |                                                       ^
+          +-------v--------+   descriptors, tags, counters, errors        |
+          |  alloc control |----------------------------------------------+
+          +-------+--------+
+                  |
+   s_axis    +----v---+  H columns   +------+  W, R, order  +----------+
+   --------->| ingest |------------->|  QR  |-------------->| rotation |
+             +----+---+              +--+---+               +----+-----+
+                  |  y, noise variance  | R                 ^    | yh, first descent, scale
+                  +---------------------|-------------------+    v
+                                   +----v----+   R     +-----------------+
+                                   | R store |-------->|   dispatcher    |
+                                   +---------+         |  + budget pool  |
+                                                       +--------+--------+
+                                                                | load bus, cap broadcast
+                                                       +--------v--------+
+                                                       | 16 engines x 4  |
+                                                       | contexts, each  |
+                                                       | with leaf proc. |
+                                                       +--------+--------+
+                                                                | completions
+   m_axis_llr +--------+   +-----------+   +----------+   +------v------+
+   <----------| egress |<--|  reorder  |<--| LLR unit |<--|   arbiter   |<-- erasures
+   m_axis_stat|        |   | 512 slots |   +----------+   +-------------+
+   <----------+--------+   +-----------+
+
+Units are joined by valid/ready handshakes and carry packed records from
+``hsd_pkg``. Every RE carries its own configuration, so allocations of
+different rank and modulation are in flight together. The arithmetic is fixed
+in the detection algorithm note and the ports in the interface note.
+
+Units
+-----
+
+=========================== ================= ========= =======================================
+unit                        module            instances storage
+=========================== ================= ========= =======================================
+Allocation control          ``hsd_alloc_ctrl`` 1        16 descriptors in flops
+Ingest                      ``hsd_ingest``    1         64-RE staging RAM, column staging
+QR and ordering             ``hsd_qr``        1         pipeline registers
+Rotation                    ``hsd_rotate``    1         W FIFO of two groups
+R store                     ``hsd_rstore``    1         16 entries, 1R1W RAM
+Dispatcher and budget pool  ``hsd_dispatch``  1         pool registers
+Search engine               ``hsd_engine``    16        four contexts in flops
+Leaf processor              ``hsd_leaf``      16        inside each engine
+LLR unit                    ``hsd_llr``       1         pipeline registers
+Reorder buffer              ``hsd_rob``       1         2 x 256 x 256 and 2 x 256 x 64 single-port RAMs
+Egress                      ``hsd_egress``    1         one partial beat
+=========================== ================= ========= =======================================
+
+RAMs sit behind ``hsd_ram_sp`` and ``hsd_ram_1r1w``. Each wrapper carries a
+behavioural model for simulation. With ``HSD_ASAP7_MACROS`` defined it maps
+arrays over 4,096 bits onto the ASAP7 fake macros (``fakeram7_256x256``,
+``fakeram_256x64`` and ``fakeregfile_64x64`` tiles). The reset synchronizer is
+``hsd_reset_sync``, and checkers are separate modules in ``dv/chk`` bound to
+each unit.
+
+Data path
+---------
+
+We keep REs in order from ingest to egress. Ingest numbers every RE with a
+sequence number, whose low nine bits are its reorder slot, and every group
+with a running count, whose low four bits are its R store entry. QR works on
+whole groups and hands R to the R store and W to rotation. Rotation pairs
+each RE with its group's W in order, forms the rotated vector and walks the
+first descent, so an engine's first turn is already the first leaf.
+
+The dispatcher reserves the RE's reorder slot, reads its R store entry one RE
+ahead, sets the grant from the budget pool and loads the RE into a free
+engine context over one load bus, round-robin over the engines. The last RE
+of a group frees the group's R store entry whether it was searched or erased.
+
+Each engine runs four contexts in strict rotation on a four-stage node
+pipeline, so a context gets one turn every four cycles and a turn visits one
+node. The slow parts stay out of the loop: the first child of a level is a
+threshold slice, the next candidate of a level is prepared while the context
+works below it, the pruning test compares the candidate with every relevant
+counter distance in parallel, and R times each odd amplitude is formed at
+load. A finished RE moves to the engine's completion register, and the
+context takes a new RE at its next turn.
+
+The LLR unit takes one completion per cycle from the 16 engines and the
+erasure path, forms the LLRs, restores the original layer order and NR bit
+order and writes the record into the RE's slot. Egress reads slots in order,
+packs LLR bytes densely into beats, sends the status beat, frees the slot
+and reports finished allocations.
+
+Flow control
+------------
+
+Backpressure runs from the sinks through egress, the full reorder buffer, the
+dispatcher, rotation and the admission limits to ``s_axis_tready``. Deadlock
+cannot occur because an RE holds its reorder slot before it takes a context,
+and the LLR unit's writes never wait on egress.
+
+Admission bounds the work ahead of every RE. Fewer than 32 REs wait between
+ingest and dispatch, an output-pacing bucket of 256 bytes refilled at
+16 bytes per cycle keeps REs from arriving faster than egress can send them,
+and the LLR bytes accepted and not yet sent stay within 64 bytes per node of
+the RE's cap. With these limits the REs ahead of any RE drain within four
+cycles per node of its cap.
+
+Budget and time
+---------------
+
+The pool lends nodes from REs that finish early to REs that need more, within
+``P + B <= POOL_MAX``. Each budgeted RE also has a finish-by time,
+``arrival + 4 C' + 128``. Ingest broadcasts the cap of every budgeted
+allocation that starts, and every RE already accepted takes the smaller cap,
+so an RE ahead ends in time for the REs behind it. The time base stops while
+an output is stalled, so a sink stall does not eat the search time of REs
+that wait behind it.
+
+Rate and latency budget
+-----------------------
+
+================================ ==============================================
+figure                           value
+================================ ==============================================
+cycles per RE at line rate       384 MHz / 91.728 M = 4.186
+engine turns per RE              16 x 4.186 = 67.0
+turns needed at budget 64, L = 4 64 - 3 (first descent in rotation) + 1 (context change) = 62
+QR                               one group per 16 cycles, 4 cycles per RE at G = 4
+ingest                           one beat per cycle, 2 cycles per RE at G = 4, L = 4
+rotation, LLR unit               one RE per 2 cycles
+egress at L = 4, 256-QAM         2 beats per RE
+reorder depth                    512 slots; a cap-512 RE holds its context 2,048 cycles
+================================ ==============================================
+
+The latency target is 4 x cap + 200 cycles from an RE's last input beat while
+the sink is ready. The finish-by time leaves 128 cycles for the path behind
+the engine (completion arbiter, LLR unit, reorder and egress, the RE's own
+beats), and the wait before dispatch comes out of the same 200 cycles.
+
+Not built yet
+-------------
+
+* Tightened pruning, column and row skipping, and adaptive radius scaling.
+* Minimum-residual ordering (descriptors that select it are refused).
+* The error path for short symbols and missing ``tlast``, and erasure of
+  skipped REs. The erasure path from the dispatcher to the LLR unit exists.

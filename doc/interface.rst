@@ -1,0 +1,219 @@
+Interface
+=========
+
+Himalaya-SD has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``, released inside the block through a reset synchronizer. Data
+enters on one AXI4-Stream port, leaves on two, and software configures the
+block over APB4. The arithmetic behind the LLRs is fixed in the detection
+algorithm note.
+
+Ports
+-----
+
+========================= ===== ===== ============================================
+port                      dir   width use
+========================= ===== ===== ============================================
+``clk``                   in    1     clock, 384 MHz
+``rst_n``                 in    1     reset, active low, asynchronous assertion
+``paddr``                 in    12    APB4 byte address
+``psel``, ``penable``     in    1     APB4 select and enable
+``pwrite``                in    1     APB4 write
+``pwdata``                in    32    APB4 write data
+``pstrb``                 in    4     APB4 byte strobes, must be all ones
+``pprot``                 in    3     APB4 protection, ignored
+``pready``                out   1     APB4 ready
+``prdata``                out   32    APB4 read data
+``pslverr``               out   1     APB4 error
+``s_axis_tvalid``         in    1     input stream
+``s_axis_tready``         out   1
+``s_axis_tdata``          in    128   one channel column or one received vector
+``s_axis_tuser``          in    24    beat kind, symbol, flag, noise variance
+``s_axis_tlast``          in    1     last beat of an OFDM symbol
+``m_axis_llr_tvalid``     out   1     LLR stream
+``m_axis_llr_tready``     in    1
+``m_axis_llr_tdata``      out   128   sixteen 8-bit LLRs, byte 0 in bits 7:0
+``m_axis_llr_tkeep``      out   16    valid bytes, always contiguous from byte 0
+``m_axis_llr_tlast``      out   1     last beat of an allocation
+``m_axis_llr_tuser``      out   4     allocation tag
+``m_axis_stat_tvalid``    out   1     per-RE status stream
+``m_axis_stat_tready``    in    1
+``m_axis_stat_tdata``     out   64    status beat
+``m_axis_stat_tlast``     out   1     last RE of an allocation
+``irq``                   out   1     error interrupt, level, active high
+========================= ===== ===== ============================================
+
+APB accesses complete with no wait state (``pready`` high in the access
+phase). ``pslverr`` is raised on a refused write. Reads of undefined
+addresses return 0 without an error, and writes to them are ignored.
+
+Input stream
+------------
+
+An allocation covers ``NPRB`` PRBs from ``FIRST_PRB`` over ``NSYM`` OFDM
+symbols. Each symbol arrives group by group in frequency order. A group of G
+subcarriers (4, 6 or 12) sends L channel-column beats, column l for layer l,
+then its G received-vector beats in subcarrier order. A symbol has
+``12 NPRB / G`` groups and ``12 NPRB / G x (L + G)`` beats, and its last
+beat has ``tlast``.
+
+Both beat kinds hold four antennas. Antenna a sits in bits ``32a+31:32a``,
+with the in-phase part in the low 16 bits and the quadrature part in the
+high 16 bits, both two's complement.
+
+========== ===========================================================
+tuser bits meaning
+========== ===========================================================
+2:0        beat kind: 0 to 3 channel column of that layer, 4 received
+           vector; 5 to 7 are misordered beats
+6:3        symbol index within the allocation, 0 to NSYM-1
+7          first beat of the allocation
+23:8       received vector: noise variance, ``nv_e`` in 23:20 and
+           ``nv_m`` in 19:8, ``sigma^2 = nv_m 2^nv_e``
+15:8       first beat of the allocation: the allocation number
+========== ===========================================================
+
+The first beat of an allocation is column 0 of the first group of symbol 0
+and carries the flag and the allocation number. Ingest starts the oldest
+pending descriptor only on a flagged beat whose allocation number matches
+the descriptor's. Beats before such a beat are dropped, and a flagged beat
+with another number sets the misordered-beat error and is dropped with what
+follows it until a matching flagged beat. This keeps a lost or surplus beat
+from pairing later data with the wrong descriptor.
+
+``s_axis_tready`` is low in reset, while CTRL.ENABLE is 0, while no
+descriptor is pending, and while a received vector cannot be admitted. A
+received-vector beat is admitted only when all of these hold:
+
+* fewer than 32 REs are between ingest and dispatch;
+* the output-pacing bucket holds the RE's ``L Qm`` bytes; the bucket gains 16
+  bytes per cycle up to 256;
+* the LLR bytes accepted but not yet sent, plus the RE's own, are at most
+  ``64 C`` for the RE's cap C (unlimited REs: 32,768).
+
+LLR stream
+----------
+
+LLRs leave in RE order. Within an RE the layers come in their original order
+and each layer's bits in NR order, b0 first, so an RE gives ``L Qm`` bytes.
+Bytes are packed densely, byte 0 first. An allocation starts on a new beat,
+and its last beat has ``tlast``. Egress holds a partially filled beat for at
+most 16 cycles. When no further RE of the allocation is ready by then, it
+sends the beat with the valid bytes marked in ``tkeep``, and the next RE
+starts a new beat. ``tkeep`` is therefore contiguous from byte 0 but can be
+partial on any beat. ``tuser`` is the allocation tag on every beat.
+
+An LLR is ln P(b=0)/P(b=1), two's complement with F fraction bits, at most
+the clip level in magnitude, and never -128.
+
+Status stream
+-------------
+
+When the descriptor's STAT_EN is set, the status port carries one beat per
+RE, in RE order, with ``tlast`` on the allocation's last RE. An allocation
+without status sends nothing on this port.
+
+====== ===== ===============================================================
+bits   name  meaning
+====== ===== ===============================================================
+17:0   NODES nodes counted, first descent included
+35:18  GRANT node limit after trimming (unlimited mode: 2^18-1)
+39:36  TAG   allocation tag
+40     EXH   ended by the grant
+41     CAPL  ended by the grant, and the grant equals the cap
+42     CUT   ended at the finish-by time
+43     ERAS  erased, never searched
+44     ZDIAG a layer had a zero diagonal
+45     NLIM  unlimited RE reached the node limit
+46     DONE  tree exhausted
+47     ---   zero
+63:48  INDEX RE index within the allocation, from 0
+====== ===== ===============================================================
+
+Registers
+---------
+
+=========== ====== ==== =======================================================
+name        offset type meaning
+=========== ====== ==== =======================================================
+ID          0x000  RO   0x48534401
+CTRL        0x004  RW   bit 0 ENABLE (reset 0)
+STATUS      0x008  RO   bit 0 BUSY, 12:8 queue entries held, 20:16 pending
+ERR         0x00C  W1C  sticky error bits, table below
+ERR_EN      0x010  RW   interrupt enables, one per ERR bit (reset 0)
+POOL_MAX    0x014  RW   11:0, 512 to 4,095, reset 1,024, written only when idle
+POOL        0x018  RO   11:0 free nodes P, 27:16 lent nodes B
+NODES_LO    0x020  RO   node total, bits 31:0
+NODES_HI    0x024  RO   node total, bits 47:32
+RE_COUNT    0x028  RO   REs sent
+EXH_COUNT   0x02C  RO   REs ended by the grant
+CAP_COUNT   0x030  RO   REs ended by the cap
+CUT_COUNT   0x034  RO   REs cut at the finish-by time
+ALLOC_COUNT 0x038  RO   allocations completed
+ERR_COUNT   0x03C  RO   error events of every kind
+DESC0       0x040  RW   8:0 FIRST_PRB, 24:16 NPRB
+DESC1       0x044  RW   3:0 NSYM, 6:4 L, 11:8 QM, 15:12 GROUP, 17:16 ORDER,
+                        19:18 RADIUS, 20 UNLIMITED, 21 STAT_EN, 25:24 F
+DESC2       0x048  RW   9:0 AVG, 25:16 CAP
+DESC3       0x04C  RW   6:0 CLIP, 15:8 ALLOC_NUM
+PUSH        0x050  WO   any write pushes the staged descriptor
+=========== ====== ==== =======================================================
+
+Counters wrap and are cleared only by reset. NODES_HI is the upper part of
+the total at the time of the read of NODES_HI itself.
+
+A push copies DESC0 to DESC3 into the queue. It is refused with ``pslverr``
+and ERR.BADDESC when any check fails, and with ``pslverr`` and ERR.QFULL when
+16 entries are held:
+
+* 1 <= L <= 4, QM in {2, 4, 6, 8}, GROUP in {4, 6, 12};
+* 1 <= NPRB, FIRST_PRB + NPRB <= 273, 1 <= NSYM <= 14;
+* ``12 NPRB`` a multiple of GROUP;
+* ORDER in {0 natural, 1 sorted} (2, minimum residual, is not built);
+* RADIUS in {0 none, 1 fixed} (adaptive modes are not built);
+* L <= AVG <= CAP <= 512;
+* 1 <= CLIP <= 127, F <= 3.
+
+A held queue entry is the allocation tag, the slot number 0 to 15. An entry
+is held from its push until the allocation's last RE has left egress. A write
+of POOL_MAX is refused with ``pslverr`` unless the block is idle (no entry
+held and nothing in flight) and its value is in range.
+
+Errors
+------
+
+===== ========= ========================================================
+bit   name      set by
+===== ========= ========================================================
+0     BADDESC   a refused push with a bad field
+1     QFULL     a push with 16 entries held
+2     MISORDER  a dropped beat inside or between allocations
+3     SHORT     ``tlast`` before a symbol's last beat (not built)
+4     NOTLAST   a symbol's last beat without ``tlast`` (not built)
+5     NLIM      an unlimited RE reached the node limit
+6     POOLWR    a refused write of POOL_MAX
+===== ========= ========================================================
+
+``irq`` is high while ``ERR & ERR_EN`` is not zero.
+
+Where requests meet
+-------------------
+
+* A set and a W1C clear of one sticky bit in one cycle: the set wins.
+* A push and an allocation completion in one cycle: both take effect; the
+  queue count read in that cycle shows the count before either.
+* A completion and a dispatch on the budget pool in one cycle: both apply,
+  the completion first.
+* A reorder write and an egress read on one bank in one cycle: the write
+  goes ahead and the read is retried in the next cycle.
+* A cap broadcast and a dispatch in one cycle: the dispatched RE takes the
+  broadcast cap too.
+
+Reset
+-----
+
+While ``rst_n`` is low, and until the synchronizer releases the block,
+``s_axis_tready``, ``pready`` and both output ``tvalid`` are low, so no port
+accepts or offers a transfer. Reset empties the descriptor queue, discards
+every RE in flight, clears the counters and error bits and restores every
+register to its reset value. After reset ingest drops beats until a flagged
+first beat that matches a new descriptor.

@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+"""Fails unless every named results file exists and holds only passing tests.
+
+Tests named in the known-failures list may fail without failing the run; they
+are reported as known, and a listed test that passes is reported too.
+"""
+
+import argparse
+import sys
+import xml.etree.ElementTree as ET
+
+
+def read_known(path):
+    known = set()
+    if path:
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    known.add(line)
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--known", default=None)
+    parser.add_argument("results", nargs="+")
+    args = parser.parse_args()
+    known = read_known(args.known)
+
+    passed = failed = known_failed = 0
+    for path in args.results:
+        try:
+            root = ET.parse(path).getroot()
+        except (OSError, ET.ParseError) as err:
+            print(f"{path}: no readable results ({err})")
+            failed += 1
+            continue
+        cases = list(root.iter("testcase"))
+        if not cases:
+            print(f"{path}: no test ran")
+            failed += 1
+        for case in cases:
+            name = case.get("name")
+            bad = case.find("failure") is not None or case.find("error") is not None
+            if case.find("skipped") is not None:
+                bad = True
+            if bad and name in known:
+                known_failed += 1
+                print(f"KNOWN FAILURE {name}")
+            elif bad:
+                failed += 1
+                print(f"FAIL {name} ({path})")
+            else:
+                passed += 1
+                if name in known:
+                    print(f"PASSES BUT LISTED AS KNOWN FAILURE {name}")
+    print(f"known failures: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

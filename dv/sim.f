@@ -1,0 +1,1 @@
+-F rtl/hsd.f

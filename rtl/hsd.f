@@ -1,0 +1,16 @@
+hsd_pkg.sv
+hsd_reset_sync.sv
+hsd_ram_sp.sv
+hsd_ram_1r1w.sv
+hsd_alloc_ctrl.sv
+hsd_ingest.sv
+hsd_qr.sv
+hsd_rotate.sv
+hsd_rstore.sv
+hsd_dispatch.sv
+hsd_leaf.sv
+hsd_engine.sv
+hsd_llr.sv
+hsd_rob.sv
+hsd_egress.sv
+hsd_top.sv

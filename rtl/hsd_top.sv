@@ -1,0 +1,330 @@
+// Himalaya-SD soft-output MIMO sphere detector.
+module hsd_top
+  import hsd_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    // APB
+    input  logic [ 11:0] paddr,
+    input  logic         psel,
+    input  logic         penable,
+    input  logic         pwrite,
+    input  logic [ 31:0] pwdata,
+    input  logic [  3:0] pstrb,
+    input  logic [  2:0] pprot,
+    output logic         pready,
+    output logic [ 31:0] prdata,
+    output logic         pslverr,
+    // Channel estimator
+    input  logic         s_axis_tvalid,
+    output logic         s_axis_tready,
+    input  logic [127:0] s_axis_tdata,
+    input  logic [ 23:0] s_axis_tuser,
+    input  logic         s_axis_tlast,
+    // LLRs
+    output logic         m_axis_llr_tvalid,
+    input  logic         m_axis_llr_tready,
+    output logic [127:0] m_axis_llr_tdata,
+    output logic [ 15:0] m_axis_llr_tkeep,
+    output logic         m_axis_llr_tlast,
+    output logic [  3:0] m_axis_llr_tuser,
+    // Per-RE status
+    output logic         m_axis_stat_tvalid,
+    input  logic         m_axis_stat_tready,
+    output logic [ 63:0] m_axis_stat_tdata,
+    output logic         m_axis_stat_tlast,
+    output logic         irq
+);
+
+  // RESET
+  logic rst_sync_n;
+
+  hsd_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // INTERCONNECT
+  logic                                 ctrl_ingest_enable;
+  logic                                 ctrl_ingest_pend_valid;
+  desc_t                                ctrl_ingest_pend_desc;
+  logic         [            TAG_W-1:0] ctrl_ingest_pend_tag;
+  logic                                 ingest_ctrl_take;
+  logic                                 ingest_ctrl_err_misorder;
+  logic                                 egress_ctrl_re_valid;
+  stat_beat_t                           egress_ctrl_re_stat;
+  logic                                 egress_ctrl_alloc_done;
+  logic         [            TAG_W-1:0] egress_ctrl_alloc_tag;
+  logic         [           POOL_W-1:0] ctrl_dispatch_pool_max;
+  logic                                 ctrl_dispatch_pool_load;
+  logic         [           POOL_W-1:0] dispatch_ctrl_pool_free;
+  logic         [           POOL_W-1:0] dispatch_ctrl_pool_lent;
+
+  logic                                 ingest_qr_valid;
+  logic                                 qr_ingest_ready;
+  qr_in_t                               ingest_qr_group;
+  logic                                 ingest_rotate_valid;
+  logic                                 rotate_ingest_ready;
+  rx_re_t                               ingest_rotate_re;
+  logic                                 dispatch_ingest_taken;
+  logic         [                  4:0] egress_ingest_bytes;
+  logic                                 egress_ingest_stall;
+  time_t                                ingest_now;
+  logic                                 ingest_cap_valid;
+  budget_t                              ingest_cap;
+
+  logic                                 qr_rstore_valid;
+  logic                                 rstore_qr_ready;
+  rentry_t                              qr_rstore_entry;
+  logic                                 qr_rotate_valid;
+  logic                                 rotate_qr_ready;
+  qr_out_t                              qr_rotate_group;
+
+  logic                                 rotate_dispatch_valid;
+  logic                                 dispatch_rotate_ready;
+  rot_out_t                             rotate_dispatch_re;
+
+  logic                                 dispatch_rstore_rd_en;
+  logic         [            GRP_W-1:0] dispatch_rstore_rd_grp;
+  rentry_t                              rstore_dispatch_rd_data;
+  logic                                 dispatch_rstore_release;
+  logic         [            GRP_W-1:0] dispatch_rstore_release_grp;
+
+  logic         [      NUM_ENGINES-1:0] engine_dispatch_ready;
+  logic         [      NUM_ENGINES-1:0] dispatch_engine_load_valid;
+  eng_load_t                            dispatch_engine_load;
+  logic         [      NUM_ENGINES-1:0] engine_llr_valid;
+  logic         [      NUM_ENGINES-1:0] llr_engine_ready;
+  eng_done_t    [      NUM_ENGINES-1:0] engine_llr_done;
+
+  logic                                 dispatch_llr_erase_valid;
+  logic                                 llr_dispatch_erase_ready;
+  re_tag_t                              dispatch_llr_erase_tag;
+  logic                                 llr_dispatch_credit_valid;
+  pool_credit_t                         llr_dispatch_credit;
+
+  logic                                 llr_rob_valid;
+  rob_rec_t                             llr_rob_rec;
+  logic                                 egress_rob_rd_en;
+  logic         [           SLOT_W-1:0] egress_rob_rd_slot;
+  logic                                 rob_egress_rd_valid;
+  logic                                 rob_egress_rd_retry;
+  rob_rec_t                             rob_egress_rd_data;
+  logic                                 egress_rob_free;
+  logic         [           SLOT_W-1:0] egress_rob_free_slot;
+  logic                                 egress_dispatch_free;
+
+  // ALLOCATION CONTROL
+  hsd_alloc_ctrl u_alloc_ctrl (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .paddr                   (paddr),
+      .psel                    (psel),
+      .penable                 (penable),
+      .pwrite                  (pwrite),
+      .pwdata                  (pwdata),
+      .pstrb                   (pstrb),
+      .pprot                   (pprot),
+      .pready                  (pready),
+      .prdata                  (prdata),
+      .pslverr                 (pslverr),
+      .irq                     (irq),
+      .ctrl_ingest_enable      (ctrl_ingest_enable),
+      .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
+      .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
+      .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
+      .ingest_ctrl_take        (ingest_ctrl_take),
+      .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
+      .egress_ctrl_re_valid    (egress_ctrl_re_valid),
+      .egress_ctrl_re_stat     (egress_ctrl_re_stat),
+      .egress_ctrl_alloc_done  (egress_ctrl_alloc_done),
+      .egress_ctrl_alloc_tag   (egress_ctrl_alloc_tag),
+      .ctrl_dispatch_pool_max  (ctrl_dispatch_pool_max),
+      .ctrl_dispatch_pool_load (ctrl_dispatch_pool_load),
+      .dispatch_ctrl_pool_free (dispatch_ctrl_pool_free),
+      .dispatch_ctrl_pool_lent (dispatch_ctrl_pool_lent)
+  );
+
+  // INGEST
+  hsd_ingest u_ingest (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .s_axis_tvalid           (s_axis_tvalid),
+      .s_axis_tready           (s_axis_tready),
+      .s_axis_tdata            (s_axis_tdata),
+      .s_axis_tuser            (s_axis_tuser),
+      .s_axis_tlast            (s_axis_tlast),
+      .ctrl_ingest_enable      (ctrl_ingest_enable),
+      .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
+      .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
+      .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
+      .ingest_ctrl_take        (ingest_ctrl_take),
+      .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
+      .ingest_qr_valid         (ingest_qr_valid),
+      .qr_ingest_ready         (qr_ingest_ready),
+      .ingest_qr_group         (ingest_qr_group),
+      .ingest_rotate_valid     (ingest_rotate_valid),
+      .rotate_ingest_ready     (rotate_ingest_ready),
+      .ingest_rotate_re        (ingest_rotate_re),
+      .dispatch_ingest_taken   (dispatch_ingest_taken),
+      .egress_ingest_bytes     (egress_ingest_bytes),
+      .egress_ingest_stall     (egress_ingest_stall),
+      .ingest_now              (ingest_now),
+      .ingest_cap_valid        (ingest_cap_valid),
+      .ingest_cap              (ingest_cap)
+  );
+
+  // QR AND ORDERING
+  hsd_qr u_qr (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ingest_qr_valid(ingest_qr_valid),
+      .qr_ingest_ready(qr_ingest_ready),
+      .ingest_qr_group(ingest_qr_group),
+      .qr_rstore_valid(qr_rstore_valid),
+      .rstore_qr_ready(rstore_qr_ready),
+      .qr_rstore_entry(qr_rstore_entry),
+      .qr_rotate_valid(qr_rotate_valid),
+      .rotate_qr_ready(rotate_qr_ready),
+      .qr_rotate_group(qr_rotate_group)
+  );
+
+  // ROTATION
+  hsd_rotate u_rotate (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .ingest_rotate_valid  (ingest_rotate_valid),
+      .rotate_ingest_ready  (rotate_ingest_ready),
+      .ingest_rotate_re     (ingest_rotate_re),
+      .qr_rotate_valid      (qr_rotate_valid),
+      .rotate_qr_ready      (rotate_qr_ready),
+      .qr_rotate_group      (qr_rotate_group),
+      .rotate_dispatch_valid(rotate_dispatch_valid),
+      .dispatch_rotate_ready(dispatch_rotate_ready),
+      .rotate_dispatch_re   (rotate_dispatch_re)
+  );
+
+  // R STORE
+  hsd_rstore u_rstore (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .qr_rstore_valid            (qr_rstore_valid),
+      .rstore_qr_ready            (rstore_qr_ready),
+      .qr_rstore_entry            (qr_rstore_entry),
+      .dispatch_rstore_rd_en      (dispatch_rstore_rd_en),
+      .dispatch_rstore_rd_grp     (dispatch_rstore_rd_grp),
+      .rstore_dispatch_rd_data    (rstore_dispatch_rd_data),
+      .dispatch_rstore_release    (dispatch_rstore_release),
+      .dispatch_rstore_release_grp(dispatch_rstore_release_grp)
+  );
+
+  // DISPATCHER AND BUDGET POOL
+  hsd_dispatch u_dispatch (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .rotate_dispatch_valid      (rotate_dispatch_valid),
+      .dispatch_rotate_ready      (dispatch_rotate_ready),
+      .rotate_dispatch_re         (rotate_dispatch_re),
+      .dispatch_rstore_rd_en      (dispatch_rstore_rd_en),
+      .dispatch_rstore_rd_grp     (dispatch_rstore_rd_grp),
+      .rstore_dispatch_rd_data    (rstore_dispatch_rd_data),
+      .dispatch_rstore_release    (dispatch_rstore_release),
+      .dispatch_rstore_release_grp(dispatch_rstore_release_grp),
+      .engine_dispatch_ready      (engine_dispatch_ready),
+      .dispatch_engine_load_valid (dispatch_engine_load_valid),
+      .dispatch_engine_load       (dispatch_engine_load),
+      .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
+      .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
+      .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
+      .llr_dispatch_credit_valid  (llr_dispatch_credit_valid),
+      .llr_dispatch_credit        (llr_dispatch_credit),
+      .egress_dispatch_free       (egress_dispatch_free),
+      .dispatch_ingest_taken      (dispatch_ingest_taken),
+      .ingest_now                 (ingest_now),
+      .ingest_cap_valid           (ingest_cap_valid),
+      .ingest_cap                 (ingest_cap),
+      .ctrl_dispatch_pool_max     (ctrl_dispatch_pool_max),
+      .ctrl_dispatch_pool_load    (ctrl_dispatch_pool_load),
+      .dispatch_ctrl_pool_free    (dispatch_ctrl_pool_free),
+      .dispatch_ctrl_pool_lent    (dispatch_ctrl_pool_lent)
+  );
+
+  // SEARCH ENGINES
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    hsd_engine u_engine (
+        .clk                       (clk),
+        .rst_n                     (rst_sync_n),
+        .dispatch_engine_load_valid(dispatch_engine_load_valid[engine]),
+        .dispatch_engine_load      (dispatch_engine_load),
+        .engine_dispatch_ready     (engine_dispatch_ready[engine]),
+        .ingest_cap_valid          (ingest_cap_valid),
+        .ingest_cap                (ingest_cap),
+        .ingest_now                (ingest_now),
+        .engine_llr_valid          (engine_llr_valid[engine]),
+        .llr_engine_ready          (llr_engine_ready[engine]),
+        .engine_llr_done           (engine_llr_done[engine])
+    );
+  end
+
+  // LLR UNIT
+  hsd_llr u_llr (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .engine_llr_valid         (engine_llr_valid),
+      .llr_engine_ready         (llr_engine_ready),
+      .engine_llr_done          (engine_llr_done),
+      .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
+      .llr_dispatch_erase_ready (llr_dispatch_erase_ready),
+      .dispatch_llr_erase_tag   (dispatch_llr_erase_tag),
+      .llr_rob_valid            (llr_rob_valid),
+      .llr_rob_rec              (llr_rob_rec),
+      .llr_dispatch_credit_valid(llr_dispatch_credit_valid),
+      .llr_dispatch_credit      (llr_dispatch_credit)
+  );
+
+  // REORDER AND EGRESS
+  hsd_rob u_rob (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .llr_rob_valid       (llr_rob_valid),
+      .llr_rob_rec         (llr_rob_rec),
+      .egress_rob_rd_en    (egress_rob_rd_en),
+      .egress_rob_rd_slot  (egress_rob_rd_slot),
+      .rob_egress_rd_valid (rob_egress_rd_valid),
+      .rob_egress_rd_retry (rob_egress_rd_retry),
+      .rob_egress_rd_data  (rob_egress_rd_data),
+      .egress_rob_free     (egress_rob_free),
+      .egress_rob_free_slot(egress_rob_free_slot)
+  );
+
+  hsd_egress u_egress (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .egress_rob_rd_en      (egress_rob_rd_en),
+      .egress_rob_rd_slot    (egress_rob_rd_slot),
+      .rob_egress_rd_valid   (rob_egress_rd_valid),
+      .rob_egress_rd_retry   (rob_egress_rd_retry),
+      .rob_egress_rd_data    (rob_egress_rd_data),
+      .egress_rob_free       (egress_rob_free),
+      .egress_rob_free_slot  (egress_rob_free_slot),
+      .m_axis_llr_tvalid     (m_axis_llr_tvalid),
+      .m_axis_llr_tready     (m_axis_llr_tready),
+      .m_axis_llr_tdata      (m_axis_llr_tdata),
+      .m_axis_llr_tkeep      (m_axis_llr_tkeep),
+      .m_axis_llr_tlast      (m_axis_llr_tlast),
+      .m_axis_llr_tuser      (m_axis_llr_tuser),
+      .m_axis_stat_tvalid    (m_axis_stat_tvalid),
+      .m_axis_stat_tready    (m_axis_stat_tready),
+      .m_axis_stat_tdata     (m_axis_stat_tdata),
+      .m_axis_stat_tlast     (m_axis_stat_tlast),
+      .egress_dispatch_free  (egress_dispatch_free),
+      .egress_ctrl_re_valid  (egress_ctrl_re_valid),
+      .egress_ctrl_re_stat   (egress_ctrl_re_stat),
+      .egress_ctrl_alloc_done(egress_ctrl_alloc_done),
+      .egress_ctrl_alloc_tag (egress_ctrl_alloc_tag),
+      .egress_ingest_bytes   (egress_ingest_bytes),
+      .egress_ingest_stall   (egress_ingest_stall)
+  );
+
+endmodule
