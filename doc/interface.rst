@@ -85,8 +85,9 @@ descriptor is pending, and while a received vector cannot be admitted. A
 received-vector beat is admitted only when all of these hold:
 
 * fewer than 32 REs are between ingest and dispatch;
-* the output-pacing bucket holds the RE's ``L Qm`` bytes; the bucket gains 16
-  bytes per cycle up to 256;
+* the output-pacing bucket holds the RE's ``L Qm`` bytes; the bucket is full
+  (256 bytes) after reset and each cycle becomes
+  ``min(256, bucket - taken + 16)``;
 * the LLR bytes accepted but not yet sent, plus the RE's own, are at most
   ``64 C`` for the RE's cap C (unlimited REs: 32,768).
 
@@ -158,7 +159,12 @@ DESC3       0x04C  RW   6:0 CLIP, 15:8 ALLOC_NUM
 PUSH        0x050  WO   any write pushes the staged descriptor
 =========== ====== ==== =======================================================
 
-Counters wrap and are cleared only by reset. NODES_HI is the upper part of
+STATUS.BUSY is set while at least one queue entry is held. DESC0 to DESC3
+reset to 0 and read back only their defined fields. CTRL.ENABLE at 0 holds
+``s_axis_tready`` low, also in the middle of an allocation.
+
+Counters wrap and are cleared only by reset. ERR_COUNT adds one for every
+error bit set in a cycle, so a bad push on a full queue counts two. NODES_HI is the upper part of
 the total at the time of the read of NODES_HI itself.
 
 A push copies DESC0 to DESC3 into the queue. It is refused with ``pslverr``
@@ -186,7 +192,8 @@ bit   name      set by
 ===== ========= ========================================================
 0     BADDESC   a refused push with a bad field
 1     QFULL     a push with 16 entries held
-2     MISORDER  a dropped beat inside or between allocations
+2     MISORDER  a dropped beat, before a matching flagged beat or inside an
+                allocation; every dropped beat is one event
 3     SHORT     ``tlast`` before a symbol's last beat (not built)
 4     NOTLAST   a symbol's last beat without ``tlast`` (not built)
 5     NLIM      an unlimited RE reached the node limit

@@ -6,6 +6,8 @@ are reported as known, and a listed test that passes is reported too.
 """
 
 import argparse
+import os
+import re
 import sys
 import xml.etree.ElementTree as ET
 
@@ -36,6 +38,13 @@ def main():
             print(f"{path}: no readable results ({err})")
             failed += 1
             continue
+        log = os.path.join(os.path.dirname(path), "sim.log")
+        if os.path.exists(log):
+            with open(log, errors="replace") as handle:
+                exits = re.findall(r"^simulator exit (\d+)$", handle.read(), re.M)
+            if exits != ["0"]:
+                print(f"{path}: simulator exit {exits or 'missing'}, a failed assertion or a crash")
+                failed += 1
         cases = list(root.iter("testcase"))
         if not cases:
             print(f"{path}: no test ran")

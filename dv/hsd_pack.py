@@ -50,7 +50,8 @@ def _parse_decl(decl):
 
 
 def _load():
-    text = open(_PKG).read()
+    with open(_PKG) as handle:
+        text = handle.read()
     text = re.sub(r"//[^\n]*", "", text)
     for name, expr in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
         _params[name] = _eval(expr)
