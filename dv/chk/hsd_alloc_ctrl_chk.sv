@@ -1,0 +1,98 @@
+// Protocol and queue assertions for allocation control.
+module hsd_alloc_ctrl_chk
+  import hsd_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [        11:0] paddr,
+    input logic                psel,
+    input logic                penable,
+    input logic                pwrite,
+    input logic [        31:0] pwdata,
+    input logic                pready,
+    input logic                pslverr,
+    input logic                irq,
+    input logic [ERR_BITS-1:0] err_q,
+    input logic [ERR_BITS-1:0] err_en_q,
+    input logic [ COUNT_W-1:0] held_count_q,
+    input logic [ COUNT_W-1:0] pend_count_q,
+    input logic [   TAG_W-1:0] held_head_q,
+    input logic                ctrl_ingest_pend_valid,
+    input logic                ingest_ctrl_take,
+    input logic                egress_ctrl_alloc_done,
+    input logic [   TAG_W-1:0] egress_ctrl_alloc_tag
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB
+  apb_access_follows_setup :
+  assert property (psel && !penable |=> psel && penable);
+
+  apb_request_stable :
+  assert property (psel && !penable |=> $stable(paddr) && $stable(pwrite) && $stable(pwdata));
+
+  apb_zero_wait :
+  assert property (psel && penable |-> pready);
+
+  apb_error_on_write_access :
+  assert property (pslverr |-> psel && penable && pwrite);
+
+  // Checked outside the disable so that reset itself is covered.
+  apb_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  // QUEUE
+  queue_held_bound :
+  assert property (held_count_q <= COUNT_W'(QUEUE_DEPTH));
+
+  queue_pending_within_held :
+  assert property (pend_count_q <= held_count_q);
+
+  queue_pending_valid :
+  assert property (ctrl_ingest_pend_valid == (pend_count_q != '0));
+
+  queue_take_needs_pending :
+  assert property (ingest_ctrl_take |-> pend_count_q != '0);
+
+  queue_done_needs_started :
+  assert property (egress_ctrl_alloc_done |-> held_count_q > pend_count_q);
+
+  queue_done_in_order :
+  assert property (egress_ctrl_alloc_done |-> egress_ctrl_alloc_tag == held_head_q);
+
+  // INTERRUPT
+  irq_follows_enabled_errors :
+  assert property (irq == |(err_q & err_en_q));
+
+  queue_full_cover :
+  cover property (held_count_q == COUNT_W'(QUEUE_DEPTH));
+
+endmodule
+
+bind hsd_alloc_ctrl hsd_alloc_ctrl_chk u_alloc_ctrl_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .paddr                 (paddr),
+    .psel                  (psel),
+    .penable               (penable),
+    .pwrite                (pwrite),
+    .pwdata                (pwdata),
+    .pready                (pready),
+    .pslverr               (pslverr),
+    .irq                   (irq),
+    .err_q                 (err_q),
+    .err_en_q              (err_en_q),
+    .held_count_q          (held_count_q),
+    .pend_count_q          (pend_count_q),
+    .held_head_q           (held_head_q),
+    .ctrl_ingest_pend_valid(ctrl_ingest_pend_valid),
+    .ingest_ctrl_take      (ingest_ctrl_take),
+    .egress_ctrl_alloc_done(egress_ctrl_alloc_done),
+    .egress_ctrl_alloc_tag (egress_ctrl_alloc_tag)
+);
