@@ -1,37 +1,438 @@
 // Input stream parsing, RE tagging, staging and admission.
+// The short-symbol and missing-tlast checks are not built, so tlast is left unread.
 module hsd_ingest
   import hsd_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // Input stream
-    input  logic                 s_axis_tvalid,
-    output logic                 s_axis_tready,
-    input  logic [        127:0] s_axis_tdata,
-    input  logic [         23:0] s_axis_tuser,
-    input  logic                 s_axis_tlast,
+    input  logic                s_axis_tvalid,
+    output logic                s_axis_tready,
+    input  logic    [    127:0] s_axis_tdata,
+    input  logic    [     23:0] s_axis_tuser,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Symbols are closed by their count until the short-symbol check is built.
+    input  logic                s_axis_tlast,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Allocation control
-    input  logic                 ctrl_ingest_enable,
-    input  logic                 ctrl_ingest_pend_valid,
-    input  desc_t                ctrl_ingest_pend_desc,
-    input  logic [    TAG_W-1:0] ctrl_ingest_pend_tag,
-    output logic                 ingest_ctrl_take,
-    output logic                 ingest_ctrl_err_misorder,
+    input  logic                ctrl_ingest_enable,
+    input  logic                ctrl_ingest_pend_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The first PRB does not change the stream's layout.
+    input  desc_t               ctrl_ingest_pend_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [TAG_W-1:0] ctrl_ingest_pend_tag,
+    output logic                ingest_ctrl_take,
+    output logic                ingest_ctrl_err_misorder,
     // QR
-    output logic                 ingest_qr_valid,
-    input  logic                 qr_ingest_ready,
-    output qr_in_t               ingest_qr_group,
+    output logic                ingest_qr_valid,
+    input  logic                qr_ingest_ready,
+    output qr_in_t              ingest_qr_group,
     // Rotation
-    output logic                 ingest_rotate_valid,
-    input  logic                 rotate_ingest_ready,
-    output rx_re_t               ingest_rotate_re,
+    output logic                ingest_rotate_valid,
+    input  logic                rotate_ingest_ready,
+    output rx_re_t              ingest_rotate_re,
     // Flow control
-    input  logic                 dispatch_ingest_taken,
-    input  logic [          4:0] egress_ingest_bytes,
-    input  logic                 egress_ingest_stall,
+    input  logic                dispatch_ingest_taken,
+    input  logic    [      4:0] egress_ingest_bytes,
+    input  logic                egress_ingest_stall,
     // Time base and cap broadcast
-    output time_t                ingest_now,
-    output logic                 ingest_cap_valid,
-    output budget_t              ingest_cap
+    output time_t               ingest_now,
+    output logic                ingest_cap_valid,
+    output budget_t             ingest_cap
 );
+
+  localparam int unsigned COL_SLOTS = 4;
+  localparam int unsigned COL_SLOT_W = $clog2(COL_SLOTS);
+  localparam int unsigned COL_COUNT_W = $clog2(COL_SLOTS + 1);
+  localparam int unsigned STAGE_DEPTH = 64;
+  localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
+  localparam int unsigned STAGE_PTR_W = STAGE_ADDR_W + 1;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned PEND_W = $clog2(PENDING_MAX + 1);
+  localparam int unsigned BUCKET_W = $clog2(PACE_BYTES + 1);
+  localparam int unsigned BYTES_W = 17;
+  localparam int unsigned SC_W = 12;  // subcarriers of a symbol, up to 3,276
+  localparam int unsigned SUBCARRIERS_PER_PRB = 12;
+  localparam int unsigned BUDGET_BYTES_SHIFT = 6;  // 64 bytes per node of cap
+  localparam logic [BUCKET_W-1:0] PACE_STEP = BUCKET_W'(16);
+  localparam logic [BUCKET_W-1:0] BUCKET_FULL = BUCKET_W'(PACE_BYTES);
+  localparam logic [BYTES_W-1:0] UNLIMITED_BYTES = BYTES_W'(32768);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_ARMED,
+    ST_ACTIVE
+  } state_e;
+
+  // BEAT FIELDS
+  logic [ 2:0] beat_kind;
+  logic [ 3:0] beat_sym;
+  logic        beat_first;
+  logic [ 7:0] beat_alloc_num;
+  logic [15:0] beat_nv;
+
+  assign beat_kind      = s_axis_tuser[2:0];
+  assign beat_sym       = s_axis_tuser[6:3];
+  assign beat_first     = s_axis_tuser[7];
+  assign beat_alloc_num = s_axis_tuser[15:8];
+  assign beat_nv        = s_axis_tuser[23:8];
+
+  // ACTIVE DESCRIPTOR
+  state_e                state_q;
+  re_cfg_t               cfg_q;
+  logic    [        1:0] order_q;
+  logic    [        7:0] alloc_num_q;
+  logic    [  TAG_W-1:0] tag_q;
+  logic    [        1:0] col_last_q;  // L - 1
+  logic    [        3:0] grp_last_q;  // G - 1
+  logic    [        3:0] sym_last_q;  // NSYM - 1
+  logic    [   SC_W-1:0] sc_last_q;  // 12 NPRB - 1
+  logic    [        5:0] re_bytes_q;
+  logic    [BYTES_W-1:0] byte_limit_q;
+  logic                  arm;
+
+  assign arm = state_q == ST_IDLE && ctrl_ingest_pend_valid;
+
+  always_ff @(posedge clk) begin
+    if (arm) begin
+      cfg_q.layers <= ctrl_ingest_pend_desc.layers;
+      cfg_q.qm <= ctrl_ingest_pend_desc.qm;
+      cfg_q.radius_mode <= ctrl_ingest_pend_desc.radius_mode;
+      cfg_q.unlimited <= ctrl_ingest_pend_desc.unlimited;
+      cfg_q.stat_en <= ctrl_ingest_pend_desc.stat_en;
+      cfg_q.frac <= ctrl_ingest_pend_desc.frac;
+      cfg_q.avg <= ctrl_ingest_pend_desc.avg;
+      cfg_q.cap <= ctrl_ingest_pend_desc.cap;
+      cfg_q.clip <= ctrl_ingest_pend_desc.clip;
+      order_q <= ctrl_ingest_pend_desc.order_mode;
+      alloc_num_q <= ctrl_ingest_pend_desc.alloc_num;
+      tag_q <= ctrl_ingest_pend_tag;
+      col_last_q <= 2'(ctrl_ingest_pend_desc.layers - 3'd1);
+      grp_last_q <= ctrl_ingest_pend_desc.group - 4'd1;
+      sym_last_q <= ctrl_ingest_pend_desc.num_sym - 4'd1;
+      sc_last_q <= SC_W'(ctrl_ingest_pend_desc.num_prb) * SC_W'(SUBCARRIERS_PER_PRB) - 1'b1;
+      re_bytes_q <= re_bytes(ctrl_ingest_pend_desc.layers, ctrl_ingest_pend_desc.qm);
+      byte_limit_q <= ctrl_ingest_pend_desc.unlimited ? UNLIMITED_BYTES
+          : BYTES_W'(ctrl_ingest_pend_desc.cap) << BUDGET_BYTES_SHIFT;
+    end
+  end
+
+  // PARSING
+  logic               col_phase_q;  // expecting channel columns
+  logic [        3:0] idx_q;  // column, or RE within the group
+  logic [        3:0] sym_q;
+  logic [   SC_W-1:0] sc_q;
+  logic [INDEX_W-1:0] index_q;
+  logic [  SEQ_W-1:0] seq_q;
+  logic [  GRP_W-1:0] grp_q;
+  logic               beat_fire;
+  logic               start;
+  logic               in_alloc;
+  logic [        2:0] expected_kind;
+  logic               beat_match;
+  logic               col_fire;
+  logic               rx_fire;
+  logic               drop_fire;
+  logic               col_last;
+  logic               rx_last_in_group;
+  logic               rx_last_in_sym;
+  logic               rx_last_in_alloc;
+
+  assign beat_fire = s_axis_tvalid && s_axis_tready;
+  assign start = state_q == ST_ARMED && beat_first && beat_alloc_num == alloc_num_q;
+  assign in_alloc = start || (state_q == ST_ACTIVE && !beat_first);
+  assign expected_kind = col_phase_q ? idx_q[2:0] : KIND_RX;
+  assign beat_match = in_alloc && beat_kind == expected_kind && beat_sym == sym_q;
+  assign col_fire = beat_fire && beat_match && col_phase_q;
+  assign rx_fire = beat_fire && beat_match && !col_phase_q;
+  assign drop_fire = beat_fire && !beat_match;
+
+  assign col_last = idx_q[1:0] == col_last_q;
+  assign rx_last_in_group = idx_q == grp_last_q;
+  assign rx_last_in_sym = sc_q == sc_last_q;
+  assign rx_last_in_alloc = rx_last_in_sym && sym_q == sym_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (arm) begin
+            state_q <= ST_ARMED;
+          end
+        end
+        ST_ARMED: begin
+          if (beat_fire && start) begin
+            state_q <= ST_ACTIVE;
+          end
+        end
+        ST_ACTIVE: begin
+          if (rx_fire && rx_last_in_alloc) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_phase_q <= 1'b1;
+      idx_q       <= '0;
+      sym_q       <= '0;
+      sc_q        <= '0;
+      index_q     <= '0;
+      seq_q       <= '0;
+      grp_q       <= '0;
+    end else if (col_fire) begin
+      if (col_last) begin
+        col_phase_q <= 1'b0;
+        idx_q       <= '0;
+      end else begin
+        idx_q <= idx_q + 1'b1;
+      end
+    end else if (rx_fire) begin
+      seq_q <= seq_q + 1'b1;
+      if (rx_last_in_group) begin
+        col_phase_q <= 1'b1;
+        idx_q       <= '0;
+        grp_q       <= grp_q + 1'b1;
+      end else begin
+        idx_q <= idx_q + 1'b1;
+      end
+      if (rx_last_in_sym) begin
+        sc_q  <= '0;
+        sym_q <= rx_last_in_alloc ? '0 : sym_q + 1'b1;
+      end else begin
+        sc_q <= sc_q + 1'b1;
+      end
+      index_q <= rx_last_in_alloc ? '0 : index_q + 1'b1;
+    end
+  end
+
+  // Take, error and cap pulses leave from flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_ctrl_take         <= 1'b0;
+      ingest_ctrl_err_misorder <= 1'b0;
+      ingest_cap_valid         <= 1'b0;
+    end else begin
+      ingest_ctrl_take         <= beat_fire && start;
+      ingest_ctrl_err_misorder <= drop_fire;
+      ingest_cap_valid         <= beat_fire && start && !cfg_q.unlimited;
+    end
+  end
+
+  assign ingest_cap = cfg_q.cap;
+
+  // TIME BASE
+  time_t now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else if (!egress_ingest_stall) begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign ingest_now = now_q;
+
+  // ADMISSION
+  logic [  PEND_W-1:0] pend_count_q;
+  logic [BUCKET_W-1:0] bucket_q;
+  logic [ BYTES_W-1:0] outstanding_q;
+  logic [BUCKET_W-1:0] bucket_taken;
+  logic [  BUCKET_W:0] bucket_refill;
+  logic [ BYTES_W-1:0] rx_bytes;
+  logic                col_room;
+  logic                rx_admit;
+
+  assign rx_admit = pend_count_q < PEND_W'(PENDING_MAX)
+      && bucket_q >= BUCKET_W'(re_bytes_q)
+      && outstanding_q + BYTES_W'(re_bytes_q) <= byte_limit_q;
+
+  assign rx_bytes = rx_fire ? BYTES_W'(re_bytes_q) : '0;
+  assign bucket_taken = bucket_q - BUCKET_W'(rx_bytes);
+  assign bucket_refill = (BUCKET_W + 1)'(bucket_taken) + (BUCKET_W + 1)'(PACE_STEP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_count_q  <= '0;
+      bucket_q      <= BUCKET_FULL;
+      outstanding_q <= '0;
+    end else begin
+      pend_count_q <= pend_count_q + PEND_W'(rx_fire) - PEND_W'(dispatch_ingest_taken);
+      bucket_q <= bucket_refill > (BUCKET_W + 1)'(BUCKET_FULL) ? BUCKET_FULL
+          : bucket_refill[BUCKET_W-1:0];
+      outstanding_q <= outstanding_q + rx_bytes - BYTES_W'(egress_ingest_bytes);
+    end
+  end
+
+  // The ready depends on the expected beat kind only, so no path runs from
+  // tuser to tready.
+  always_comb begin
+    case (state_q)
+      ST_IDLE:   s_axis_tready = 1'b0;
+      ST_ARMED:  s_axis_tready = ctrl_ingest_enable && col_room;
+      ST_ACTIVE: s_axis_tready = ctrl_ingest_enable && (col_phase_q ? col_room : rx_admit);
+      default:   s_axis_tready = 1'b0;
+    endcase
+  end
+
+  // CHANNEL COLUMN STAGING
+  ant_vec_t [ MAX_LAYERS-1:0] col_h_q     [COL_SLOTS];
+  logic     [      GRP_W-1:0] col_grp_q   [COL_SLOTS];
+  logic     [            2:0] col_layers_q[COL_SLOTS];
+  logic     [            1:0] col_order_q [COL_SLOTS];
+  logic     [ COL_SLOT_W-1:0] col_wr_q;
+  logic     [ COL_SLOT_W-1:0] col_rd_q;
+  logic     [COL_COUNT_W-1:0] col_count_q;
+  logic                       col_done;
+  logic                       qr_fire;
+
+  assign col_room = col_count_q != COL_COUNT_W'(COL_SLOTS);
+  assign col_done = col_fire && col_last;
+  assign qr_fire  = ingest_qr_valid && qr_ingest_ready;
+
+  // Column 0 clears the other columns so that a group of fewer layers
+  // reaches QR with zeros, not stale data, in its unused columns.
+  always_ff @(posedge clk) begin
+    for (int unsigned col = 0; col < MAX_LAYERS; col++) begin
+      if (col_fire && (beat_kind == 3'(col) || beat_kind == 3'd0)) begin
+        col_h_q[col_wr_q][col] <= beat_kind == 3'(col) ? ant_vec_t'(s_axis_tdata) : ant_vec_t'('0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_fire) begin
+      col_grp_q[col_wr_q]    <= grp_q;
+      col_layers_q[col_wr_q] <= cfg_q.layers;
+      col_order_q[col_wr_q]  <= order_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_wr_q    <= '0;
+      col_rd_q    <= '0;
+      col_count_q <= '0;
+    end else begin
+      if (col_done) begin
+        col_wr_q <= col_wr_q + 1'b1;
+      end
+      if (qr_fire) begin
+        col_rd_q <= col_rd_q + 1'b1;
+      end
+      col_count_q <= col_count_q + COL_COUNT_W'(col_done) - COL_COUNT_W'(qr_fire);
+    end
+  end
+
+  assign ingest_qr_valid            = col_count_q != '0;
+  assign ingest_qr_group.grp        = col_grp_q[col_rd_q];
+  assign ingest_qr_group.layers     = col_layers_q[col_rd_q];
+  assign ingest_qr_group.order_mode = col_order_q[col_rd_q];
+  assign ingest_qr_group.h          = col_h_q[col_rd_q];
+
+  // RE TAGGING
+  logic   rx_valid_q1;
+  rx_re_t rx_re_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid_q1 <= 1'b0;
+    end else begin
+      rx_valid_q1 <= rx_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_fire) begin
+      rx_re_q1.tag.seq            <= seq_q;
+      rx_re_q1.tag.alloc          <= tag_q;
+      rx_re_q1.tag.grp            <= grp_q;
+      rx_re_q1.tag.index          <= index_q;
+      rx_re_q1.tag.first_in_group <= idx_q == '0;
+      rx_re_q1.tag.last_in_group  <= rx_last_in_group;
+      rx_re_q1.tag.last_in_alloc  <= rx_last_in_alloc;
+      rx_re_q1.tag.erased         <= 1'b0;
+      rx_re_q1.tag.arrival        <= now_q;
+      rx_re_q1.tag.cfg            <= cfg_q;
+      rx_re_q1.y                  <= ant_vec_t'(s_axis_tdata);
+      rx_re_q1.nv                 <= beat_nv;
+    end
+  end
+
+  // RE STAGING
+  logic   [STAGE_PTR_W-1:0] stage_wr_q;
+  logic   [STAGE_PTR_W-1:0] stage_rd_q;
+  logic   [STAGE_PTR_W-1:0] stage_level;
+  logic                     stage_read;
+  logic                     stage_read_q1;
+  rx_re_t                   stage_rdata;
+  rx_re_t                   out_re_q      [OUT_DEPTH];
+  logic                     out_head_q;
+  logic   [OUT_COUNT_W-1:0] out_count_q;
+  logic   [  OUT_COUNT_W:0] out_used;
+  logic                     out_pop;
+  logic                     out_push_slot;
+
+  hsd_ram_1r1w #(
+      .WIDTH($bits(rx_re_t)),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage_ram (
+      .clk  (clk),
+      .we   (rx_valid_q1),
+      .waddr(stage_wr_q[STAGE_ADDR_W-1:0]),
+      .wdata(rx_re_q1),
+      .re   (stage_read),
+      .raddr(stage_rd_q[STAGE_ADDR_W-1:0]),
+      .rdata(stage_rdata)
+  );
+
+  // A read is issued only when the two-entry output buffer can take its data
+  // in the next cycle, counting the read already in flight.
+  assign stage_level = stage_wr_q - stage_rd_q;
+  assign out_pop = ingest_rotate_valid && rotate_ingest_ready;
+  assign out_used = (OUT_COUNT_W + 1)'(out_count_q) + (OUT_COUNT_W + 1)'(stage_read_q1)
+      - (OUT_COUNT_W + 1)'(out_pop);
+  assign stage_read = stage_level != '0 && out_used < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign out_push_slot = out_head_q ^ out_count_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wr_q    <= '0;
+      stage_rd_q    <= '0;
+      stage_read_q1 <= 1'b0;
+      out_head_q    <= 1'b0;
+      out_count_q   <= '0;
+    end else begin
+      if (rx_valid_q1) begin
+        stage_wr_q <= stage_wr_q + 1'b1;
+      end
+      if (stage_read) begin
+        stage_rd_q <= stage_rd_q + 1'b1;
+      end
+      stage_read_q1 <= stage_read;
+      if (out_pop) begin
+        out_head_q <= !out_head_q;
+      end
+      out_count_q <= out_count_q + OUT_COUNT_W'(stage_read_q1) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_read_q1) begin
+      out_re_q[out_push_slot] <= stage_rdata;
+    end
+  end
+
+  assign ingest_rotate_valid = out_count_q != '0;
+  assign ingest_rotate_re    = out_re_q[out_head_q];
+
 endmodule

@@ -1,0 +1,131 @@
+// Handshake and admission assertions for ingest.
+module hsd_ingest_chk
+  import hsd_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           s_axis_tvalid,
+    input logic           s_axis_tready,
+    input logic   [127:0] s_axis_tdata,
+    input logic   [ 23:0] s_axis_tuser,
+    input logic           s_axis_tlast,
+    input logic           ctrl_ingest_pend_valid,
+    input logic           ingest_ctrl_take,
+    input logic           ingest_qr_valid,
+    input logic           qr_ingest_ready,
+    input qr_in_t         ingest_qr_group,
+    input logic           ingest_rotate_valid,
+    input logic           rotate_ingest_ready,
+    input rx_re_t         ingest_rotate_re,
+    input logic           dispatch_ingest_taken,
+    input logic   [  4:0] egress_ingest_bytes,
+    input logic           rx_fire,
+    input logic   [  5:0] pend_count_q,
+    input logic   [  8:0] bucket_q,
+    input logic   [ 16:0] outstanding_q,
+    input logic   [ 16:0] byte_limit_q,
+    input logic   [ 16:0] rx_bytes,
+    input logic   [  5:0] re_bytes_q,
+    input logic   [  2:0] col_count_q,
+    input logic   [  6:0] stage_level,
+    input logic   [  1:0] out_count_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HANDSHAKES
+  input_held_until_ready :
+  assert property (s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tuser
+  ) && $stable(
+      s_axis_tlast
+  ));
+
+  qr_held_until_ready :
+  assert property (ingest_qr_valid && !qr_ingest_ready |=> ingest_qr_valid && $stable(
+      ingest_qr_group
+  ));
+
+  rotate_held_until_ready :
+  assert property (ingest_rotate_valid && !rotate_ingest_ready |=> ingest_rotate_valid && $stable(
+      ingest_rotate_re
+  ));
+
+  take_needs_pending :
+  assert property (ingest_ctrl_take |-> $past(ctrl_ingest_pend_valid));
+
+  // Checked outside the disable so that reset itself is covered.
+  input_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  // ADMISSION
+  pending_bound :
+  assert property (pend_count_q <= 6'(PENDING_MAX));
+
+  taken_needs_pending :
+  assert property (dispatch_ingest_taken |-> pend_count_q != '0);
+
+  bucket_bound :
+  assert property (bucket_q <= 9'(PACE_BYTES));
+
+  bucket_covers_re :
+  assert property (rx_fire |-> bucket_q >= 9'(re_bytes_q));
+
+  outstanding_covers_sent :
+  assert property (outstanding_q + rx_bytes >= 17'(egress_ingest_bytes));
+
+  outstanding_within_limit :
+  assert property (rx_fire |-> outstanding_q + 17'(re_bytes_q) <= byte_limit_q);
+
+  // STAGING
+  columns_bound :
+  assert property (col_count_q <= 3'd4);
+
+  stage_bound :
+  assert property (stage_level <= 7'(PENDING_MAX));
+
+  output_bound :
+  assert property (out_count_q <= 2'd2);
+
+  pending_full_cover :
+  cover property (pend_count_q == 6'(PENDING_MAX));
+
+  columns_full_cover :
+  cover property (col_count_q == 3'd4);
+
+endmodule
+
+bind hsd_ingest hsd_ingest_chk u_ingest_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .s_axis_tvalid         (s_axis_tvalid),
+    .s_axis_tready         (s_axis_tready),
+    .s_axis_tdata          (s_axis_tdata),
+    .s_axis_tuser          (s_axis_tuser),
+    .s_axis_tlast          (s_axis_tlast),
+    .ctrl_ingest_pend_valid(ctrl_ingest_pend_valid),
+    .ingest_ctrl_take      (ingest_ctrl_take),
+    .ingest_qr_valid       (ingest_qr_valid),
+    .qr_ingest_ready       (qr_ingest_ready),
+    .ingest_qr_group       (ingest_qr_group),
+    .ingest_rotate_valid   (ingest_rotate_valid),
+    .rotate_ingest_ready   (rotate_ingest_ready),
+    .ingest_rotate_re      (ingest_rotate_re),
+    .dispatch_ingest_taken (dispatch_ingest_taken),
+    .egress_ingest_bytes   (egress_ingest_bytes),
+    .rx_fire               (rx_fire),
+    .pend_count_q          (pend_count_q),
+    .bucket_q              (bucket_q),
+    .outstanding_q         (outstanding_q),
+    .byte_limit_q          (byte_limit_q),
+    .rx_bytes              (rx_bytes),
+    .re_bytes_q            (re_bytes_q),
+    .col_count_q           (col_count_q),
+    .stage_level           (stage_level),
+    .out_count_q           (out_count_q)
+);

@@ -1,0 +1,4 @@
+rtl/hsd_pkg.sv
+rtl/hsd_ram_1r1w.sv
+rtl/hsd_ingest.sv
+dv/chk/hsd_ingest_chk.sv

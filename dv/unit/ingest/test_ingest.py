@@ -1,0 +1,486 @@
+"""Stream parsing, tagging and admission tests of ingest, from the interface note."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+import hsd_pack
+
+CLK_NS = 2.604
+KIND_RX = 4
+PENDING_MAX = 32
+PACE_BYTES = 256
+PACE_STEP = 16
+TIME_MASK = (1 << 24) - 1
+
+
+def make_desc(**fields):
+    desc = dict(first_prb=0, num_prb=1, num_sym=1, layers=4, qm=4, group=4, order_mode=0,
+                radius_mode=1, unlimited=0, stat_en=1, frac=1, avg=32, cap=64, clip=60,
+                alloc_num=1)
+    desc.update(fields)
+    return desc
+
+
+def beat(kind, sym, first=False, upper=0, data=None, last=False):
+    """One input beat; `upper` is tuser 23:8 (allocation number or noise variance)."""
+    user = kind | sym << 3 | int(first) << 7 | upper << 8
+    return dict(data=random.getrandbits(128) if data is None else data, user=user, last=last)
+
+
+def alloc_stream(desc):
+    """Every beat of one allocation in stream order."""
+    beats = []
+    groups = 12 * desc["num_prb"] // desc["group"]
+    for sym in range(desc["num_sym"]):
+        for grp in range(groups):
+            for col in range(desc["layers"]):
+                first = sym == 0 and grp == 0 and col == 0
+                beats.append(beat(col, sym, first, desc["alloc_num"] if first else 0))
+            for sub in range(desc["group"]):
+                last = grp == groups - 1 and sub == desc["group"] - 1
+                beats.append(beat(KIND_RX, sym, upper=random.getrandbits(16), last=last))
+    return beats
+
+
+class Model:
+    """Parser, tagger and admission state written from the interface note."""
+
+    def __init__(self):
+        self.active = None
+        self.seq = 0
+        self.grp = 0
+        self.groups = []
+        self.res = []
+        self.drops = 0
+        self.caps = []
+        self.bucket = PACE_BYTES
+        self.pending = 0
+        self.outstanding = 0
+
+    def expect_rx(self):
+        return self.active is not None and self.active["col"] is None
+
+    def re_bytes(self):
+        desc = self.active["desc"]
+        return desc["layers"] * desc["qm"]
+
+    def limit(self):
+        desc = self.active["desc"]
+        return 32768 if desc["unlimited"] else 64 * desc["cap"]
+
+    def admit(self):
+        bytes_ = self.re_bytes()
+        return (self.pending < PENDING_MAX and self.bucket >= bytes_
+                and self.outstanding + bytes_ <= self.limit())
+
+    def accept(self, item, now, pend):
+        """One accepted beat; `pend` is the queue of pending (tag, descriptor)."""
+        user = item["user"]
+        kind, sym, first = user & 7, (user >> 3) & 15, (user >> 7) & 1
+        started = False
+        if self.active is None:
+            if first and pend and (user >> 8) & 0xFF == pend[0][1]["alloc_num"]:
+                tag, desc = pend.popleft()
+                self.active = dict(tag=tag, desc=desc, sym=0, sc=0, col=0, sub=0, index=0,
+                                   h=[0, 0, 0, 0])
+                if not desc["unlimited"]:
+                    self.caps.append(desc["cap"])
+                started = True
+            else:
+                self.drops += 1
+                return
+        state = self.active
+        desc = state["desc"]
+        expected = KIND_RX if state["col"] is None else state["col"]
+        if (first and not started) or kind != expected or sym != state["sym"]:
+            self.drops += 1
+            return
+        if state["col"] is not None:
+            state["h"][kind] = item["data"]
+            state["col"] += 1
+            if state["col"] == desc["layers"]:
+                self.groups.append(dict(grp=self.grp, layers=desc["layers"],
+                                        order_mode=desc["order_mode"],
+                                        h=[hsd_pack.unpack("ant_vec_t", col) for col in state["h"]]))
+                state["h"] = [0, 0, 0, 0]
+                state["col"] = None
+            return
+        last_sym = state["sc"] == 12 * desc["num_prb"] - 1
+        last_alloc = last_sym and state["sym"] == desc["num_sym"] - 1
+        last_group = state["sub"] == desc["group"] - 1
+        cfg = {name: desc[name] for name in hsd_pack.zero("re_cfg_t")}
+        tag = dict(seq=self.seq, alloc=state["tag"], grp=self.grp, index=state["index"],
+                   first_in_group=int(state["sub"] == 0), last_in_group=int(last_group),
+                   last_in_alloc=int(last_alloc), erased=0, arrival=now, cfg=cfg)
+        self.res.append(dict(tag=tag, y=hsd_pack.unpack("ant_vec_t", item["data"]),
+                             nv=user >> 8))
+        self.pending += 1
+        self.bucket -= self.re_bytes()
+        self.outstanding += self.re_bytes()
+        self.seq = (self.seq + 1) & 0xFFFF
+        state["index"] += 1
+        state["sub"] += 1
+        state["sc"] += 1
+        if last_group:
+            state["sub"] = 0
+            state["col"] = 0
+            self.grp = (self.grp + 1) & 15
+        if last_sym:
+            state["sc"] = 0
+            state["sym"] += 1
+        if last_alloc:
+            self.active = None
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+        self.knobs = dict(valid=1.0, qr_ready=1.0, rot_ready=1.0, stall=0.0, egress=True,
+                          dispatch=True, dispatch_delay=(1, 6), enable=True)
+        self.quiet()
+
+    def quiet(self):
+        dut = self.dut
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tuser.value = 0
+        dut.s_axis_tlast.value = 0
+        dut.ctrl_ingest_enable.value = 0
+        dut.ctrl_ingest_pend_valid.value = 0
+        dut.ctrl_ingest_pend_desc.value = 0
+        dut.ctrl_ingest_pend_tag.value = 0
+        dut.qr_ingest_ready.value = 0
+        dut.rotate_ingest_ready.value = 0
+        dut.dispatch_ingest_taken.value = 0
+        dut.egress_ingest_bytes.value = 0
+        dut.egress_ingest_stall.value = 0
+
+    async def reset(self, cycles=3):
+        """Reset, checking that no beat is taken meanwhile, then let the bucket fill."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.quiet()
+        dut.s_axis_tvalid.value = 1
+        dut.ctrl_ingest_enable.value = 1
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            assert int(dut.s_axis_tready.value) == 0, "tready high in reset"
+            assert int(dut.ingest_qr_valid.value) == 0
+            assert int(dut.ingest_rotate_valid.value) == 0
+        self.quiet()
+        dut.rst_n.value = 1
+        await ReadOnly()
+        assert int(dut.ingest_now.value) == 0
+        self.model = Model()
+        self.now = 1
+        self.groups = []
+        self.res = []
+        self.caps = []
+        self.drops = 0
+        self.takes = 0
+        self.dispatch_queue = deque()
+        self.sendable = 0
+        self.cycle = 0
+        self.max_pending = 0
+
+    async def run(self, descs, beats, max_cycles=20000, stop_after=None, first_tag=0):
+        """Streams `beats` with `descs` pending and checks every cycle against the model."""
+        dut = self.dut
+        knobs = self.knobs
+        pend = deque((first_tag + number, desc) for number, desc in enumerate(descs))
+        model_pend = deque(pend)
+        beats = deque(beats)
+        current = None
+        taken_now = 0
+        for _ in range(max_cycles):
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+
+            # Drive this cycle's inputs
+            if current is None and beats and random.random() < knobs["valid"]:
+                current = beats.popleft()
+            dut.s_axis_tvalid.value = int(current is not None)
+            if current is not None:
+                dut.s_axis_tdata.value = current["data"]
+                dut.s_axis_tuser.value = current["user"]
+                dut.s_axis_tlast.value = int(current["last"])
+            dut.ctrl_ingest_enable.value = int(knobs["enable"])
+            dut.ctrl_ingest_pend_valid.value = int(bool(pend))
+            if pend:
+                dut.ctrl_ingest_pend_tag.value = pend[0][0]
+                dut.ctrl_ingest_pend_desc.value = hsd_pack.pack("desc_t", pend[0][1])
+            qr_ready = random.random() < knobs["qr_ready"]
+            rot_ready = random.random() < knobs["rot_ready"]
+            dut.qr_ingest_ready.value = int(qr_ready)
+            dut.rotate_ingest_ready.value = int(rot_ready)
+            taken_now = 0
+            if knobs["dispatch"] and self.dispatch_queue and self.dispatch_queue[0][0] <= self.cycle:
+                taken_now = 1
+                self.sendable += self.dispatch_queue.popleft()[1]
+            dut.dispatch_ingest_taken.value = taken_now
+            sent = min(PACE_STEP, self.sendable) if knobs["egress"] else 0
+            self.sendable -= sent
+            dut.egress_ingest_bytes.value = sent
+            stall = random.random() < knobs["stall"]
+            dut.egress_ingest_stall.value = int(stall)
+
+            await ReadOnly()
+            model = self.model
+            tready = int(dut.s_axis_tready.value)
+            assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
+
+            # Admission: exact while a received vector is due, never without an allocation
+            if model.expect_rx():
+                expect = int(knobs["enable"] and model.admit())
+                assert tready == expect, (
+                    f"tready {tready} at cycle {self.cycle}: pending {model.pending}, "
+                    f"bucket {model.bucket}, outstanding {model.outstanding}")
+            elif model.active is None and (not knobs["enable"] or not model_pend):
+                assert tready == 0, f"tready without an allocation at cycle {self.cycle}"
+            elif not knobs["enable"]:
+                assert tready == 0
+
+            # Handshakes
+            if current is not None and tready:
+                model.accept(current, self.now, model_pend)
+                current = None
+            if int(dut.ingest_qr_valid.value) and qr_ready:
+                self.groups.append(hsd_pack.unpack("qr_in_t", dut.ingest_qr_group.value))
+            if int(dut.ingest_rotate_valid.value) and rot_ready:
+                record = hsd_pack.unpack("rx_re_t", dut.ingest_rotate_re.value)
+                self.res.append(record)
+                delay = random.randint(*knobs["dispatch_delay"])
+                bytes_ = record["tag"]["cfg"]["layers"] * record["tag"]["cfg"]["qm"]
+                self.dispatch_queue.append((self.cycle + delay, bytes_))
+            if int(dut.ingest_ctrl_take.value):
+                self.takes += 1
+                pend.popleft()
+            self.drops += int(dut.ingest_ctrl_err_misorder.value)
+            if int(dut.ingest_cap_valid.value):
+                self.caps.append(int(dut.ingest_cap.value))
+
+            # Counters of the note, applied after the cycle
+            model.pending -= taken_now
+            model.bucket = min(PACE_BYTES, model.bucket + PACE_STEP)
+            model.outstanding -= sent
+            assert model.pending >= 0 and model.outstanding >= 0
+            self.max_pending = max(self.max_pending, model.pending)
+            if not stall:
+                self.now = (self.now + 1) & TIME_MASK
+
+            if stop_after is not None and self.cycle >= stop_after:
+                if current is not None:
+                    beats.appendleft(current)
+                return beats
+            if (not beats and current is None and len(self.res) == len(model.res)
+                    and len(self.groups) == len(model.groups)
+                    and (not self.dispatch_queue or not knobs["dispatch"])
+                    and (self.sendable == 0 or not knobs["egress"])):
+                break
+        else:
+            raise AssertionError(f"stream did not drain: {len(beats)} beats left, "
+                                 f"{len(self.res)} of {len(model.res)} REs")
+        await self.idle(4)
+        self.check()
+        return beats
+
+    async def idle(self, cycles):
+        """Quiet cycles that still follow the time base."""
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            self.quiet()
+            await ReadOnly()
+            assert int(dut.ingest_now.value) == self.now
+            assert int(dut.s_axis_tready.value) == 0
+            self.now = (self.now + 1) & TIME_MASK
+
+    def check(self):
+        model = self.model
+        assert len(self.groups) == len(model.groups)
+        for number, (got, want) in enumerate(zip(self.groups, model.groups)):
+            assert got == want, f"group {number}: {got} != {want}"
+        assert len(self.res) == len(model.res)
+        for number, (got, want) in enumerate(zip(self.res, model.res)):
+            assert got == want, f"RE {number}: {got} != {want}"
+        assert self.drops == model.drops, f"{self.drops} misorder pulses, {model.drops} drops"
+        assert self.caps == model.caps
+
+
+async def bench(dut, seed):
+    random.seed(seed)
+    tb = Bench(dut)
+    await tb.reset()
+    await tb.idle(20)
+    return tb
+
+
+MIXED = [
+    make_desc(layers=4, qm=8, group=4, num_prb=2, num_sym=2, cap=64, alloc_num=3),
+    make_desc(layers=2, qm=6, group=12, num_prb=1, num_sym=1, unlimited=1, alloc_num=200),
+    make_desc(layers=1, qm=2, group=6, num_prb=1, num_sym=2, avg=1, cap=1, alloc_num=7,
+              order_mode=1, stat_en=0, frac=3),
+    make_desc(layers=3, qm=4, group=4, num_prb=1, num_sym=3, cap=500, alloc_num=0),
+    make_desc(layers=4, qm=2, group=12, num_prb=2, num_sym=1, cap=300, alloc_num=255),
+]
+
+
+@cocotb.test()
+async def parse_and_tag(dut):
+    tb = await bench(dut, 1)
+    beats = [item for desc in MIXED for item in alloc_stream(desc)]
+    await tb.run(MIXED, beats)
+    assert tb.takes == len(MIXED)
+    assert tb.drops == 0
+
+
+@cocotb.test()
+async def random_backpressure(dut):
+    tb = await bench(dut, 2)
+    tb.knobs.update(valid=0.7, qr_ready=0.3, rot_ready=0.5, stall=0.2, dispatch_delay=(1, 40))
+    descs = []
+    for number in range(12):
+        layers = random.randint(1, 4)
+        avg = random.randint(layers, 64)
+        descs.append(make_desc(layers=layers, qm=random.choice([2, 4, 6, 8]),
+                               group=random.choice([4, 6, 12]), num_prb=random.randint(1, 3),
+                               num_sym=random.randint(1, 3), avg=avg,
+                               cap=random.randint(avg, 512), unlimited=random.getrandbits(1),
+                               order_mode=random.getrandbits(1), alloc_num=number * 17))
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    await tb.run(descs, beats, max_cycles=60000)
+    assert tb.drops == 0
+
+
+@cocotb.test()
+async def pending_limit(dut):
+    tb = await bench(dut, 3)
+    desc = make_desc(layers=1, qm=2, group=12, num_prb=6, num_sym=1, alloc_num=9)
+    tb.knobs.update(dispatch=False)
+    rest = await tb.run([desc], alloc_stream(desc), stop_after=tb.cycle + 200)
+    assert tb.model.pending == PENDING_MAX and tb.max_pending == PENDING_MAX
+    assert len(tb.model.res) == PENDING_MAX
+    tb.knobs.update(dispatch=True)
+    await tb.run([], rest)
+    assert len(tb.res) == 72
+
+
+@cocotb.test()
+async def pacing_bucket(dut):
+    tb = await bench(dut, 4)
+    desc = make_desc(layers=4, qm=8, group=12, num_prb=8, num_sym=1, cap=512, alloc_num=4)
+    start = tb.cycle
+    await tb.run([desc], alloc_stream(desc))
+    # No window of REs takes more than a full bucket plus 16 bytes a cycle
+    arrivals = [record["tag"]["arrival"] for record in tb.res]
+    for first in range(len(arrivals)):
+        for last in range(first, len(arrivals)):
+            window = arrivals[last] - arrivals[first] + 1
+            assert (last - first + 1) * 32 <= PACE_BYTES + PACE_STEP * window
+    # and with the sink always ready the bucket is the only limit
+    spent = tb.cycle - start
+    assert spent <= (96 * 32 - PACE_BYTES) // PACE_STEP + 40, spent
+
+
+@cocotb.test()
+async def outstanding_limit(dut):
+    tb = await bench(dut, 5)
+    small = make_desc(layers=4, qm=8, group=4, num_prb=4, num_sym=1, avg=8, cap=8, alloc_num=1)
+    tb.knobs.update(egress=False)
+    rest = await tb.run([small], alloc_stream(small), stop_after=tb.cycle + 300)
+    # 64 x 8 = 512 bytes at 32 bytes an RE
+    assert tb.model.outstanding == 512 and len(tb.model.res) == 16
+    tb.knobs.update(egress=True)
+    await tb.run([], rest)
+    unlimited = make_desc(layers=4, qm=8, group=12, num_prb=3, num_sym=2, unlimited=1,
+                          avg=4, cap=4, alloc_num=2)
+    tb.knobs.update(egress=False, rot_ready=1.0)
+    await tb.run([unlimited], alloc_stream(unlimited), first_tag=1)
+    assert tb.model.outstanding == 72 * 32
+
+
+@cocotb.test()
+async def drop_until_flag(dut):
+    tb = await bench(dut, 6)
+    desc = make_desc(layers=2, qm=4, group=6, num_prb=1, num_sym=2, alloc_num=42)
+    junk = [beat(0, 0), beat(KIND_RX, 0, upper=5), beat(1, 3), beat(0, 0, upper=42),
+            beat(7, 15)]
+    await tb.run([desc], junk + alloc_stream(desc))
+    assert tb.drops == len(junk)
+    assert tb.takes == 1
+
+
+@cocotb.test()
+async def alloc_number_mismatch(dut):
+    tb = await bench(dut, 7)
+    wrong = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=1, alloc_num=41)
+    right = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=1, alloc_num=42)
+    stray = alloc_stream(wrong)
+    await tb.run([right], stray + alloc_stream(right))
+    assert tb.drops == len(stray)
+    assert len(tb.res) == 12
+    assert tb.res[0]["tag"]["alloc"] == 0
+
+
+@cocotb.test()
+async def misorder_inside(dut):
+    tb = await bench(dut, 8)
+    desc = make_desc(layers=3, qm=6, group=4, num_prb=1, num_sym=2, alloc_num=11)
+    beats = alloc_stream(desc)
+    # Extra beats of the wrong kind, symbol or flag between good ones
+    extras = {2: beat(0, 0), 5: beat(KIND_RX, 1), 9: beat(3, 0), 14: beat(0, 0, True, 11),
+              30: beat(5, 1), 31: beat(2, 0)}
+    stream = []
+    for position, item in enumerate(beats):
+        if position in extras:
+            stream.append(extras[position])
+        stream.append(item)
+    await tb.run([desc], stream)
+    assert tb.drops == len(extras)
+    assert len(tb.res) == 24
+
+
+@cocotb.test()
+async def enable_gates_ready(dut):
+    tb = await bench(dut, 9)
+    desc = make_desc(layers=2, qm=2, group=4, num_prb=2, num_sym=1, alloc_num=5)
+    tb.knobs.update(enable=False)
+    rest = await tb.run([desc], alloc_stream(desc), stop_after=tb.cycle + 30)
+    assert not tb.res and tb.takes == 0
+    tb.knobs.update(enable=True)
+    rest = await tb.run([desc], rest, stop_after=tb.cycle + 20)
+    tb.knobs.update(enable=False)
+    taken = len(tb.model.res)
+    rest = await tb.run([], rest, stop_after=tb.cycle + 30)
+    assert len(tb.model.res) == taken
+    tb.knobs.update(enable=True)
+    await tb.run([], rest)
+    assert len(tb.res) == 24
+
+
+@cocotb.test()
+async def reset_mid_allocation(dut):
+    tb = await bench(dut, 10)
+    tb.knobs.update(stall=0.3, rot_ready=0.6)
+    first = make_desc(layers=4, qm=4, group=4, num_prb=2, num_sym=2, alloc_num=1)
+    rest = await tb.run([first], alloc_stream(first), stop_after=tb.cycle + 60)
+    assert tb.model.active is not None and tb.model.res
+    await tb.reset(cycles=2)
+    # The interrupted allocation's tail is dropped, then a new one starts
+    second = make_desc(layers=2, qm=6, group=6, num_prb=1, num_sym=1, alloc_num=2)
+    await tb.run([second], list(rest) + alloc_stream(second))
+    assert tb.drops == len(rest)
+    assert tb.res[0]["tag"]["seq"] == 0 and tb.res[0]["tag"]["grp"] == 0
+    assert tb.res[0]["tag"]["arrival"] < 100
+    # A beat in the first cycle after release waits for a descriptor, then starts
+    await tb.reset(cycles=2)
+    third = make_desc(layers=1, qm=2, group=12, num_prb=1, num_sym=1, alloc_num=3)
+    await tb.run([third], alloc_stream(third))
+    assert len(tb.res) == 12
