@@ -2,40 +2,434 @@
 module hsd_dispatch
   import hsd_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Rotation
-    input  logic                   rotate_dispatch_valid,
-    output logic                   dispatch_rotate_ready,
-    input  rot_out_t               rotate_dispatch_re,
+    input  logic                           rotate_dispatch_valid,
+    output logic                           dispatch_rotate_ready,
+    input  rot_out_t                       rotate_dispatch_re,
     // R store
-    output logic                   dispatch_rstore_rd_en,
-    output logic [      GRP_W-1:0] dispatch_rstore_rd_grp,
-    input  rentry_t                rstore_dispatch_rd_data,
-    output logic                   dispatch_rstore_release,
-    output logic [      GRP_W-1:0] dispatch_rstore_release_grp,
+    output logic                           dispatch_rstore_rd_en,
+    output logic         [      GRP_W-1:0] dispatch_rstore_rd_grp,
+    input  rentry_t                        rstore_dispatch_rd_data,
+    output logic                           dispatch_rstore_release,
+    output logic         [      GRP_W-1:0] dispatch_rstore_release_grp,
     // Engines
-    input  logic [NUM_ENGINES-1:0] engine_dispatch_ready,
-    output logic [NUM_ENGINES-1:0] dispatch_engine_load_valid,
-    output eng_load_t              dispatch_engine_load,
+    input  logic         [NUM_ENGINES-1:0] engine_dispatch_ready,
+    output logic         [NUM_ENGINES-1:0] dispatch_engine_load_valid,
+    output eng_load_t                      dispatch_engine_load,
     // Erasures to the LLR unit
-    output logic                   dispatch_llr_erase_valid,
-    input  logic                   llr_dispatch_erase_ready,
-    output re_tag_t                dispatch_llr_erase_tag,
+    output logic                           dispatch_llr_erase_valid,
+    input  logic                           llr_dispatch_erase_ready,
+    output re_tag_t                        dispatch_llr_erase_tag,
     // Pool credit from the LLR unit
-    input  logic                   llr_dispatch_credit_valid,
-    input  pool_credit_t           llr_dispatch_credit,
+    input  logic                           llr_dispatch_credit_valid,
+    input  pool_credit_t                   llr_dispatch_credit,
     // Reorder slots freed by egress
-    input  logic                   egress_dispatch_free,
+    input  logic                           egress_dispatch_free,
     // Ingest
-    output logic                   dispatch_ingest_taken,
-    input  time_t                  ingest_now,
-    input  logic                   ingest_cap_valid,
-    input  budget_t                ingest_cap,
+    output logic                           dispatch_ingest_taken,
+    input  time_t                          ingest_now,
+    input  logic                           ingest_cap_valid,
+    input  budget_t                        ingest_cap,
     // Allocation control
-    input  logic [       POOL_W-1:0] ctrl_dispatch_pool_max,
-    input  logic                   ctrl_dispatch_pool_load,
-    output logic [       POOL_W-1:0] dispatch_ctrl_pool_free,
-    output logic [       POOL_W-1:0] dispatch_ctrl_pool_lent
+    input  logic         [     POOL_W-1:0] ctrl_dispatch_pool_max,
+    input  logic                           ctrl_dispatch_pool_load,
+    output logic         [     POOL_W-1:0] dispatch_ctrl_pool_free,
+    output logic         [     POOL_W-1:0] dispatch_ctrl_pool_lent
 );
+
+  localparam int unsigned CAP_DEPTH = 8;  // cap broadcasts kept for queued REs
+  localparam int unsigned ENG_W = $clog2(NUM_ENGINES);
+  localparam int unsigned USED_W = SLOT_W + 1;
+  // Cycles from the grant to the context's first turn, kept out of the trim
+  localparam int unsigned LOAD_LAG = 8;
+
+  typedef struct packed {
+    logic valid;
+    time_t stamp;
+    budget_t cap_min;  // smallest cap of this broadcast and every later one
+  } cap_entry_t;
+
+  function automatic budget_t min_budget(input budget_t a, input budget_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic time_t finish_time(input time_t base, input budget_t cap);
+    return base + (time_t'(cap) << 2);
+  endfunction
+
+  // INPUT STAGE
+  logic                  s1_valid_q;
+  logic                  s1_settled_q;
+  rot_out_t              s1_re_q;
+  budget_t               s1_cap_eff_q;
+  time_t                 s1_base_q;
+  budget_t               s1_limit_q;
+  budget_t               s1_excess_q;
+  logic                  s1_short_q;
+  logic                  s1_move;
+  logic                  s1_budgeted;
+
+  logic                  s2_valid_q;
+  logic                  s2_leave;
+
+  logic     [USED_W-1:0] slots_used_q;
+  logic                  slot_free;
+  logic                  in_take;
+  logic                  pool_init_q;
+
+  assign slot_free = (slots_used_q < USED_W'(ROB_SLOTS));
+  assign s1_move = s1_valid_q && s1_settled_q && (!s2_valid_q || s2_leave);
+  assign dispatch_rotate_ready = (!s1_valid_q || s1_move) && slot_free && !pool_init_q;
+  assign in_take = rotate_dispatch_valid && dispatch_rotate_ready;
+  assign s1_budgeted = !s1_re_q.tag.erased && !s1_re_q.tag.cfg.unlimited;
+
+  // REORDER SLOTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_used_q <= '0;
+    end else begin
+      slots_used_q <= slots_used_q + USED_W'(in_take) - USED_W'(egress_dispatch_free);
+    end
+  end
+
+  // CAP BROADCASTS
+  // Every broadcast after an RE's arrival lowers its C'. The table keeps the
+  // recent broadcasts, newest first, with the smallest cap from each one on.
+  cap_entry_t [CAP_DEPTH-1:0] cap_table_q;
+  logic       [CAP_DEPTH-1:0] cap_after_in;
+  logic       [CAP_DEPTH-1:0] cap_after_s1;
+  logic       [CAP_DEPTH-1:0] cap_oldest_in;
+  budget_t                    cap_table_min;
+  budget_t                    in_cap_eff;
+
+  always_comb begin
+    for (int entry = 0; entry < CAP_DEPTH; entry++) begin
+      time_t since_in;
+      time_t since_s1;
+      since_in = cap_table_q[entry].stamp - rotate_dispatch_re.tag.arrival;
+      since_s1 = cap_table_q[entry].stamp - s1_re_q.tag.arrival;
+      cap_after_in[entry] = cap_table_q[entry].valid && !since_in[TIME_W-1];
+      cap_after_s1[entry] = cap_table_q[entry].valid && !since_s1[TIME_W-1];
+    end
+  end
+
+  // Broadcasts after an arrival form a run from entry 0, so the last entry
+  // of the run already holds the smallest cap of all of them.
+  assign cap_oldest_in = cap_after_in & ~(cap_after_in >> 1);
+
+  always_comb begin
+    cap_table_min = '1;
+    for (int entry = 0; entry < CAP_DEPTH; entry++) begin
+      if (cap_oldest_in[entry]) begin
+        cap_table_min = cap_table_q[entry].cap_min;
+      end
+    end
+  end
+
+  always_comb begin
+    in_cap_eff = rotate_dispatch_re.tag.cfg.cap;
+    if (!rotate_dispatch_re.tag.cfg.unlimited) begin
+      in_cap_eff = min_budget(in_cap_eff, cap_table_min);
+    end
+    if (ingest_cap_valid && !rotate_dispatch_re.tag.cfg.unlimited) begin
+      in_cap_eff = min_budget(in_cap_eff, ingest_cap);
+    end
+  end
+
+  // A full table folds its two oldest entries, which can only shorten C'
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_table_q <= '0;
+    end else begin
+      for (int entry = 0; entry < CAP_DEPTH; entry++) begin
+        if (s1_move && !cap_after_s1[entry]) begin
+          cap_table_q[entry].valid <= 1'b0;
+        end
+      end
+      if (ingest_cap_valid) begin
+        cap_table_q[0].valid   <= 1'b1;
+        cap_table_q[0].stamp   <= ingest_now;
+        cap_table_q[0].cap_min <= ingest_cap;
+        for (int entry = 1; entry < CAP_DEPTH; entry++) begin
+          if ((entry < CAP_DEPTH - 1) || !cap_table_q[CAP_DEPTH-1].valid) begin
+            cap_table_q[entry].valid <= cap_table_q[entry-1].valid
+                                        && !(s1_move && !cap_after_s1[entry-1]);
+            cap_table_q[entry].stamp <= cap_table_q[entry-1].stamp;
+            cap_table_q[entry].cap_min <= min_budget(cap_table_q[entry-1].cap_min, ingest_cap);
+          end else begin
+            cap_table_q[entry].cap_min <= min_budget(cap_table_q[entry].cap_min, ingest_cap);
+          end
+        end
+      end
+    end
+  end
+
+  // INPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q   <= 1'b0;
+      s1_settled_q <= 1'b0;
+    end else begin
+      s1_valid_q   <= in_take || (s1_valid_q && !s1_move);
+      s1_settled_q <= !in_take && s1_valid_q && !s1_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      s1_re_q   <= rotate_dispatch_re;
+      s1_base_q <= rotate_dispatch_re.tag.arrival + time_t'(FINISH_MARGIN);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      s1_cap_eff_q <= in_cap_eff;
+    end else if (s1_valid_q && ingest_cap_valid && !s1_re_q.tag.cfg.unlimited) begin
+      s1_cap_eff_q <= min_budget(s1_cap_eff_q, ingest_cap);
+    end
+  end
+
+  // GRANT LIMIT
+  // The grant fits the turns left before the finish-by time, one turn every
+  // four cycles after the L - 1 descent nodes, and is never below L.
+  time_t                time_left;
+  logic    [TIME_W-4:0] turns_left;
+  logic    [NODE_W-1:0] turns_to_cap;
+  budget_t              limit;
+  budget_t              s1_layers;
+
+  assign s1_layers = budget_t'(s1_re_q.tag.cfg.layers);
+  assign time_left = finish_time(s1_base_q, s1_cap_eff_q) - ingest_now - time_t'(LOAD_LAG);
+  assign turns_left = time_left[TIME_W-1] ? '0 : time_left[TIME_W-2:2];
+  assign turns_to_cap = NODE_W'(s1_re_q.tag.cfg.cap) - NODE_W'(s1_layers) + NODE_W'(1);
+
+  always_comb begin
+    if ((TIME_W - 3)'(turns_to_cap) <= turns_left) begin
+      limit = s1_re_q.tag.cfg.cap;
+    end else if (turns_left == '0) begin
+      limit = s1_layers;
+    end else begin
+      limit = s1_layers - budget_t'(1) + budget_t'(turns_left);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s1_limit_q  <= limit;
+      s1_short_q  <= (limit < s1_re_q.tag.cfg.avg);
+      s1_excess_q <= (limit > s1_re_q.tag.cfg.avg) ? limit - s1_re_q.tag.cfg.avg : '0;
+    end
+  end
+
+  // POOL CREDIT
+  logic              credit_valid_q;
+  logic [POOL_W-1:0] credit_return_q;
+  logic [POOL_W-1:0] credit_borrowed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_valid_q <= 1'b0;
+    end else begin
+      credit_valid_q <= llr_dispatch_credit_valid && !llr_dispatch_credit.unlimited;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llr_dispatch_credit_valid) begin
+      credit_return_q <= (llr_dispatch_credit.grant > llr_dispatch_credit.nodes)
+                         ? POOL_W'(llr_dispatch_credit.grant - llr_dispatch_credit.nodes) : '0;
+      credit_borrowed_q <= (llr_dispatch_credit.grant > NODE_W'(llr_dispatch_credit.avg))
+                           ? POOL_W'(llr_dispatch_credit.grant - NODE_W'(llr_dispatch_credit.avg)) : '0;
+    end
+  end
+
+  // POOL
+  // A completion is applied before a dispatch of the same cycle.
+  logic   [POOL_W-1:0] pool_free_q;
+  logic   [POOL_W-1:0] pool_lent_q;
+  logic   [POOL_W-1:0] lent_after_credit;
+  logic   [POOL_W-1:0] free_after_credit;
+  logic   [  POOL_W:0] free_plus_return;
+  logic   [POOL_W-1:0] free_room;
+  logic   [POOL_W-1:0] borrowed;
+  nodes_t              grant;
+
+  always_comb begin
+    lent_after_credit = pool_lent_q;
+    free_after_credit = pool_free_q;
+    if (credit_valid_q) begin
+      lent_after_credit = (pool_lent_q > credit_borrowed_q) ? pool_lent_q - credit_borrowed_q : '0;
+      free_plus_return = {1'b0, pool_free_q} + {1'b0, credit_return_q};
+      free_room = ctrl_dispatch_pool_max - lent_after_credit;
+      free_after_credit = (free_plus_return > {1'b0, free_room}) ? free_room
+                                                                 : free_plus_return[POOL_W-1:0];
+    end else begin
+      free_plus_return = '0;
+      free_room = '0;
+    end
+  end
+
+  always_comb begin
+    borrowed = '0;
+    if (s1_move && s1_budgeted && !s1_short_q) begin
+      borrowed = (POOL_W'(s1_excess_q) < free_after_credit) ? POOL_W'(s1_excess_q)
+                                                            : free_after_credit;
+    end
+  end
+
+  always_comb begin
+    if (s1_re_q.tag.erased) begin
+      grant = '0;
+    end else if (s1_re_q.tag.cfg.unlimited) begin
+      grant = NODE_LIMIT;
+    end else if (s1_short_q) begin
+      grant = nodes_t'(s1_limit_q);
+    end else begin
+      grant = nodes_t'(s1_re_q.tag.cfg.avg) + nodes_t'(borrowed);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_init_q <= 1'b1;
+      pool_free_q <= '0;
+      pool_lent_q <= '0;
+    end else begin
+      pool_init_q <= 1'b0;
+      if (pool_init_q || ctrl_dispatch_pool_load) begin
+        pool_free_q <= ctrl_dispatch_pool_max - lent_after_credit;
+        pool_lent_q <= lent_after_credit;
+      end else begin
+        pool_free_q <= free_after_credit - borrowed;
+        pool_lent_q <= lent_after_credit + borrowed;
+      end
+    end
+  end
+
+  assign dispatch_ctrl_pool_free = pool_free_q;
+  assign dispatch_ctrl_pool_lent = pool_lent_q;
+
+  // R STORE READ
+  // The entry is read for whichever RE sits in the input register next cycle,
+  // so its data is current whenever that RE moves on.
+  always_comb begin
+    if (in_take) begin
+      dispatch_rstore_rd_en  = !rotate_dispatch_re.tag.erased;
+      dispatch_rstore_rd_grp = rotate_dispatch_re.tag.grp;
+    end else begin
+      dispatch_rstore_rd_en  = s1_valid_q && !s1_move && !s1_re_q.tag.erased;
+      dispatch_rstore_rd_grp = s1_re_q.tag.grp;
+    end
+  end
+
+  // LOAD REGISTER
+  eng_load_t s2_load_q;
+  time_t     s2_base_q;
+  logic      s2_erased;
+  logic      s2_unlimited;
+  budget_t   s1_cap_now;
+  logic      s2_cap_lower;
+
+  assign s2_erased = s2_load_q.rot.tag.erased;
+  assign s2_unlimited = s2_load_q.rot.tag.cfg.unlimited;
+  assign s1_cap_now = (ingest_cap_valid && !s1_re_q.tag.cfg.unlimited) ? min_budget(
+      s1_cap_eff_q, ingest_cap
+  ) : s1_cap_eff_q;
+  assign s2_cap_lower = ingest_cap_valid && !s2_unlimited && (ingest_cap < s2_load_q.cap_eff);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_move || (s2_valid_q && !s2_leave);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_move) begin
+      s2_load_q.rot <= s1_re_q;
+      s2_load_q.rent <= rstore_dispatch_rd_data;
+      s2_load_q.grant <= grant;
+      s2_load_q.cap_eff <= s1_cap_now;
+      s2_load_q.finish_by <= finish_time(s1_base_q, s1_cap_now);
+      s2_base_q <= s1_base_q;
+    end else if (s2_valid_q && s2_cap_lower) begin
+      s2_load_q.cap_eff   <= ingest_cap;
+      s2_load_q.finish_by <= finish_time(s2_base_q, ingest_cap);
+    end
+  end
+
+  // A broadcast in the cycle of the load reaches the loaded RE too
+  always_comb begin
+    dispatch_engine_load = s2_load_q;
+    if (s2_cap_lower) begin
+      dispatch_engine_load.cap_eff   = ingest_cap;
+      dispatch_engine_load.finish_by = finish_time(s2_base_q, ingest_cap);
+    end
+  end
+
+  // ENGINE CHOICE
+  logic [NUM_ENGINES-1:0] engine_above;
+  logic [NUM_ENGINES-1:0] engine_pick;
+  logic [      ENG_W-1:0] engine_pick_index;
+  logic [      ENG_W-1:0] engine_last_q;
+
+  assign engine_above = engine_dispatch_ready
+                        & ~((NUM_ENGINES'(2) << engine_last_q) - NUM_ENGINES'(1));
+  assign engine_pick = (|engine_above)
+                       ? (engine_above & (~engine_above + NUM_ENGINES'(1)))
+                       : (engine_dispatch_ready & (~engine_dispatch_ready + NUM_ENGINES'(1)));
+  assign dispatch_engine_load_valid = (s2_valid_q && !s2_erased) ? engine_pick : '0;
+
+  always_comb begin
+    engine_pick_index = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (engine_pick[engine]) begin
+        engine_pick_index = ENG_W'(engine);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_last_q <= ENG_W'(NUM_ENGINES - 1);
+    end else if (|dispatch_engine_load_valid) begin
+      engine_last_q <= engine_pick_index;
+    end
+  end
+
+  // ERASURES
+  assign dispatch_llr_erase_valid = s2_valid_q && s2_erased;
+  assign dispatch_llr_erase_tag = s2_load_q.rot.tag;
+  assign s2_leave = (|dispatch_engine_load_valid)
+                    || (dispatch_llr_erase_valid && llr_dispatch_erase_ready);
+
+  // R STORE RELEASE
+  // A group whose first RE was erased never had a pilot, so it holds no entry.
+  logic group_has_entry_q;
+  logic s2_group_has_entry;
+
+  assign s2_group_has_entry = s2_load_q.rot.tag.first_in_group ? !s2_erased : group_has_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_has_entry_q <= 1'b0;
+      dispatch_rstore_release <= 1'b0;
+      dispatch_rstore_release_grp <= '0;
+      dispatch_ingest_taken <= 1'b0;
+    end else begin
+      if (s2_leave) begin
+        group_has_entry_q <= s2_group_has_entry;
+      end
+      dispatch_rstore_release <= s2_leave && s2_load_q.rot.tag.last_in_group && s2_group_has_entry;
+      if (s2_leave) begin
+        dispatch_rstore_release_grp <= s2_load_q.rot.tag.grp;
+      end
+      dispatch_ingest_taken <= s2_leave;
+    end
+  end
+
 endmodule

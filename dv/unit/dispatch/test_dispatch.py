@@ -1,0 +1,399 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import hsd_model as model
+import hsd_pack as hp
+
+NUM_ENGINES = hp.param("NUM_ENGINES")
+FINISH_MARGIN = hp.param("FINISH_MARGIN")
+NODE_LIMIT = (1 << 18) - 1
+TIME_MASK = (1 << 24) - 1
+ROB_SLOTS = 512
+
+
+def random_value(rng, type_name):
+    return hp.unpack(type_name, rng.getrandbits(hp.width(type_name)))
+
+
+class Bench:
+    def __init__(self, dut, seed, now_start=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.now = now_start
+        self.cycle = 0
+        self.source = []
+        self.entries = [random_value(self.rng, "rentry_t") for _ in range(16)]
+        self.engine_ready_prob = 0.5
+        self.erase_ready_prob = 0.5
+        self.credit_delay = (4, 60)
+        self.free_delay = (1, 10)
+        self.auto_credit = True
+        self.auto_free = True
+        self.broadcasts = []  # (stamp, cap)
+        self.pending_bcast = []
+        self.left = []  # (cycle, kind, tag or load)
+        self.credits = []  # (cycle due, credit dict)
+        self.frees = []  # cycle due, in slot order
+        self.releases = []
+        self.errors = []
+        self.pool_load_at = None
+        self.pool_max = 1024
+        self.seq = 0
+        self.take_now = {}
+        self.take_cycle = {}
+        self.last_arrival = None
+        self.credit_cycles = []
+        self.move_cycles = []
+
+    async def reset(self):
+        dut = self.dut
+        dut.rotate_dispatch_valid.value = 0
+        dut.rotate_dispatch_re.value = 0
+        dut.rstore_dispatch_rd_data.value = 0
+        dut.engine_dispatch_ready.value = 0
+        dut.llr_dispatch_erase_ready.value = 0
+        dut.llr_dispatch_credit_valid.value = 0
+        dut.llr_dispatch_credit.value = 0
+        dut.egress_dispatch_free.value = 0
+        dut.ingest_now.value = self.now
+        dut.ingest_cap_valid.value = 0
+        dut.ingest_cap.value = 0
+        dut.ctrl_dispatch_pool_max.value = self.pool_max
+        dut.ctrl_dispatch_pool_load.value = 0
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+
+    def make_re(self, layers=None, avg=None, cap=None, erased=False, unlimited=False, age=0,
+                first=True, last=True, grp=None):
+        rng = self.rng
+        re = random_value(rng, "rot_out_t")
+        tag = re["tag"]
+        cfg = tag["cfg"]
+        layers = layers or rng.randint(1, 4)
+        avg = avg or rng.randint(layers, 128)
+        cap = cap or rng.randint(avg, 512)
+        cfg.update(layers=layers, avg=avg, cap=cap, unlimited=int(unlimited), radius_mode=0, qm=4)
+        tag.update(
+            seq=self.seq,
+            erased=int(erased),
+            arrival=self.arrival(age),
+            first_in_group=int(first),
+            last_in_group=int(last),
+            grp=rng.randrange(16) if grp is None else grp,
+        )
+        self.seq = (self.seq + 1) % (1 << 16)
+        return re
+
+    def arrival(self, age):
+        # Arrivals follow the RE order, as at ingest
+        stamp = (self.now - age) & TIME_MASK
+        if self.last_arrival is not None and ((stamp - self.last_arrival) & TIME_MASK) >= (1 << 23):
+            stamp = self.last_arrival
+        self.last_arrival = stamp
+        return stamp
+
+    def broadcast(self, cap):
+        self.pending_bcast.append(cap)
+
+    async def run(self):
+        dut = self.dut
+        offered = None
+        rd_grp = None
+        while True:
+            # Drive this cycle
+            dut.ingest_now.value = self.now
+            if self.source:
+                dut.rotate_dispatch_valid.value = 1
+                if offered is not self.source[0]:
+                    offered = self.source[0]
+                    dut.rotate_dispatch_re.value = hp.pack("rot_out_t", offered)
+            else:
+                dut.rotate_dispatch_valid.value = 0
+            if self.pending_bcast:
+                cap = self.pending_bcast.pop(0)
+                dut.ingest_cap_valid.value = 1
+                dut.ingest_cap.value = cap
+                self.broadcasts.append((self.now, cap, self.cycle))
+            else:
+                dut.ingest_cap_valid.value = 0
+            dut.rstore_dispatch_rd_data.value = (
+                hp.pack("rentry_t", self.entries[rd_grp]) if rd_grp is not None else 0
+            )
+            dut.engine_dispatch_ready.value = sum(
+                1 << e for e in range(NUM_ENGINES) if self.rng.random() < self.engine_ready_prob
+            )
+            dut.llr_dispatch_erase_ready.value = int(self.rng.random() < self.erase_ready_prob)
+            due = [c for c in self.credits if c[0] <= self.cycle]
+            if due:
+                self.credits.remove(due[0])
+                dut.llr_dispatch_credit_valid.value = 1
+                dut.llr_dispatch_credit.value = hp.pack("pool_credit_t", due[0][1])
+            else:
+                dut.llr_dispatch_credit_valid.value = 0
+            if self.frees and self.frees[0] <= self.cycle:
+                self.frees.pop(0)
+                dut.egress_dispatch_free.value = 1
+            else:
+                dut.egress_dispatch_free.value = 0
+            dut.ctrl_dispatch_pool_max.value = self.pool_max
+            dut.ctrl_dispatch_pool_load.value = int(self.pool_load_at == self.cycle)
+
+            # Sample the handshakes of this cycle
+            await ReadOnly()
+            if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
+                re = self.source.pop(0)
+                self.take_now[re["tag"]["seq"]] = self.now
+                self.take_cycle[re["tag"]["seq"]] = self.cycle
+            if int(dut.credit_valid_q.value):
+                self.credit_cycles.append(self.cycle)
+            if int(dut.s1_move.value):
+                self.move_cycles.append(self.cycle)
+            rd_grp = int(dut.dispatch_rstore_rd_grp.value) if int(dut.dispatch_rstore_rd_en.value) else None
+            load_valid = int(dut.dispatch_engine_load_valid.value)
+            if load_valid:
+                load = hp.unpack("eng_load_t", dut.dispatch_engine_load.value)
+                self.on_leave("load", load["rot"]["tag"], load)
+            if int(dut.dispatch_llr_erase_valid.value) and int(dut.llr_dispatch_erase_ready.value):
+                self.on_leave("erase", hp.unpack("re_tag_t", dut.dispatch_llr_erase_tag.value), None)
+            if int(dut.dispatch_rstore_release.value):
+                self.releases.append(int(dut.dispatch_rstore_release_grp.value))
+            self.pool_now = (int(dut.dispatch_ctrl_pool_free.value), int(dut.dispatch_ctrl_pool_lent.value))
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            self.now = (self.now + 1) & TIME_MASK
+
+    def on_leave(self, kind, tag, load):
+        self.left.append((self.cycle, kind, tag, load, self.now))
+        if kind == "load" and self.auto_credit:
+            cfg = tag["cfg"]
+            nodes = self.rng.randint(cfg["layers"] - 1, load["grant"]) if load["grant"] < NODE_LIMIT else 1000
+            credit = dict(unlimited=cfg["unlimited"], avg=cfg["avg"], grant=load["grant"], nodes=nodes)
+            self.credits.append((self.cycle + self.rng.randint(*self.credit_delay), credit))
+        if self.auto_free:
+            last = self.frees[-1] if self.frees else self.cycle
+            self.frees.append(max(last, self.cycle) + self.rng.randint(*self.free_delay))
+
+    def check_left(self, sent):
+        """Order, R entries, cap, finish-by and grant bounds of every RE that left."""
+        errors = self.errors
+        assert len(self.left) == len(sent), f"{len(self.left)} REs left, {len(sent)} sent"
+        for (cycle, kind, tag, load, now), re in zip(self.left, sent):
+            exp_tag = re["tag"]
+            if tag != exp_tag:
+                errors.append(f"RE {exp_tag['seq']}: wrong RE or order")
+                continue
+            if kind != ("erase" if exp_tag["erased"] else "load"):
+                errors.append(f"RE {exp_tag['seq']}: left by {kind}")
+                continue
+            if kind == "erase":
+                continue
+            cfg = exp_tag["cfg"]
+            if load["rot"] != re:
+                errors.append(f"RE {exp_tag['seq']}: rotation data changed")
+            if load["rent"] != self.entries[exp_tag["grp"]]:
+                errors.append(f"RE {exp_tag['seq']}: wrong R store entry")
+            if cfg["unlimited"]:
+                if load["grant"] != NODE_LIMIT:
+                    errors.append(f"RE {exp_tag['seq']}: unlimited grant {load['grant']}")
+                continue
+            arrival = exp_tag["arrival"]
+            cap_eff = cfg["cap"]
+            for stamp, cap, bcycle in self.broadcasts:
+                if bcycle <= cycle and ((stamp - arrival) & TIME_MASK) < (1 << 23):
+                    cap_eff = min(cap_eff, cap)
+            if load["cap_eff"] != cap_eff:
+                errors.append(f"RE {exp_tag['seq']}: cap_eff {load['cap_eff']} expected {cap_eff}")
+            finish = (arrival + 4 * cap_eff + FINISH_MARGIN) & TIME_MASK
+            if load["finish_by"] != finish:
+                errors.append(f"RE {exp_tag['seq']}: finish_by {load['finish_by']} expected {finish}")
+            grant = load["grant"]
+            if not cfg["layers"] <= grant <= cfg["cap"]:
+                errors.append(f"RE {exp_tag['seq']}: grant {grant} outside [L, C]")
+            # The grant may use at most the time left when the RE was taken
+            take_cycle = self.take_cycle[exp_tag["seq"]]
+            cap_take = cfg["cap"]
+            for stamp, cap, bcycle in self.broadcasts:
+                if bcycle <= take_cycle and ((stamp - arrival) & TIME_MASK) < (1 << 23):
+                    cap_take = min(cap_take, cap)
+            finish_take = (arrival + 4 * cap_take + FINISH_MARGIN) & TIME_MASK
+            left_time = (finish_take - self.take_now[exp_tag["seq"]]) & TIME_MASK
+            fit = 0 if left_time >= (1 << 23) else left_time // 4
+            if grant > max(cfg["layers"], cfg["layers"] - 1 + fit):
+                errors.append(f"RE {exp_tag['seq']}: grant {grant} past the finish-by time")
+
+    async def wait_left(self, count, limit=40000):
+        for _ in range(limit):
+            if len(self.left) >= count:
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"only {len(self.left)} of {count} REs left")
+
+    def finish(self):
+        assert not self.errors, "\n".join(self.errors[:20])
+        failures = int(self.dut.u_hsd_dispatch_chk.failures.value) - self.failures_before
+        assert failures == 0, f"{failures} assertion failures"
+
+
+async def start(dut, seed, now_start=0):
+    cocotb.start_soon(Clock(dut.clk, 2.604, unit="ns").start())
+    bench = Bench(dut, seed, now_start)
+    cocotb.start_soon(bench.run())
+    await bench.reset()
+    await RisingEdge(dut.clk)
+    bench.failures_before = int(dut.u_hsd_dispatch_chk.failures.value)
+    return bench
+
+
+@cocotb.test()
+async def random_flow(dut):
+    """Random REs, erasures, broadcasts and engine readiness across a time wrap."""
+    bench = await start(dut, 3, now_start=TIME_MASK - 3000)
+    rng = bench.rng
+    sent = []
+    groups_with_entry = []
+    for group in range(120):
+        size = rng.randint(1, 12)
+        erase_all = rng.random() < 0.1
+        grp = group % 16
+        if not erase_all:
+            groups_with_entry.append(grp)
+        unlimited = rng.random() < 0.1
+        for index in range(size):
+            erased = erase_all or (index > 0 and rng.random() < 0.1)
+            re = bench.make_re(
+                erased=erased,
+                unlimited=unlimited,
+                age=rng.choice([0, 0, 5, 300, 2000]),
+                first=index == 0,
+                last=index == size - 1,
+                grp=grp,
+            )
+            sent.append(re)
+            bench.source.append(re)
+        if rng.random() < 0.3:
+            bench.broadcast(rng.randint(4, 512))
+        await ClockCycles(dut.clk, rng.randint(0, 30))
+    await bench.wait_left(len(sent))
+    await ClockCycles(dut.clk, 200)
+    bench.check_left(sent)
+    assert bench.releases == groups_with_entry, "R store releases differ"
+    assert bench.pool_now[1] == 0, f"pool {bench.pool_now} after all credits"
+    bench.finish()
+    trimmed = sum(1 for _, kind, tag, load, _ in bench.left
+                  if kind == "load" and not tag["cfg"]["unlimited"] and load["grant"] < tag["cfg"]["cap"])
+    dut._log.info(f"{len(sent)} REs, {trimmed} budgeted grants below the cap")
+
+
+@cocotb.test()
+async def pool_lockstep(dut):
+    """Grants and pool registers against the model pool, one event at a time."""
+    bench = await start(dut, 7)
+    bench.auto_credit = False
+    bench.engine_ready_prob = 1.0
+    rng = bench.rng
+    pool = model.Pool(1024)
+    live = []
+    sent = []
+    for step in range(400):
+        if live and (rng.random() < 0.45 or len(live) > 12):
+            re, grant = live.pop(rng.randrange(len(live)))
+            cfg = re["tag"]["cfg"]
+            nodes = rng.randint(cfg["layers"] - 1, grant)
+            pool.complete(cfg["avg"], grant, nodes)
+            bench.credits.append((bench.cycle, dict(unlimited=0, avg=cfg["avg"], grant=grant, nodes=nodes)))
+        else:
+            layers = rng.randint(1, 4)
+            avg = rng.choice([layers, rng.randint(layers, 64), rng.randint(layers, 512)])
+            re = bench.make_re(layers=layers, avg=avg, cap=rng.randint(avg, 512))
+            bench.source.append(re)
+            sent.append(re)
+            await bench.wait_left(len(sent))
+            load = bench.left[-1][3]
+            exp = pool.dispatch(avg, re["tag"]["cfg"]["cap"], layers)
+            assert load["grant"] == exp, f"step {step}: grant {load['grant']} expected {exp}"
+            live.append((re, exp))
+        await ClockCycles(dut.clk, 4)
+        assert bench.pool_now == (pool.P, pool.B), f"step {step}: pool {bench.pool_now} expected {(pool.P, pool.B)}"
+    bench.check_left(sent)
+    bench.finish()
+
+
+@cocotb.test()
+async def same_cycle_credit(dut):
+    """A completion and a dispatch in one cycle: the completion is applied first."""
+    bench = await start(dut, 19)
+    bench.auto_credit = False
+    bench.engine_ready_prob = 1.0
+    bench.pool_max = 512
+    sent = []
+    met = 0
+    for offset in range(8):
+        bench.pool_load_at = bench.cycle + 1
+        await ClockCycles(dut.clk, 4)
+        assert bench.pool_now == (512, 0)
+        # The first RE borrows the whole pool
+        first = bench.make_re(layers=4, avg=4, cap=512)
+        bench.source.append(first)
+        sent.append(first)
+        await bench.wait_left(len(sent))
+        assert bench.left[-1][3]["grant"] == 512
+        await ClockCycles(dut.clk, 3)
+        assert bench.pool_now == (4, 508)
+        # Its credit returns 500 nodes near the dispatch of the second RE
+        second = bench.make_re(layers=4, avg=4, cap=512)
+        bench.credits.append((bench.cycle + offset, dict(unlimited=0, avg=4, grant=512, nodes=12)))
+        bench.source.append(second)
+        sent.append(second)
+        await bench.wait_left(len(sent))
+        await ClockCycles(dut.clk, 10)
+        credit_cycle = bench.credit_cycles[-1]
+        move_cycle = bench.move_cycles[-1]
+        met += credit_cycle == move_cycle
+        grant = bench.left[-1][3]["grant"]
+        expected = 508 if credit_cycle <= move_cycle else 8
+        assert grant == expected, f"offset {offset}: grant {grant} expected {expected}"
+        bench.credits.append((bench.cycle, dict(unlimited=0, avg=4, grant=grant, nodes=grant)))
+        await ClockCycles(dut.clk, 4)
+    assert met, "no credit met a dispatch in one cycle"
+    bench.check_left(sent)
+    bench.finish()
+
+
+@cocotb.test()
+async def slots_full(dut):
+    """Reservation stalls at 512 slots in use and resumes on a free."""
+    bench = await start(dut, 29)
+    bench.auto_free = False
+    bench.erase_ready_prob = 1.0
+    sent = [bench.make_re(erased=True, grp=0, first=False, last=False) for _ in range(ROB_SLOTS + 8)]
+    bench.source.extend(sent)
+    await bench.wait_left(ROB_SLOTS)
+    await ClockCycles(dut.clk, 50)
+    assert len(bench.left) == ROB_SLOTS, f"{len(bench.left)} REs passed with every slot taken"
+    for index in range(8):
+        bench.frees.append(bench.cycle + 2 * index)
+    await bench.wait_left(ROB_SLOTS + 8)
+    bench.check_left(sent)
+    bench.finish()
+
+
+@cocotb.test()
+async def load_rate(dut):
+    """With engines free, REs load at one every two cycles, engines in turn."""
+    bench = await start(dut, 31)
+    bench.engine_ready_prob = 1.0
+    sent = [bench.make_re() for _ in range(100)]
+    bench.source.extend(sent)
+    await bench.wait_left(len(sent))
+    cycles = [entry[0] for entry in bench.left]
+    span = cycles[-1] - cycles[0]
+    dut._log.info(f"100 REs loaded over {span} cycles")
+    assert span <= 2 * 99, f"100 REs took {span} cycles"
+    engines = [entry[3]["rot"]["tag"]["seq"] for entry in bench.left]
+    assert engines == [re["tag"]["seq"] for re in sent]
+    bench.check_left(sent)
+    bench.finish()
