@@ -2,17 +2,438 @@
 module hsd_llr
   import hsd_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic      [NUM_ENGINES-1:0]         engine_llr_valid,
-    output logic      [NUM_ENGINES-1:0]         llr_engine_ready,
-    input  eng_done_t [NUM_ENGINES-1:0]         engine_llr_done,
-    input  logic                                dispatch_llr_erase_valid,
-    output logic                                llr_dispatch_erase_ready,
-    input  re_tag_t                             dispatch_llr_erase_tag,
-    output logic                                llr_rob_valid,
-    output rob_rec_t                            llr_rob_rec,
-    output logic                                llr_dispatch_credit_valid,
-    output pool_credit_t                        llr_dispatch_credit
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic         [NUM_ENGINES-1:0] engine_llr_valid,
+    output logic         [NUM_ENGINES-1:0] llr_engine_ready,
+    input  eng_done_t    [NUM_ENGINES-1:0] engine_llr_done,
+    input  logic                           dispatch_llr_erase_valid,
+    output logic                           llr_dispatch_erase_ready,
+    input  re_tag_t                        dispatch_llr_erase_tag,
+    output logic                           llr_rob_valid,
+    output rob_rec_t                       llr_rob_rec,
+    output logic                           llr_dispatch_credit_valid,
+    output pool_credit_t                   llr_dispatch_credit
 );
+
+  localparam int unsigned NUM_REQ = NUM_ENGINES + 1;
+  localparam int unsigned ERASE_REQ = NUM_ENGINES;
+  localparam int unsigned REQ_W = $clog2(NUM_REQ);
+  localparam int unsigned LANES = MAX_BITS / 2;  // each RE passes the lanes twice
+  localparam int unsigned HALF_D_W = D_W / 2;
+  localparam int unsigned PART_W = HALF_D_W + INVN_W;
+  localparam int unsigned PROD_W = D_W + INVN_W;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned MAG_W = 7;
+
+  typedef logic signed [LLR_W-1:0] llr_t;
+
+  // Scalars shared by all lanes of one half
+  typedef struct packed {
+    logic phase;
+    logic erased;
+    logic fixed;
+    logic [MAG_W-1:0] clip;
+    logic signed [LSH_W-1:0] lsh;
+    logic [INVN_W-1:0] invn;
+  } half_ctl_t;
+
+  // Record fields that ride along with the LLRs
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic last_in_alloc;
+    logic stat_en;
+    logic [2:0] layers;
+    logic [3:0] qm;
+    order_t order;
+    stat_beat_t stat;
+  } rec_meta_t;
+
+  // ARBITER
+  logic      [NUM_REQ-1:0] arb_req;
+  logic      [NUM_REQ-1:0] arb_req_above;
+  logic      [NUM_REQ-1:0] arb_pick;
+  logic      [NUM_REQ-1:0] arb_grant;
+  logic      [  REQ_W-1:0] arb_grant_index;
+  logic      [  REQ_W-1:0] arb_last_q;
+  logic                    arb_open;
+  logic                    arb_take;
+  logic                    arb_take_erase;
+  eng_done_t               arb_done;
+
+  logic                    hold_valid_q0;
+  logic                    hold_phase_q0;
+  eng_done_t               hold_done_q0;
+
+  assign arb_req = {dispatch_llr_erase_valid, engine_llr_valid};
+  assign arb_req_above = arb_req & ~((NUM_REQ'(2) << arb_last_q) - NUM_REQ'(1));
+  assign arb_pick = (|arb_req_above) ? (arb_req_above & (~arb_req_above + NUM_REQ'(1)))
+                                     : (arb_req & (~arb_req + NUM_REQ'(1)));
+
+  // A completion occupies the lanes for two cycles, so a new one is taken
+  // only when the lanes are free or finishing the second half.
+  assign arb_open = !hold_valid_q0 || hold_phase_q0;
+  assign arb_grant = arb_open ? arb_pick : '0;
+  assign arb_take = |arb_grant;
+  assign arb_take_erase = arb_grant[ERASE_REQ];
+
+  assign llr_engine_ready = arb_grant[NUM_ENGINES-1:0];
+  assign llr_dispatch_erase_ready = arb_grant[ERASE_REQ];
+
+  always_comb begin
+    arb_grant_index = '0;
+    for (int req = 0; req < NUM_REQ; req++) begin
+      if (arb_pick[req]) begin
+        arb_grant_index = REQ_W'(req);
+      end
+    end
+  end
+
+  always_comb begin
+    arb_done = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (arb_grant[engine]) begin
+        arb_done = arb_done | engine_llr_done[engine];
+      end
+    end
+    if (arb_take_erase) begin
+      arb_done.tag = dispatch_llr_erase_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_last_q <= REQ_W'(NUM_REQ - 1);
+    end else if (arb_take) begin
+      arb_last_q <= arb_grant_index;
+    end
+  end
+
+  // POOL CREDIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_dispatch_credit_valid <= 1'b0;
+    end else begin
+      llr_dispatch_credit_valid <= arb_take && !arb_take_erase;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_take && !arb_take_erase) begin
+      llr_dispatch_credit.unlimited <= arb_done.tag.cfg.unlimited;
+      llr_dispatch_credit.avg <= arb_done.tag.cfg.avg;
+      llr_dispatch_credit.grant <= arb_done.grant;
+      llr_dispatch_credit.nodes <= arb_done.nodes;
+    end
+  end
+
+  // HOLD REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q0 <= 1'b0;
+      hold_phase_q0 <= 1'b0;
+    end else begin
+      hold_valid_q0 <= arb_take || (hold_valid_q0 && !hold_phase_q0);
+      hold_phase_q0 <= !arb_take && hold_valid_q0 && !hold_phase_q0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_take) begin
+      hold_done_q0 <= arb_done;
+    end
+  end
+
+  // HALF SELECT AND DISTANCE DIFFERENCE
+  half_ctl_t                  hold_ctl_q0;
+  rec_meta_t                  hold_meta_q0;
+  logic      [MAX_LAYERS-1:0] hold_level_mask_q0;
+
+  logic                       half_valid_q1;
+  half_ctl_t                  half_ctl_q1;
+  rec_meta_t                  half_meta_q1;
+  dist_t     [     LANES-1:0] lane_delta_q1;
+  logic      [     LANES-1:0] lane_reached_q1;
+  logic      [     LANES-1:0] lane_ml_q1;
+
+  always_comb begin
+    hold_ctl_q0.phase = hold_phase_q0;
+    hold_ctl_q0.erased = hold_done_q0.tag.erased;
+    hold_ctl_q0.fixed = (hold_done_q0.tag.cfg.radius_mode == 2'd1);
+    hold_ctl_q0.clip = hold_done_q0.tag.cfg.clip;
+    hold_ctl_q0.lsh = hold_done_q0.lsh;
+    hold_ctl_q0.invn = hold_done_q0.invn;
+  end
+
+  always_comb begin
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      hold_level_mask_q0[level] = (level < int'(hold_done_q0.tag.cfg.layers));
+    end
+  end
+
+  always_comb begin
+    hold_meta_q0.slot = hold_done_q0.tag.seq[SLOT_W-1:0];
+    hold_meta_q0.last_in_alloc = hold_done_q0.tag.last_in_alloc;
+    hold_meta_q0.stat_en = hold_done_q0.tag.cfg.stat_en;
+    hold_meta_q0.layers = hold_done_q0.tag.cfg.layers;
+    hold_meta_q0.qm = hold_done_q0.tag.cfg.qm;
+    hold_meta_q0.order = hold_done_q0.order;
+    hold_meta_q0.stat.index = hold_done_q0.tag.index;
+    hold_meta_q0.stat.rsvd = 1'b0;
+    hold_meta_q0.stat.done = hold_done_q0.done;
+    hold_meta_q0.stat.nlim = hold_done_q0.nlim;
+    hold_meta_q0.stat.zdiag = |(hold_done_q0.zdiag & hold_level_mask_q0);
+    hold_meta_q0.stat.erased = hold_done_q0.tag.erased;
+    hold_meta_q0.stat.cut = hold_done_q0.cut;
+    hold_meta_q0.stat.capl = hold_done_q0.capl;
+    hold_meta_q0.stat.exh = hold_done_q0.exh;
+    hold_meta_q0.stat.alloc = hold_done_q0.tag.alloc;
+    hold_meta_q0.stat.grant = hold_done_q0.grant;
+    hold_meta_q0.stat.nodes = hold_done_q0.nodes;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q1 <= 1'b0;
+    end else begin
+      half_valid_q1 <= hold_valid_q0;
+    end
+  end
+
+  // The clip radius limits the difference directly: min(lam, D + RCLIP) - D
+  // equals min(lam - D, RCLIP), also where D + RCLIP saturates.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_diff
+    dist_t                 lam;
+    logic signed [D_W+1:0] diff;
+    logic signed [D_W+1:0] over_clip;
+    logic                  ml;
+
+    assign lam = hold_phase_q0 ? hold_done_q0.lam[lane+LANES] : hold_done_q0.lam[lane];
+    assign ml = hold_phase_q0 ? hold_done_q0.ml_bits[lane+LANES] : hold_done_q0.ml_bits[lane];
+    assign diff = $signed({2'b00, lam}) - $signed({2'b00, hold_done_q0.d_ml});
+    assign over_clip = diff - $signed({2'b00, hold_done_q0.rclip});
+
+    always_ff @(posedge clk) begin
+      if (hold_valid_q0) begin
+        if (diff < 0) begin
+          lane_delta_q1[lane] <= '0;
+        end else if (hold_ctl_q0.fixed && over_clip > 0) begin
+          lane_delta_q1[lane] <= hold_done_q0.rclip;
+        end else begin
+          lane_delta_q1[lane] <= diff[D_W-1:0];
+        end
+        lane_reached_q1[lane] <= (lam != DMAX);
+        lane_ml_q1[lane] <= ml;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_valid_q0) begin
+      half_ctl_q1  <= hold_ctl_q0;
+      half_meta_q1 <= hold_meta_q0;
+    end
+  end
+
+  // PARTIAL PRODUCTS
+  logic                              half_valid_q2;
+  half_ctl_t                         half_ctl_q2;
+  rec_meta_t                         half_meta_q2;
+  logic      [LANES-1:0][PART_W-1:0] lane_prod_lo_q2;
+  logic      [LANES-1:0][PART_W-1:0] lane_prod_hi_q2;
+  logic      [LANES-1:0]             lane_nonzero_q2;
+  logic      [LANES-1:0]             lane_reached_q2;
+  logic      [LANES-1:0]             lane_ml_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q2 <= 1'b0;
+    end else begin
+      half_valid_q2 <= half_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_valid_q1) begin
+      half_ctl_q2  <= half_ctl_q1;
+      half_meta_q2 <= half_meta_q1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_prod_lo_q2[lane] <= PART_W'(lane_delta_q1[lane][HALF_D_W-1:0]) * PART_W'(half_ctl_q1.invn);
+        lane_prod_hi_q2[lane] <= PART_W'(lane_delta_q1[lane][D_W-1:HALF_D_W]) * PART_W'(half_ctl_q1.invn);
+        lane_nonzero_q2[lane] <= |lane_delta_q1[lane];
+      end
+      lane_reached_q2 <= lane_reached_q1;
+      lane_ml_q2 <= lane_ml_q1;
+    end
+  end
+
+  // FULL PRODUCT
+  logic                              half_valid_q3;
+  half_ctl_t                         half_ctl_q3;
+  rec_meta_t                         half_meta_q3;
+  logic      [LANES-1:0][PROD_W-1:0] lane_prod_q3;
+  logic      [LANES-1:0]             lane_nonzero_q3;
+  logic      [LANES-1:0]             lane_reached_q3;
+  logic      [LANES-1:0]             lane_ml_q3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q3 <= 1'b0;
+    end else begin
+      half_valid_q3 <= half_valid_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_valid_q2) begin
+      half_ctl_q3  <= half_ctl_q2;
+      half_meta_q3 <= half_meta_q2;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_prod_q3[lane] <= PROD_W'(lane_prod_lo_q2[lane])
+                            + (PROD_W'(lane_prod_hi_q2[lane]) << HALF_D_W);
+      end
+      lane_nonzero_q3 <= lane_nonzero_q2;
+      lane_reached_q3 <= lane_reached_q2;
+      lane_ml_q3 <= lane_ml_q2;
+    end
+  end
+
+  // SCALE SHIFT
+  // The product is shifted by LSH - 1 and saturated to 8 bits. Rounding then
+  // adds one and drops a bit, which equals adding 2^(LSH-1) before an LSH shift.
+  logic                               half_valid_q4;
+  // The last lane stage needs only part of the carried control
+  /* verilator lint_off UNUSEDSIGNAL */
+  half_ctl_t                          half_ctl_q4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rec_meta_t                          half_meta_q4;
+  logic        [LANES-1:0][LLR_W-1:0] lane_scaled_q4;
+  logic        [LANES-1:0]            lane_nonzero_q4;
+  logic        [LANES-1:0]            lane_reached_q4;
+  logic        [LANES-1:0]            lane_ml_q4;
+  logic signed [LSH_W-1:0]            scale_shift;
+  logic                               scale_shift_out;
+
+  assign scale_shift = half_ctl_q3.lsh - LSH_W'(1);
+  assign scale_shift_out = (scale_shift > $signed(LSH_W'((1 << SHIFT_W) - 1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q4 <= 1'b0;
+    end else begin
+      half_valid_q4 <= half_valid_q3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_valid_q3) begin
+      half_ctl_q4  <= half_ctl_q3;
+      half_meta_q4 <= half_meta_q3;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [PROD_W-1:0] shifted;
+        shifted = scale_shift_out ? '0 : (lane_prod_q3[lane] >> scale_shift[SHIFT_W-1:0]);
+        lane_scaled_q4[lane] <= (|shifted[PROD_W-1:LLR_W]) ? '1 : shifted[LLR_W-1:0];
+      end
+      lane_nonzero_q4 <= lane_nonzero_q3;
+      lane_reached_q4 <= lane_reached_q3;
+      lane_ml_q4 <= lane_ml_q3;
+    end
+  end
+
+  // MAGNITUDE AND SIGN
+  logic                  half_valid_q5;
+  logic                  half_phase_q5;
+  rec_meta_t             half_meta_q5;
+  llr_t      [LANES-1:0] lane_llr_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q5 <= 1'b0;
+    end else begin
+      half_valid_q5 <= half_valid_q4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_valid_q4) begin
+      half_phase_q5 <= half_ctl_q4.phase;
+      half_meta_q5  <= half_meta_q4;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [  LLR_W:0] rounded;
+        logic [MAG_W-1:0] mag;
+        rounded = ({1'b0, lane_scaled_q4[lane]} + (LLR_W + 1)'(1)) >> 1;
+        if (half_ctl_q4.erased) begin
+          mag = '0;
+        end else if (!lane_reached_q4[lane]) begin
+          mag = half_ctl_q4.clip;
+        end else if (!lane_nonzero_q4[lane]) begin
+          mag = '0;
+        end else if (half_ctl_q4.lsh < 1) begin
+          mag = half_ctl_q4.clip;
+        end else if (rounded > (LLR_W + 1)'(half_ctl_q4.clip)) begin
+          mag = half_ctl_q4.clip;
+        end else if (rounded == '0) begin
+          mag = MAG_W'(1);
+        end else begin
+          mag = rounded[MAG_W-1:0];
+        end
+        lane_llr_q5[lane] <= lane_ml_q4[lane] ? -$signed({1'b0, mag}) : $signed({1'b0, mag});
+      end
+    end
+  end
+
+  // RECORD
+  // The first half waits one cycle here and meets the second at the output.
+  llr_t [LANES-1:0] low_llr_q6;
+  llr_t [MAX_BITS-1:0] level_llr;
+  llr_t [MAX_BITS-1:0] out_llr;
+  logic record_ready;
+
+  always_ff @(posedge clk) begin
+    if (half_valid_q5 && !half_phase_q5) begin
+      low_llr_q6 <= lane_llr_q5;
+    end
+  end
+
+  assign level_llr = {lane_llr_q5, low_llr_q6};
+  assign record_ready = half_valid_q5 && half_phase_q5;
+
+  // Original layer l = order[k] takes level k's bits; qm and L pick the source
+  always_comb begin
+    out_llr = '0;
+    for (int out_bit = 0; out_bit < MAX_BITS; out_bit++) begin
+      for (int half_qm = 1; half_qm <= MAX_LAYERS; half_qm++) begin
+        for (int level = 0; level < MAX_LAYERS; level++) begin
+          if ((half_meta_q5.qm == 4'(2 * half_qm))
+              && (out_bit / (2 * half_qm) < MAX_LAYERS)
+              && (level * 2 * half_qm + out_bit % (2 * half_qm) < MAX_BITS)
+              && (level < int'(half_meta_q5.layers))
+              && (out_bit / (2 * half_qm) < int'(half_meta_q5.layers))
+              && (int'(half_meta_q5.order[level]) == out_bit / (2 * half_qm))) begin
+            out_llr[out_bit] = level_llr[level*2*half_qm+out_bit%(2*half_qm)];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_rob_valid <= 1'b0;
+    end else begin
+      llr_rob_valid <= record_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_ready) begin
+      llr_rob_rec.slot <= half_meta_q5.slot;
+      llr_rob_rec.llr <= out_llr;
+      llr_rob_rec.nbytes <= re_bytes(half_meta_q5.layers, half_meta_q5.qm);
+      llr_rob_rec.last_in_alloc <= half_meta_q5.last_in_alloc;
+      llr_rob_rec.stat_en <= half_meta_q5.stat_en;
+      llr_rob_rec.stat <= half_meta_q5.stat;
+    end
+  end
+
 endmodule

@@ -1,0 +1,116 @@
+// Assertions on the completion arbiter and the LLR records.
+module hsd_llr_chk
+  import hsd_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic      [NUM_ENGINES-1:0] engine_llr_valid,
+    input logic      [NUM_ENGINES-1:0] llr_engine_ready,
+    input eng_done_t [NUM_ENGINES-1:0] engine_llr_done,
+    input logic                        dispatch_llr_erase_valid,
+    input logic                        llr_dispatch_erase_ready,
+    input re_tag_t                     dispatch_llr_erase_tag,
+    input logic                        llr_rob_valid,
+    input rob_rec_t                    llr_rob_rec,
+    input logic                        llr_dispatch_credit_valid,
+    input logic                        arb_take
+);
+
+  // Failed assertions, read by the unit testbench
+  int unsigned failures;
+
+  initial failures = 0;
+
+  function automatic void fail(string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  // A requester is served within two cycles per requester ahead of it
+  localparam int unsigned MAX_WAIT = 2 * (NUM_ENGINES + 1) + 1;
+
+  logic [NUM_ENGINES:0] request;
+  logic [NUM_ENGINES:0] grant;
+
+  assign request = {dispatch_llr_erase_valid, engine_llr_valid};
+  assign grant   = {llr_dispatch_erase_ready, llr_engine_ready};
+
+  // ARBITER
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  else fail("a_one_grant");
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
+  else fail("a_grant_requested");
+
+  a_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_take |=> !arb_take)
+  else fail("a_take_spacing");
+
+  for (genvar req = 0; req <= NUM_ENGINES; req++) begin : g_req
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request[req] && !grant[req] |=> request[req])
+    else fail("a_request_held");
+
+    a_request_served :
+    assert property (@(posedge clk) disable iff (!rst_n) request[req] |-> ##[0:MAX_WAIT] grant[req])
+    else fail("a_request_served");
+  end
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    a_done_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        engine_llr_valid[engine] && !llr_engine_ready[engine]
+        |=> $stable(
+        engine_llr_done[engine]
+    ))
+    else fail("a_done_stable");
+  end
+
+  a_erase_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dispatch_llr_erase_valid && !llr_dispatch_erase_ready |=> $stable(
+      dispatch_llr_erase_tag
+  ))
+  else fail("a_erase_stable");
+
+  // RECORDS
+  a_record_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_rob_valid |=> !llr_rob_valid)
+  else fail("a_record_spacing");
+
+  a_record_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_rob_valid |-> llr_rob_rec.nbytes inside {[6'd2 : 6'd32]})
+  else fail("a_record_bytes");
+
+  for (genvar byte_index = 0; byte_index < MAX_BITS; byte_index++) begin : g_byte
+    a_no_minus_128 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        llr_rob_valid |-> llr_rob_rec.llr[byte_index*LLR_W+:LLR_W] != 8'h80)
+    else fail("a_no_minus_128");
+  end
+
+  a_erased_no_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_dispatch_erase_ready |=> !llr_dispatch_credit_valid)
+  else fail("a_erased_no_credit");
+
+endmodule
+
+bind hsd_llr hsd_llr_chk u_hsd_llr_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .engine_llr_valid         (engine_llr_valid),
+    .llr_engine_ready         (llr_engine_ready),
+    .engine_llr_done          (engine_llr_done),
+    .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
+    .llr_dispatch_erase_ready (llr_dispatch_erase_ready),
+    .dispatch_llr_erase_tag   (dispatch_llr_erase_tag),
+    .llr_rob_valid            (llr_rob_valid),
+    .llr_rob_rec              (llr_rob_rec),
+    .llr_dispatch_credit_valid(llr_dispatch_credit_valid),
+    .arb_take                 (arb_take)
+);

@@ -1,0 +1,354 @@
+import random
+from types import SimpleNamespace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import hsd_model as model
+import hsd_pack as hp
+
+NUM_ENGINES = hp.param("NUM_ENGINES")
+MAX_BITS = hp.param("MAX_BITS")
+DONE_W = hp.width("eng_done_t")
+DMAX = (1 << 32) - 1
+NODE_LIMIT = (1 << 18) - 1
+QMS = (2, 4, 6, 8)
+
+
+# STIMULUS
+
+
+def random_lam(rng, d_ml, invn, lsh):
+    kind = rng.random()
+    if kind < 0.12:
+        return DMAX
+    if kind < 0.22:
+        return d_ml
+    if kind < 0.35:
+        delta = rng.randint(1, 4)
+    elif kind < 0.55 and 1 <= lsh < 60:
+        # Close to a rounding boundary of the scaled value
+        step = 1 << (lsh - 1)
+        target = rng.randint(0, 300) * step
+        delta = max(1, target // max(invn, 1) + rng.randint(-2, 2))
+    elif kind < 0.8:
+        delta = rng.randint(1, 1 << rng.randint(1, 24))
+    else:
+        delta = rng.randint(1, DMAX)
+    return min(DMAX, d_ml + delta)
+
+
+def random_done(rng, seq, erased=False):
+    done = hp.zero("eng_done_t")
+    tag = done["tag"]
+    cfg = tag["cfg"]
+    layers = rng.randint(1, 4)
+    qm = rng.choice(QMS)
+    cfg.update(
+        layers=layers,
+        qm=qm,
+        radius_mode=rng.randint(0, 1),
+        unlimited=int(rng.random() < 0.2),
+        stat_en=rng.randint(0, 1),
+        frac=rng.randint(0, 3),
+        avg=rng.randint(layers, 512),
+        clip=rng.randint(1, 127),
+    )
+    cfg["cap"] = rng.randint(cfg["avg"], 512)
+    tag.update(
+        seq=seq,
+        alloc=rng.randint(0, 15),
+        grp=rng.randint(0, 15),
+        index=rng.randint(0, 65535),
+        first_in_group=rng.randint(0, 1),
+        last_in_group=rng.randint(0, 1),
+        last_in_alloc=rng.randint(0, 1),
+        erased=int(erased),
+        arrival=rng.randint(0, (1 << 24) - 1),
+    )
+    if erased:
+        return done
+    order = list(range(layers))
+    rng.shuffle(order)
+    # Levels above L carry arbitrary values that the unit must ignore
+    order += [rng.randint(0, 3) for _ in range(4 - layers)]
+    lsh = rng.choice([rng.randint(-3, 0), rng.randint(1, 60), rng.randint(8, 40), rng.randint(8, 40)])
+    invn = rng.choice([rng.randint((1 << 16) + 1, 1 << 17), rng.randint(0, (1 << 18) - 1)])
+    d_ml = rng.choice([0, rng.randint(0, 1 << 12), rng.randint(0, 1 << 28), rng.randint(0, DMAX - 1)])
+    grant = rng.randint(layers, 512) if not cfg["unlimited"] else NODE_LIMIT
+    done.update(
+        order=order,
+        zdiag=rng.randint(0, 15) if rng.random() < 0.3 else 0,
+        nodes=rng.randint(layers - 1, grant),
+        grant=grant,
+        exh=rng.randint(0, 1),
+        capl=rng.randint(0, 1),
+        cut=rng.randint(0, 1),
+        nlim=rng.randint(0, 1),
+        done=rng.randint(0, 1),
+        d_ml=d_ml,
+        ml_bits=rng.getrandbits(32),
+        lam=[random_lam(rng, d_ml, invn, lsh) for _ in range(MAX_BITS)],
+        invn=invn,
+        lsh=lsh,
+        rclip=rng.choice([rng.randint(0, 1 << 16), rng.randint(0, DMAX)]),
+    )
+    return done
+
+
+# EXPECTED RECORD
+
+
+def expected_record(done):
+    tag = done["tag"]
+    cfg = tag["cfg"]
+    layers, qm = cfg["layers"], cfg["qm"]
+    count = layers * qm
+    if tag["erased"]:
+        llr = [0] * count
+    else:
+        qr = SimpleNamespace(layers=layers, order=done["order"][:layers])
+        rot = SimpleNamespace(rclip=done["rclip"], invn=done["invn"], lsh=done["lsh"])
+        res = SimpleNamespace(
+            lam=done["lam"], d_ml=done["d_ml"], ml_bits=[(done["ml_bits"] >> b) & 1 for b in range(MAX_BITS)]
+        )
+        llr = model.llrs(qr, rot, res, qm, cfg["clip"], cfg["radius_mode"])
+    zdiag = any((done["zdiag"] >> level) & 1 for level in range(layers))
+    stat = dict(
+        index=tag["index"],
+        rsvd=0,
+        done=done["done"],
+        nlim=done["nlim"],
+        zdiag=int(zdiag),
+        erased=tag["erased"],
+        cut=done["cut"],
+        capl=done["capl"],
+        exh=done["exh"],
+        alloc=tag["alloc"],
+        grant=done["grant"],
+        nodes=done["nodes"],
+    )
+    return dict(
+        slot=tag["seq"] % 512,
+        llr=llr,
+        nbytes=count,
+        last_in_alloc=tag["last_in_alloc"],
+        stat_en=cfg["stat_en"],
+        stat=stat,
+    )
+
+
+def record_bytes(rec):
+    return [((rec["llr"] >> (8 * i)) & 0xFF) for i in range(MAX_BITS)]
+
+
+def signed8(value):
+    return value - 256 if value & 0x80 else value
+
+
+# TESTBENCH
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.queues = [[] for _ in range(NUM_ENGINES + 1)]  # last one is the erasure path
+        self.expected = {}
+        self.credits = []
+        self.records = 0
+        self.credit_seen = 0
+        self.accepts = []
+        self.wait = [0] * (NUM_ENGINES + 1)
+        self.max_wait = 0
+        self.errors = []
+        self.valid_prob = 1.0
+
+    async def reset(self):
+        dut = self.dut
+        dut.engine_llr_valid.value = 0
+        dut.engine_llr_done.value = 0
+        dut.dispatch_llr_erase_valid.value = 0
+        dut.dispatch_llr_erase_tag.value = 0
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    def add(self, requester, done):
+        self.queues[requester].append(done)
+        self.expected[done["tag"]["seq"] % 512] = done
+
+    def pending(self):
+        return any(self.queues)
+
+    async def drive(self):
+        dut = self.dut
+        offered = [False] * (NUM_ENGINES + 1)
+        while True:
+            valid = 0
+            word = 0
+            for req in range(NUM_ENGINES):
+                if self.queues[req] and (offered[req] or self.rng.random() < self.valid_prob):
+                    offered[req] = True
+                    valid |= 1 << req
+                    word |= hp.pack("eng_done_t", self.queues[req][0]) << (req * DONE_W)
+            erase = 0
+            if self.queues[NUM_ENGINES] and (offered[NUM_ENGINES] or self.rng.random() < self.valid_prob):
+                offered[NUM_ENGINES] = True
+                erase = 1
+                dut.dispatch_llr_erase_tag.value = hp.pack("re_tag_t", self.queues[NUM_ENGINES][0]["tag"])
+            dut.engine_llr_valid.value = valid
+            dut.engine_llr_done.value = word
+            dut.dispatch_llr_erase_valid.value = erase
+            await ReadOnly()
+            ready = int(dut.llr_engine_ready.value) | (int(dut.llr_dispatch_erase_ready.value) << NUM_ENGINES)
+            request = valid | (erase << NUM_ENGINES)
+            if ready & ~request:
+                self.errors.append("ready without a request")
+            if ready & (ready - 1):
+                self.errors.append("more than one completion taken")
+            for req in range(NUM_ENGINES + 1):
+                if (request >> req) & 1:
+                    if (ready >> req) & 1:
+                        done = self.queues[req].pop(0)
+                        offered[req] = False
+                        self.accepts.append(done)
+                        if req < NUM_ENGINES:
+                            self.credits.append(done)
+                        self.wait[req] = 0
+                    else:
+                        self.wait[req] += 1
+                        self.max_wait = max(self.max_wait, self.wait[req])
+            await RisingEdge(dut.clk)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.llr_rob_valid.value):
+                self.check_record(hp.unpack("rob_rec_t", dut.llr_rob_rec.value))
+            if int(dut.llr_dispatch_credit_valid.value):
+                self.check_credit(hp.unpack("pool_credit_t", dut.llr_dispatch_credit.value))
+
+    def check_record(self, rec):
+        slot = rec["slot"]
+        if slot not in self.expected:
+            self.errors.append(f"record for unknown slot {slot}")
+            return
+        done = self.expected.pop(slot)
+        exp = expected_record(done)
+        got_bytes = [signed8(b) for b in record_bytes(rec)][: exp["nbytes"]]
+        if got_bytes != exp["llr"]:
+            self.errors.append(f"slot {slot}: LLRs {got_bytes} expected {exp['llr']}")
+        for name in ("nbytes", "last_in_alloc", "stat_en", "stat"):
+            if rec[name] != exp[name]:
+                self.errors.append(f"slot {slot}: {name} {rec[name]} expected {exp[name]}")
+        self.records += 1
+
+    def check_credit(self, credit):
+        if not self.credits:
+            self.errors.append("credit without an engine completion")
+            return
+        done = self.credits.pop(0)
+        exp = dict(
+            unlimited=done["tag"]["cfg"]["unlimited"],
+            avg=done["tag"]["cfg"]["avg"],
+            grant=done["grant"],
+            nodes=done["nodes"],
+        )
+        if credit != exp:
+            self.errors.append(f"credit {credit} expected {exp}")
+        self.credit_seen += 1
+
+    async def drain(self, limit=20000):
+        for _ in range(limit):
+            if not self.pending() and not self.expected:
+                break
+            await RisingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, 12)
+        assert not self.errors, "\n".join(self.errors[:20])
+        failures = int(self.dut.u_hsd_llr_chk.failures.value) - self.failures_before
+        assert failures == 0, f"{failures} assertion failures"
+        assert not self.expected, f"{len(self.expected)} records never came"
+        assert not self.credits, f"{len(self.credits)} credits never came"
+
+
+async def start(dut, seed):
+    cocotb.start_soon(Clock(dut.clk, 2.604, unit="ns").start())
+    bench = Bench(dut, seed)
+    await bench.reset()
+    cocotb.start_soon(bench.drive())
+    cocotb.start_soon(bench.monitor())
+    bench.failures_before = int(dut.u_hsd_llr_chk.failures.value)
+    return bench
+
+
+@cocotb.test()
+async def random_completions(dut):
+    """Random completions from every engine and erasures against the model's LLRs."""
+    bench = await start(dut, 11)
+    bench.valid_prob = 0.1
+    seq = 0
+    for _ in range(1500):
+        erased = bench.rng.random() < 0.08
+        requester = NUM_ENGINES if erased else bench.rng.randrange(NUM_ENGINES)
+        bench.add(requester, random_done(bench.rng, seq, erased))
+        seq = (seq + 1) % (1 << 16)
+        if seq % 512 == 0:
+            await bench.drain()
+    await bench.drain()
+    dut._log.info(f"{bench.records} records, {bench.credit_seen} credits checked")
+    assert bench.records == 1500
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Every requester always valid: one completion every two cycles, round robin."""
+    bench = await start(dut, 23)
+    seq = 0
+    per_requester = 20
+    for _ in range(per_requester):
+        for requester in range(NUM_ENGINES + 1):
+            bench.add(requester, random_done(bench.rng, seq, requester == NUM_ENGINES))
+            seq += 1
+    await RisingEdge(dut.clk)
+    first = len(bench.accepts)
+    await ClockCycles(dut.clk, 200)
+    taken = len(bench.accepts) - first
+    await bench.drain()
+    total = per_requester * (NUM_ENGINES + 1)
+    dut._log.info(f"{taken} completions in 200 cycles, longest wait {bench.max_wait} cycles")
+    assert taken == 100, f"{taken} completions in 200 cycles"
+    assert bench.max_wait <= 2 * (NUM_ENGINES + 1), f"a requester waited {bench.max_wait} cycles"
+    assert bench.records == total
+
+
+@cocotb.test()
+async def corner_values(dut):
+    """Ties, one-step LLRs, unreached bits, LSH below one and saturated distances."""
+    bench = await start(dut, 37)
+    rng = bench.rng
+    cases = []
+    for lsh, invn, d_ml, deltas, radius, rclip in (
+        (20, 1 << 17, 1000, [0, 1, 2, 3, 4, 5, 1 << 20, DMAX], 0, 0),
+        (0, 1 << 17, 5, [0, 1, 7, DMAX], 0, 0),
+        (-3, 99999, 0, [0, 1, DMAX, 12], 1, 4),
+        (57, (1 << 18) - 1, DMAX - 10, [0, 1, 10, DMAX], 1, DMAX),
+        (1, 1, 0, [1, 2, 3, 253, 254, 255, 256, 1 << 31], 0, 0),
+        (12, 65537, 100, [4096 * k for k in range(8)], 1, 20000),
+        (30, 70000, 0, [DMAX, DMAX - 1, 1 << 31, 1 << 30], 1, 0),
+    ):
+        done = random_done(rng, len(cases))
+        cfg = done["tag"]["cfg"]
+        cfg.update(layers=4, qm=8, radius_mode=radius, clip=rng.choice([1, 64, 127]))
+        done["order"] = [2, 0, 3, 1]
+        lam = [min(DMAX, d_ml + deltas[b % len(deltas)]) for b in range(MAX_BITS)]
+        done.update(lsh=lsh, invn=invn, d_ml=d_ml, lam=lam, rclip=rclip)
+        cases.append(done)
+    for index, done in enumerate(cases):
+        bench.add(index % NUM_ENGINES, done)
+    await bench.drain()
+    assert bench.records == len(cases)
