@@ -8,7 +8,7 @@ RTL_F := rtl/hsd.f
 SIM_F := dv/sim.f
 KNOWN := dv/known_failures.txt
 
-UNIT_TESTS := alloc_ctrl ingest qr rotate engine llr
+UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review
 
 .PHONY: all lint test elab measure model-test clean

@@ -57,7 +57,7 @@ Dispatcher and budget pool  ``hsd_dispatch``  1         pool registers
 Search engine               ``hsd_engine``    16        four contexts in flops
 Leaf processor              ``hsd_leaf``      16        inside each engine
 LLR unit                    ``hsd_llr``       1         pipeline registers
-Reorder buffer              ``hsd_rob``       1         2 x 256 x 256 and 2 x 256 x 64 single-port RAMs
+Reorder buffer              ``hsd_rob``       1         2 x 256 x 256 and 2 x 256 x 128 single-port RAMs
 Egress                      ``hsd_egress``    1         one partial beat
 =========================== ================= ========= =======================================
 

@@ -5,6 +5,9 @@ hsd_ram_1r1w.sv
 hsd_alloc_ctrl.sv
 hsd_ingest.sv
 hsd_qr.sv
+hsd_rotate_slice.sv
+hsd_rotate_sqdist.sv
+hsd_rotate_recip.sv
 hsd_rotate.sv
 hsd_rstore.sv
 hsd_dispatch.sv

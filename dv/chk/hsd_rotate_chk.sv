@@ -1,0 +1,132 @@
+// Handshake and group-queue assertions for rotation.
+module hsd_rotate_chk
+  import hsd_pkg::*;
+#(
+    parameter int unsigned GROUP_DEPTH = 4,
+    localparam int unsigned PTR_W = $clog2(GROUP_DEPTH)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               ingest_rotate_valid,
+    input logic               rotate_ingest_ready,
+    input rx_re_t             ingest_rotate_re,
+    input logic               qr_rotate_valid,
+    input logic               rotate_qr_ready,
+    input qr_out_t            qr_rotate_group,
+    input logic               rotate_dispatch_valid,
+    input logic               dispatch_rotate_ready,
+    input rot_out_t           rotate_dispatch_re,
+    input logic               re_needs_grp,
+    input logic     [PTR_W:0] grp_wr_ptr_q,
+    input logic     [PTR_W:0] grp_use_ptr_q,
+    input logic     [PTR_W:0] grp_rd_ptr_q,
+    input logic               grp_release
+);
+
+  logic ingest_fire;
+  logic qr_fire;
+  logic [PTR_W:0] held;
+  logic [PTR_W:0] in_use;
+  logic [GRP_W-1:0] grp_id_q[GROUP_DEPTH];
+  logic [2:0] grp_layers_q[GROUP_DEPTH];
+  logic [GRP_W-1:0] use_grp_id;
+  logic [2:0] use_grp_layers;
+
+  assign ingest_fire = ingest_rotate_valid && rotate_ingest_ready;
+  assign qr_fire = qr_rotate_valid && rotate_qr_ready;
+  assign held = grp_wr_ptr_q - grp_rd_ptr_q;
+  assign in_use = grp_use_ptr_q - grp_rd_ptr_q;
+
+  // Shadow of the group number and layers of every queue entry
+  always_ff @(posedge clk) begin
+    if (qr_fire) begin
+      grp_id_q[grp_wr_ptr_q[PTR_W-1:0]] <= qr_rotate_group.rent.grp;
+      grp_layers_q[grp_wr_ptr_q[PTR_W-1:0]] <= qr_rotate_group.rent.layers;
+    end
+  end
+
+  assign use_grp_id = grp_id_q[grp_use_ptr_q[PTR_W-1:0]];
+  assign use_grp_layers = grp_layers_q[grp_use_ptr_q[PTR_W-1:0]];
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HANDSHAKES
+  re_held_until_ready :
+  assert property (ingest_rotate_valid && !rotate_ingest_ready |=> ingest_rotate_valid && $stable(
+      ingest_rotate_re
+  ));
+
+  group_held_until_ready :
+  assert property (qr_rotate_valid && !rotate_qr_ready |=> qr_rotate_valid && $stable(
+      qr_rotate_group
+  ));
+
+  out_held_until_ready :
+  assert property (rotate_dispatch_valid && !dispatch_rotate_ready |=> rotate_dispatch_valid
+                   && $stable(
+      rotate_dispatch_re
+  ));
+
+  // Checked outside the disable so that reset itself is covered.
+  nothing_accepted_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rotate_ingest_ready && !rotate_qr_ready
+                   && !rotate_dispatch_valid);
+
+  // GROUP MATCH
+  re_matches_group :
+  assert property (ingest_fire && re_needs_grp |-> ingest_rotate_re.tag.grp == use_grp_id);
+
+  re_layers_match_group :
+  assert property (ingest_fire && !ingest_rotate_re.tag.erased
+                   |-> ingest_rotate_re.tag.cfg.layers == use_grp_layers);
+
+  re_waits_for_group :
+  assert property (ingest_fire && re_needs_grp |-> grp_use_ptr_q != grp_wr_ptr_q);
+
+  // GROUP QUEUE
+  queue_bound :
+  assert property (held <= (PTR_W + 1)'(GROUP_DEPTH));
+
+  in_use_within_held :
+  assert property (in_use <= held);
+
+  no_push_when_full :
+  assert property (qr_fire |-> held < (PTR_W + 1)'(GROUP_DEPTH));
+
+  no_release_when_unused :
+  assert property (grp_release |-> in_use != '0);
+
+  queue_full_cover :
+  cover property (held == (PTR_W + 1)'(GROUP_DEPTH));
+
+  out_stall_cover :
+  cover property (rotate_dispatch_valid && !dispatch_rotate_ready);
+
+  erased_bypass_cover :
+  cover property (ingest_fire && !re_needs_grp && grp_use_ptr_q == grp_wr_ptr_q);
+
+endmodule
+
+bind hsd_rotate hsd_rotate_chk #(
+    .GROUP_DEPTH(GROUP_DEPTH)
+) u_rotate_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ingest_rotate_valid  (ingest_rotate_valid),
+    .rotate_ingest_ready  (rotate_ingest_ready),
+    .ingest_rotate_re     (ingest_rotate_re),
+    .qr_rotate_valid      (qr_rotate_valid),
+    .rotate_qr_ready      (rotate_qr_ready),
+    .qr_rotate_group      (qr_rotate_group),
+    .rotate_dispatch_valid(rotate_dispatch_valid),
+    .dispatch_rotate_ready(dispatch_rotate_ready),
+    .rotate_dispatch_re   (rotate_dispatch_re),
+    .re_needs_grp         (re_needs_grp),
+    .grp_wr_ptr_q         (grp_wr_ptr_q),
+    .grp_use_ptr_q        (grp_use_ptr_q),
+    .grp_rd_ptr_q         (grp_rd_ptr_q),
+    .grp_release          (grp_release)
+);

@@ -1,0 +1,418 @@
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import hsd_model as model
+import hsd_pack as hp
+from hsd_channel import noise_variance, random_channel, random_symbols, received
+
+PERIOD_NS = 2.604
+MAX_LAYERS = hp.param("MAX_LAYERS")
+NUM_ANT = hp.param("NUM_ANT")
+GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
+QMS = (2, 4, 6, 8)
+LATENCY_MAX = 16
+RATE_CYCLES = 2
+
+
+# STIMULUS
+
+
+@dataclass
+class Group:
+    grp: int
+    layers: int
+    qm: int
+    qr: object = None
+    value: dict = None
+    res: list = field(default_factory=list)
+
+
+@dataclass
+class Re:
+    value: dict
+    expected: dict
+    accepted: int = -1
+    waited: int = 0
+
+
+def rand_signed(rng, width):
+    return rng.randint(-(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def random_h(rng, nrng, layers, qm):
+    scale = rng.choice([2048.0, 2048.0, 600.0, 40.0, 9000.0, 40000.0])
+    H = random_channel(nrng, layers, qm, scale)
+    kind = rng.random()
+    if kind < 0.12 and layers > 1:
+        # Two equal columns make a zero diagonal in the later of the two
+        src, dst = rng.sample(range(layers), 2)
+        for a in range(NUM_ANT):
+            H[a][dst] = H[a][src]
+    elif kind < 0.22:
+        col = rng.randrange(layers)
+        for a in range(NUM_ANT):
+            H[a][col] = (0, 0)
+    elif kind < 0.25:
+        H = [[(0, 0)] * layers for _ in range(NUM_ANT)]
+    return H
+
+
+def group_value(rng, grp, qr, junk):
+    """QR output record; with junk, the parts that rotation must ignore are random."""
+    size = qr.layers
+
+    def filler(width):
+        return rand_signed(rng, width) if junk else 0
+
+    value = hp.zero("qr_out_t")
+    rent = value["rent"]
+    rent["grp"] = grp
+    rent["layers"] = size
+    rent["sh"] = qr.sh
+    rent["order"] = list(qr.order) + [rng.randrange(MAX_LAYERS) if junk else 0 for _ in range(MAX_LAYERS - size)]
+    rent["zdiag"] = sum(1 << k for k, flag in enumerate(qr.zdiag) if flag)
+    for k in range(MAX_LAYERS):
+        for j in range(MAX_LAYERS):
+            if k < size and j < size and j >= k:
+                re, im = qr.R[k][j]
+                if j == k:
+                    im = filler(20)
+            else:
+                re, im = filler(20), filler(20)
+            rent["r"][k][j] = {"re": re, "im": im}
+        for a in range(NUM_ANT):
+            if k < size:
+                re, im = qr.W[k][a]
+            else:
+                re, im = filler(20), filler(20)
+            value["w"][k][a] = {"re": re, "im": im}
+    return value
+
+
+def random_nv(rng, layers):
+    kind = rng.random()
+    if kind < 0.5:
+        return model.nv_field(noise_variance(layers, 2048.0, rng.uniform(-5.0, 40.0)))
+    if kind < 0.6:
+        return rng.randrange(16) << 12
+    if kind < 0.7:
+        return rng.randrange(1, 8)
+    return rng.randrange(1 << 16)
+
+
+def random_y(rng, nrng, H, layers, qm, nv):
+    if rng.random() < 0.3:
+        return [(rand_signed(rng, 16), rand_signed(rng, 16)) for _ in range(NUM_ANT)]
+    sigma2 = model.nv_sigma2(nv)
+    return received(nrng, H, random_symbols(nrng, layers, qm), min(sigma2, 1e9))
+
+
+def re_value(rng, seq, grp, layers, qm, first, last, erased, y, nv):
+    value = hp.zero("rx_re_t")
+    tag = value["tag"]
+    cfg = tag["cfg"]
+    cfg.update(
+        layers=layers,
+        qm=qm,
+        radius_mode=rng.randint(0, 1),
+        unlimited=rng.randint(0, 1),
+        stat_en=rng.randint(0, 1),
+        frac=rng.randint(0, 3),
+        avg=rng.randint(layers, 512),
+        clip=rng.randint(1, 127),
+    )
+    cfg["cap"] = rng.randint(cfg["avg"], 512)
+    tag.update(
+        seq=seq & 0xFFFF,
+        alloc=rng.randrange(16),
+        grp=grp,
+        index=rng.randrange(1 << 16),
+        first_in_group=int(first),
+        last_in_group=int(last),
+        last_in_alloc=rng.randint(0, 1),
+        erased=int(erased),
+        arrival=rng.randrange(1 << 24),
+    )
+    value["y"] = [{"re": re, "im": im} for re, im in y]
+    value["nv"] = nv
+    return value
+
+
+def expected_out(group, re):
+    """Rotation output predicted by the reference model; erased REs leave only their tag."""
+    tag = re["tag"]
+    out = hp.zero("rot_out_t")
+    out["tag"] = tag
+    if tag["erased"]:
+        return out
+    cfg = tag["cfg"]
+    y = [(ant["re"], ant["im"]) for ant in re["y"]]
+    rot = model.rotate(group.qr, y, re["nv"], cfg["qm"], cfg["frac"], cfg["clip"])
+    for k in range(group.layers):
+        out["yh"][k] = {"re": rot.yh[k][0], "im": rot.yh[k][1]}
+        out["babai"][k] = {"i": rot.babai[k][0], "q": rot.babai[k][1]}
+        out["e"][k] = {"re": rot.e[k][0], "im": rot.e[k][1]}
+        out["ped"][k] = rot.ped[k]
+    out["invn"] = rot.invn
+    out["lsh"] = rot.lsh
+    out["rclip"] = rot.rclip
+    return out
+
+
+def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=None, erase_rate=0.0,
+                 stray_rate=0.0, junk_rate=0.5):
+    """Groups with their REs in input order; stray erased REs belong to groups that never got W."""
+    nrng = np.random.default_rng(rng.randrange(1 << 32))
+    groups = []
+    res = []
+    seq = 0
+    for number in range(num_groups):
+        size_l = layers or rng.randint(1, MAX_LAYERS)
+        size_q = qm or rng.choice(QMS)
+        H = random_h(rng, nrng, size_l, size_q)
+        group = Group(grp=number % GRP_ENTRIES, layers=size_l, qm=size_q)
+        group.qr = model.qr_group(H, size_l, rng.randint(0, 1))
+        group.value = group_value(rng, group.grp, group.qr, rng.random() < junk_rate)
+        groups.append(group)
+        if rng.random() < stray_rate:
+            for _ in range(rng.randint(1, 3)):
+                y = [(rand_signed(rng, 16), rand_signed(rng, 16)) for _ in range(NUM_ANT)]
+                value = re_value(rng, seq, rng.randrange(GRP_ENTRIES), size_l, size_q, False, False, True, y,
+                                 rng.randrange(1 << 16))
+                res.append(Re(value, expected_out(None, value)))
+                seq += 1
+        count = rng.choice(sizes)
+        for index in range(count):
+            nv = random_nv(rng, size_l)
+            y = random_y(rng, nrng, H, size_l, size_q, nv)
+            erased = rng.random() < erase_rate
+            value = re_value(rng, seq, group.grp, size_l, size_q, index == 0, index == count - 1, erased, y, nv)
+            res.append(Re(value, expected_out(group, value)))
+            seq += 1
+    return groups, res
+
+
+# HARNESS
+
+
+def diff_fields(expected, got, path="rot"):
+    if isinstance(expected, dict):
+        out = []
+        for name in expected:
+            out += diff_fields(expected[name], got[name], f"{path}.{name}")
+        return out
+    if isinstance(expected, list):
+        out = []
+        for index, (exp_item, got_item) in enumerate(zip(expected, got)):
+            out += diff_fields(exp_item, got_item, f"{path}[{index}]")
+        return out
+    return [] if expected == got else [f"{path}: expected {expected}, got {got}"]
+
+
+class Harness:
+    def __init__(self, dut, rng, in_gap=0.0, qr_gap=0.0, out_stall=0.0):
+        self.dut = dut
+        self.rng = rng
+        self.in_gap = in_gap
+        self.qr_gap = qr_gap
+        self.out_stall = out_stall
+        self.cycle = 0
+        self.pending = deque()
+        self.received = 0
+        self.latencies = []
+        self.out_cycles = []
+        self.errors = []
+
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(self._count())
+        dut.ingest_rotate_valid.value = 0
+        dut.qr_rotate_valid.value = 0
+        dut.dispatch_rotate_ready.value = 0
+        dut.ingest_rotate_re.value = 0
+        dut.qr_rotate_group.value = 0
+        await self.reset()
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await ReadOnly()
+            assert int(dut.rotate_ingest_ready.value) == 0, "RE ready in reset"
+            assert int(dut.rotate_qr_ready.value) == 0, "group ready in reset"
+            assert int(dut.rotate_dispatch_valid.value) == 0, "output valid in reset"
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def drive_groups(self, groups):
+        dut = self.dut
+        for group in groups:
+            while self.rng.random() < self.qr_gap:
+                dut.qr_rotate_valid.value = 0
+                await RisingEdge(dut.clk)
+            dut.qr_rotate_valid.value = 1
+            dut.qr_rotate_group.value = hp.pack("qr_out_t", group.value)
+            while True:
+                await ReadOnly()
+                fire = int(dut.rotate_qr_ready.value) == 1
+                await RisingEdge(dut.clk)
+                if fire:
+                    break
+        dut.qr_rotate_valid.value = 0
+
+    async def drive_res(self, res, spacing=0):
+        """Offers REs in order; with spacing, the next RE is offered that many cycles after the last offer."""
+        dut = self.dut
+        for re in res:
+            while spacing == 0 and self.rng.random() < self.in_gap:
+                dut.ingest_rotate_valid.value = 0
+                await RisingEdge(dut.clk)
+            dut.ingest_rotate_valid.value = 1
+            dut.ingest_rotate_re.value = hp.pack("rx_re_t", re.value)
+            offered = self.cycle
+            while True:
+                await ReadOnly()
+                fire = int(dut.rotate_ingest_ready.value) == 1
+                if fire:
+                    re.accepted = self.cycle
+                    re.waited = self.cycle - offered
+                    self.pending.append(re)
+                await RisingEdge(dut.clk)
+                if fire:
+                    break
+            dut.ingest_rotate_valid.value = 0
+            for _ in range(max(0, spacing - 1)):
+                await RisingEdge(dut.clk)
+        dut.ingest_rotate_valid.value = 0
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            dut.dispatch_rotate_ready.value = 0 if self.rng.random() < self.out_stall else 1
+            await ReadOnly()
+            if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
+                got = hp.unpack("rot_out_t", dut.rotate_dispatch_re.value.to_unsigned())
+                if not self.pending:
+                    self.errors.append(f"cycle {self.cycle}: output with no RE pending")
+                else:
+                    re = self.pending.popleft()
+                    diffs = diff_fields(re.expected, got)
+                    if diffs:
+                        self.errors.append(f"seq {re.value['tag']['seq']}: " + "; ".join(diffs[:6]))
+                    self.latencies.append(self.cycle - re.accepted)
+                    self.out_cycles.append(self.cycle)
+                self.received += 1
+            await RisingEdge(dut.clk)
+
+    async def wait_done(self, total, limit):
+        for _ in range(limit):
+            if self.received >= total:
+                break
+            await RisingEdge(self.dut.clk)
+        assert self.received == total, f"{self.received} of {total} REs left rotation"
+        assert not self.errors, f"{len(self.errors)} mismatches, first: " + " | ".join(self.errors[:4])
+
+
+# TESTS
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random groups and REs against the model, with backpressure on every port."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    groups, res = make_traffic(rng, 300, erase_rate=0.05, stray_rate=0.05)
+    harness = Harness(dut, rng, in_gap=0.3, qr_gap=0.5, out_stall=0.3)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+    dut._log.info("random traffic: %d groups, %d REs, latency %d to %d cycles", len(groups), len(res),
+                  min(harness.latencies), max(harness.latencies))
+
+
+@cocotb.test()
+async def modulations_and_layers(dut):
+    """Every layer count and modulation, with long groups and a stalling sink."""
+    rng = random.Random(cocotb.RANDOM_SEED + 1)
+    groups = []
+    res = []
+    for layers in range(1, MAX_LAYERS + 1):
+        for qm in QMS:
+            part_groups, part_res = make_traffic(rng, 6, sizes=(4, 6, 12), layers=layers, qm=qm)
+            groups += part_groups
+            res += part_res
+    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.5)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+
+
+@cocotb.test()
+async def rate_and_latency(dut):
+    """One RE every 2 cycles at 4 layers and 256-QAM is taken without a stall and leaves within 16 cycles."""
+    rng = random.Random(cocotb.RANDOM_SEED + 2)
+    for size in (4, 12):
+        groups, res = make_traffic(rng, 24, sizes=(size,), layers=4, qm=8, junk_rate=0.0)
+        harness = Harness(dut, rng)
+        await harness.start(clock=size == 4)
+        monitor = cocotb.start_soon(harness.monitor())
+        cocotb.start_soon(harness.drive_groups(groups))
+        # Let the first group reach rotation before the REs start
+        await ClockCycles(dut.clk, 4)
+        await harness.drive_res(res, spacing=RATE_CYCLES)
+        await harness.wait_done(len(res), 40 * len(res))
+        stalls = sum(1 for re in res if re.waited)
+        span = res[-1].accepted - res[0].accepted
+        gaps = {b - a for a, b in zip(harness.out_cycles, harness.out_cycles[1:])}
+        dut._log.info("group size %d: %d REs accepted in %d cycles, latency %d to %d, output gaps %s", size,
+                      len(res), span, min(harness.latencies), max(harness.latencies), sorted(gaps))
+        assert stalls == 0, f"{stalls} REs waited for rotation"
+        assert span == RATE_CYCLES * (len(res) - 1)
+        assert gaps == {RATE_CYCLES}, f"output spacing {sorted(gaps)}"
+        assert max(harness.latencies) <= LATENCY_MAX, f"latency {max(harness.latencies)}"
+        monitor.cancel()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic empties rotation, and an RE offered in the first cycle after it goes through."""
+    rng = random.Random(cocotb.RANDOM_SEED + 3)
+    groups, res = make_traffic(rng, 20)
+    harness = Harness(dut, rng, in_gap=0.2, qr_gap=0.3, out_stall=0.2)
+    await harness.start()
+    monitor = cocotb.start_soon(harness.monitor())
+    group_task = cocotb.start_soon(harness.drive_groups(groups))
+    re_task = cocotb.start_soon(harness.drive_res(res))
+    await ClockCycles(dut.clk, 60)
+    group_task.cancel()
+    re_task.cancel()
+    monitor.cancel()
+    dut.ingest_rotate_valid.value = 0
+    dut.qr_rotate_valid.value = 0
+    assert harness.received > 0 and harness.pending, "reset did not fall in mid-traffic"
+    await harness.reset(cycles=4)
+
+    # Fresh traffic offered from the first cycle after reset
+    groups, res = make_traffic(rng, 30, erase_rate=0.05)
+    after = Harness(dut, rng, in_gap=0.2, qr_gap=0.2, out_stall=0.2)
+    cocotb.start_soon(after._count())
+    cocotb.start_soon(after.monitor())
+    cocotb.start_soon(after.drive_groups(groups))
+    cocotb.start_soon(after.drive_res(res))
+    await after.wait_done(len(res), 40 * len(res))
