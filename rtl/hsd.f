@@ -11,6 +11,8 @@ hsd_rotate_recip.sv
 hsd_rotate.sv
 hsd_rstore.sv
 hsd_dispatch.sv
+hsd_engine_dim.sv
+hsd_engine_enum.sv
 hsd_leaf.sv
 hsd_engine.sv
 hsd_llr.sv
