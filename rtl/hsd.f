@@ -4,6 +4,9 @@ hsd_ram_sp.sv
 hsd_ram_1r1w.sv
 hsd_alloc_ctrl.sv
 hsd_ingest.sv
+hsd_qr_rsqrt_rom.sv
+hsd_qr_recip_rom.sv
+hsd_qr_diag.sv
 hsd_qr.sv
 hsd_rotate_slice.sv
 hsd_rotate_sqdist.sv

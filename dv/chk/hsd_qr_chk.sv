@@ -1,0 +1,115 @@
+// Handshake and conservation assertions for QR.
+module hsd_qr_chk
+  import hsd_pkg::*;
+#(
+    parameter int unsigned STEPS   = 70,
+    parameter int unsigned SPACING = 16
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ingest_qr_valid,
+    input logic                qr_ingest_ready,
+    input qr_in_t              ingest_qr_group,
+    input logic                qr_rstore_valid,
+    input logic                rstore_qr_ready,
+    input rentry_t             qr_rstore_entry,
+    input logic                qr_rotate_valid,
+    input logic                rotate_qr_ready,
+    input qr_out_t             qr_rotate_group,
+    input logic    [STEPS-1:0] step_q,
+    input logic                adv
+);
+
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned IN_FLIGHT_MAX = (STEPS + SPACING - 1) / SPACING + 1;
+
+  logic in_fire;
+  logic rstore_fire;
+  logic rotate_fire;
+  logic [COUNT_W-1:0] in_count_q;
+  logic [COUNT_W-1:0] rstore_count_q;
+  logic [COUNT_W-1:0] rotate_count_q;
+  logic busy;
+
+  assign in_fire = ingest_qr_valid && qr_ingest_ready;
+  assign rstore_fire = qr_rstore_valid && rstore_qr_ready;
+  assign rotate_fire = qr_rotate_valid && rotate_qr_ready;
+  assign busy = (|step_q) || qr_rstore_valid || qr_rotate_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_q     <= '0;
+      rstore_count_q <= '0;
+      rotate_count_q <= '0;
+    end else begin
+      in_count_q     <= in_count_q + COUNT_W'(in_fire);
+      rstore_count_q <= rstore_count_q + COUNT_W'(rstore_fire);
+      rotate_count_q <= rotate_count_q + COUNT_W'(rotate_fire);
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
+
+  // HANDSHAKES
+  group_held_until_ready :
+  assert property (ingest_qr_valid && !qr_ingest_ready |=> ingest_qr_valid && $stable(
+      ingest_qr_group
+  ));
+
+  entry_held_until_ready :
+  assert property (qr_rstore_valid && !rstore_qr_ready |=> qr_rstore_valid && $stable(
+      qr_rstore_entry
+  ));
+
+  rotate_held_until_ready :
+  assert property (qr_rotate_valid && !rotate_qr_ready |=> qr_rotate_valid && $stable(
+      qr_rotate_group
+  ));
+
+  // Both outputs carry the same result.
+  outputs_agree :
+  assert property (qr_rstore_valid && qr_rotate_valid |-> qr_rstore_entry == qr_rotate_group.rent);
+
+  // SPACING
+  accepts_spaced :
+  assert property (in_fire |=> !in_fire [* SPACING - 1]);
+
+  // CONSERVATION
+  no_result_invented :
+  assert property ((in_count_q - rstore_count_q) <= COUNT_W'(IN_FLIGHT_MAX)
+                   && (in_count_q - rotate_count_q) <= COUNT_W'(IN_FLIGHT_MAX));
+
+  idle_means_balanced :
+  assert property (!busy |-> in_count_q == rstore_count_q && in_count_q == rotate_count_q);
+
+  stall_only_when_full :
+  assert property (!adv |-> step_q[STEPS-1] && (qr_rstore_valid || qr_rotate_valid));
+
+  // Checked outside the disable so that reset itself is covered.
+  ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !qr_ingest_ready
+                   && !qr_rstore_valid && !qr_rotate_valid);
+
+endmodule
+
+bind hsd_qr hsd_qr_chk #(
+    .STEPS  (STEPS),
+    .SPACING(SPACING)
+) u_hsd_qr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ingest_qr_valid(ingest_qr_valid),
+    .qr_ingest_ready(qr_ingest_ready),
+    .ingest_qr_group(ingest_qr_group),
+    .qr_rstore_valid(qr_rstore_valid),
+    .rstore_qr_ready(rstore_qr_ready),
+    .qr_rstore_entry(qr_rstore_entry),
+    .qr_rotate_valid(qr_rotate_valid),
+    .rotate_qr_ready(rotate_qr_ready),
+    .qr_rotate_group(qr_rotate_group),
+    .step_q         (step_q),
+    .adv            (adv)
+);
