@@ -1,1 +1,11 @@
 -F rtl/hsd.f
+dv/chk/hsd_alloc_ctrl_chk.sv
+dv/chk/hsd_ingest_chk.sv
+dv/chk/hsd_qr_chk.sv
+dv/chk/hsd_rotate_chk.sv
+dv/chk/hsd_rstore_chk.sv
+dv/chk/hsd_dispatch_chk.sv
+dv/chk/hsd_engine_chk.sv
+dv/chk/hsd_llr_chk.sv
+dv/chk/hsd_rob_chk.sv
+dv/chk/hsd_egress_chk.sv

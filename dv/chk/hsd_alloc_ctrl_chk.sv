@@ -28,7 +28,7 @@ module hsd_alloc_ctrl_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
 
   // APB
   apb_access_follows_setup :

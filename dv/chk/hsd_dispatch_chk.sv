@@ -17,7 +17,20 @@ module hsd_dispatch_chk
     input logic      [     POOL_W-1:0] ctrl_dispatch_pool_max,
     input logic                        ctrl_dispatch_pool_load,
     input logic      [     POOL_W-1:0] dispatch_ctrl_pool_free,
-    input logic      [     POOL_W-1:0] dispatch_ctrl_pool_lent
+    input logic      [     POOL_W-1:0] dispatch_ctrl_pool_lent,
+    input logic                        ingest_cap_valid,
+    input budget_t                     ingest_cap,
+    input logic                        llr_dispatch_credit_valid,
+    input pool_credit_t                llr_dispatch_credit,
+    input logic                        s1_move,
+    input logic                        s1_erased,
+    input re_cfg_t                     s1_cfg,
+    input budget_t                     s1_limit_q,
+    input nodes_t                      grant,
+    input logic                        s2_valid_q,
+    input logic                        s2_erased,
+    input re_cfg_t                     s2_cfg,
+    input nodes_t                      s2_grant
 );
 
   // Failed assertions, read by the unit testbench
@@ -55,48 +68,48 @@ module hsd_dispatch_chk
   end
 
   a_pool_ceiling :
-  assert property (@(posedge clk) disable iff (!rst_n || ceiling_init_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1 || ceiling_init_q)
       {1'b0, dispatch_ctrl_pool_free} + {1'b0, dispatch_ctrl_pool_lent}
       <= {1'b0, ceiling_q})
   else fail("a_pool_ceiling");
 
   // LOAD BUS
   a_load_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dispatch_engine_load_valid))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) $onehot0(dispatch_engine_load_valid))
   else fail("a_load_one_hot");
 
   a_load_to_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       (dispatch_engine_load_valid & ~engine_dispatch_ready) == '0)
   else fail("a_load_to_ready");
 
   a_load_not_erased :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       loading |-> !dispatch_engine_load.rot.tag.erased)
   else fail("a_load_not_erased");
 
   a_grant_cap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       loading && !load_cfg.unlimited |-> dispatch_engine_load.grant <= nodes_t'(load_cfg.cap))
   else fail("a_grant_cap");
 
   a_grant_layers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       loading |-> dispatch_engine_load.grant >= nodes_t'(load_cfg.layers))
   else fail("a_grant_layers");
 
   a_grant_unlimited :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       loading && load_cfg.unlimited |-> dispatch_engine_load.grant == NODE_LIMIT)
   else fail("a_grant_unlimited");
 
   a_cap_eff :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       loading && !load_cfg.unlimited |-> dispatch_engine_load.cap_eff <= load_cfg.cap)
   else fail("a_cap_eff");
 
   a_erase_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       dispatch_llr_erase_valid && !llr_dispatch_erase_ready
       |=> dispatch_llr_erase_valid && $stable(
       dispatch_llr_erase_tag
@@ -129,22 +142,173 @@ module hsd_dispatch_chk
   end
 
   a_slot_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       taking |-> !reserved_q[take_slot] || (egress_dispatch_free && free_ptr_q == take_slot))
   else fail("a_slot_once");
 
   a_free_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       egress_dispatch_free |-> reserved_q[free_ptr_q])
   else fail("a_free_reserved");
 
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       rotate_dispatch_valid && !dispatch_rotate_ready
       |=> rotate_dispatch_valid && $stable(
       rotate_dispatch_re
   ))
   else fail("a_input_held");
+
+  // POOL ACCOUNTING
+  // Budgeted REs loaded but not yet credited, and the nodes they borrowed
+  localparam int unsigned CAP_MAX = 512;
+
+  function automatic logic [POOL_W-1:0] over_avg(input nodes_t value, input budget_t avg);
+    return (value > nodes_t'(avg)) ? POOL_W'(value - nodes_t'(avg)) : '0;
+  endfunction
+
+  logic              load_budgeted;
+  logic              credit_budgeted;
+  logic [POOL_W-1:0] credit_over;
+  logic [       1:0] inside_q;
+  logic [       6:0] loaded_q;
+  logic [  POOL_W:0] loaded_over_q;
+  logic              credit_q;
+  logic [POOL_W-1:0] credit_over_q;
+  logic [POOL_W-1:0] credit_return_q;
+  logic              idle;
+
+  assign load_budgeted = loading && !load_cfg.unlimited;
+  assign credit_budgeted = llr_dispatch_credit_valid && !llr_dispatch_credit.unlimited;
+  assign credit_over = over_avg(llr_dispatch_credit.grant, llr_dispatch_credit.avg);
+  assign idle = inside_q == '0 && loaded_q == '0 && !credit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q <= '0;
+      loaded_q <= '0;
+      loaded_over_q <= '0;
+      credit_q <= 1'b0;
+    end else begin
+      inside_q <= inside_q + 2'(taking)
+                  - 2'(loading || (dispatch_llr_erase_valid && llr_dispatch_erase_ready));
+      loaded_q <= loaded_q + 7'(load_budgeted) - 7'(credit_budgeted);
+      loaded_over_q <= loaded_over_q
+                       + (load_budgeted ? (POOL_W + 1)'(over_avg(dispatch_engine_load.grant, load_cfg.avg)) : '0)
+                       - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
+      credit_q <= credit_budgeted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    credit_over_q   <= credit_over;
+    credit_return_q <= POOL_W'(llr_dispatch_credit.grant - llr_dispatch_credit.nodes);
+  end
+
+  // Descriptors keep L <= AVG <= CAP <= 512, credits come only for budgeted
+  // REs still out, and POOL_MAX moves only while nothing is in flight.
+  a_input_cfg :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      rotate_dispatch_valid |-> rotate_dispatch_re.tag.cfg.layers inside {[3'd1 : 3'(MAX_LAYERS)]}
+      && budget_t'(rotate_dispatch_re.tag.cfg.layers) <= rotate_dispatch_re.tag.cfg.avg
+      && rotate_dispatch_re.tag.cfg.avg <= rotate_dispatch_re.tag.cfg.cap
+      && rotate_dispatch_re.tag.cfg.cap <= budget_t'(CAP_MAX))
+  else fail("a_input_cfg");
+
+  a_cap_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      ingest_cap_valid |-> ingest_cap inside {[budget_t'(1) : budget_t'(CAP_MAX)]})
+  else fail("a_cap_range");
+
+  a_credit_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      credit_budgeted |-> loaded_q != '0 && (POOL_W + 1)'(credit_over) <= loaded_over_q
+      && (loaded_q != 7'd1 || (POOL_W + 1)'(credit_over) == loaded_over_q)
+      && llr_dispatch_credit.grant <= nodes_t'(CAP_MAX)
+      && llr_dispatch_credit.nodes <= llr_dispatch_credit.grant)
+  else fail("a_credit_known");
+
+  a_reload_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      ctrl_dispatch_pool_load |-> idle)
+  else fail("a_reload_idle");
+
+  a_max_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      ctrl_dispatch_pool_max != $past(ctrl_dispatch_pool_max) |-> idle)
+  else fail("a_max_idle");
+
+  // Pool step: the completion first, then the dispatch
+  logic              reload;
+  logic              dispatching;
+  logic [  POOL_W:0] lent_credited;
+  logic [  POOL_W:0] free_credited;
+  logic [  POOL_W:0] free_room;
+  logic [POOL_W-1:0] grant_over;
+  nodes_t            grant_expect;
+  logic              step_q;
+  logic [  POOL_W:0] free_expect_q;
+  logic [  POOL_W:0] lent_expect_q;
+  logic [POOL_W-1:0] s2_over;
+
+  assign reload = ceiling_init_q || ctrl_dispatch_pool_load;
+  assign dispatching = s1_move && !s1_erased && !s1_cfg.unlimited;
+  assign lent_credited = credit_q ? {1'b0, dispatch_ctrl_pool_lent} - {1'b0, credit_over_q}
+                                  : {1'b0, dispatch_ctrl_pool_lent};
+  assign free_room = {1'b0, ctrl_dispatch_pool_max} - lent_credited;
+  assign free_credited = !credit_q ? {1'b0, dispatch_ctrl_pool_free}
+      : ({1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} < free_room)
+      ? {1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} : free_room;
+  assign grant_over = dispatching ? over_avg(grant, s1_cfg.avg) : '0;
+  assign grant_expect = (nodes_t'(s1_limit_q) < nodes_t'(s1_cfg.avg) + nodes_t'(free_credited))
+                        ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg) + nodes_t'(free_credited);
+  assign s2_over = (s2_valid_q && !s2_erased && !s2_cfg.unlimited) ? over_avg(s2_grant, s2_cfg.avg) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= 1'b0;
+    end else begin
+      step_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reload) begin
+      free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
+      lent_expect_q <= lent_credited;
+    end else begin
+      free_expect_q <= free_credited - (POOL_W + 1)'(grant_over);
+      lent_expect_q <= lent_credited + (POOL_W + 1)'(grant_over);
+    end
+  end
+
+  a_pool_step :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      step_q |-> {1'b0, dispatch_ctrl_pool_free} == free_expect_q
+      && {1'b0, dispatch_ctrl_pool_lent} == lent_expect_q)
+  else fail("a_pool_step");
+
+  a_grant_first :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      dispatching |-> grant == grant_expect)
+  else fail("a_grant_first");
+
+  a_lent_no_wrap :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      credit_q |-> credit_over_q <= dispatch_ctrl_pool_lent)
+  else fail("a_lent_no_wrap");
+
+  a_free_no_wrap :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      !reload |-> (POOL_W + 1)'(grant_over) <= free_credited)
+  else fail("a_free_no_wrap");
+
+  a_lent_sum :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      (POOL_W + 2)'(dispatch_ctrl_pool_lent)
+      == (POOL_W + 2)'(loaded_over_q) + (POOL_W + 2)'(s2_over)
+         + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0))
+  else fail("a_lent_sum");
 
 endmodule
 
@@ -164,5 +328,18 @@ bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
     .ctrl_dispatch_pool_max    (ctrl_dispatch_pool_max),
     .ctrl_dispatch_pool_load   (ctrl_dispatch_pool_load),
     .dispatch_ctrl_pool_free   (dispatch_ctrl_pool_free),
-    .dispatch_ctrl_pool_lent   (dispatch_ctrl_pool_lent)
+    .dispatch_ctrl_pool_lent   (dispatch_ctrl_pool_lent),
+    .ingest_cap_valid          (ingest_cap_valid),
+    .ingest_cap                (ingest_cap),
+    .llr_dispatch_credit_valid (llr_dispatch_credit_valid),
+    .llr_dispatch_credit       (llr_dispatch_credit),
+    .s1_move                   (s1_move),
+    .s1_erased                 (s1_re_q.tag.erased),
+    .s1_cfg                    (s1_re_q.tag.cfg),
+    .s1_limit_q                (s1_limit_q),
+    .grant                     (grant),
+    .s2_valid_q                (s2_valid_q),
+    .s2_erased                 (s2_erased),
+    .s2_cfg                    (s2_load_q.rot.tag.cfg),
+    .s2_grant                  (s2_load_q.grant)
 );

@@ -35,12 +35,12 @@ module hsd_egress_chk
 
   // LLR STREAM
   a_llr_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid)
   else fail("a_llr_valid_held");
 
   a_llr_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       m_axis_llr_tvalid && !m_axis_llr_tready
       |=> $stable(
       {m_axis_llr_tdata, m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}
@@ -48,19 +48,19 @@ module hsd_egress_chk
   else fail("a_llr_data_held");
 
   a_keep_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       m_axis_llr_tvalid |-> (m_axis_llr_tkeep != '0)
                             && ((m_axis_llr_tkeep & (m_axis_llr_tkeep + 16'd1)) == '0))
   else fail("a_keep_contiguous");
 
   // STATUS STREAM
   a_stat_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       m_axis_stat_tvalid && !m_axis_stat_tready |=> m_axis_stat_tvalid)
   else fail("a_stat_valid_held");
 
   a_stat_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       m_axis_stat_tvalid && !m_axis_stat_tready
       |=> $stable(
       {m_axis_stat_tdata, m_axis_stat_tlast}
@@ -69,21 +69,21 @@ module hsd_egress_chk
 
   // REORDER BUFFER READS
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       egress_rob_rd_en |=> rob_egress_rd_valid != rob_egress_rd_retry)
   else fail("a_read_answered");
 
   a_no_unasked_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       !egress_rob_rd_en |=> !rob_egress_rd_valid && !rob_egress_rd_retry)
   else fail("a_no_unasked_answer");
 
   a_record_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_count_q <= 3'd4)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) rec_count_q <= 3'd4)
   else fail("a_record_fifo_bound");
 
   a_leave_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) leave_count_q <= 5'd16)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) leave_count_q <= 5'd16)
   else fail("a_leave_fifo_bound");
 
   // SLOT ORDER
@@ -98,7 +98,7 @@ module hsd_egress_chk
   end
 
   a_free_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       egress_rob_free |-> egress_rob_free_slot == next_free_q)
   else fail("a_free_in_order");
 

@@ -20,7 +20,7 @@ module hsd_engine_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
 
   // HANDSHAKES
   load_only_while_ready :

@@ -34,7 +34,7 @@ module hsd_ingest_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
 
   // HANDSHAKES
   input_held_until_ready :

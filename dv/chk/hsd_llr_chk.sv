@@ -37,31 +37,31 @@ module hsd_llr_chk
 
   // ARBITER
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) $onehot0(grant))
   else fail("a_one_grant");
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) (grant & ~request) == '0)
   else fail("a_grant_requested");
 
   a_take_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_take |=> !arb_take)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) arb_take |=> !arb_take)
   else fail("a_take_spacing");
 
   for (genvar req = 0; req <= NUM_ENGINES; req++) begin : g_req
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
         request[req] && !grant[req] |=> request[req])
     else fail("a_request_held");
 
     a_request_served :
-    assert property (@(posedge clk) disable iff (!rst_n) request[req] |-> ##[0:MAX_WAIT] grant[req])
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) request[req] |-> ##[0:MAX_WAIT] grant[req])
     else fail("a_request_served");
   end
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     a_done_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
         engine_llr_valid[engine] && !llr_engine_ready[engine]
         |=> $stable(
         engine_llr_done[engine]
@@ -70,7 +70,7 @@ module hsd_llr_chk
   end
 
   a_erase_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       dispatch_llr_erase_valid && !llr_dispatch_erase_ready |=> $stable(
       dispatch_llr_erase_tag
   ))
@@ -78,23 +78,23 @@ module hsd_llr_chk
 
   // RECORDS
   a_record_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_rob_valid |=> !llr_rob_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) llr_rob_valid |=> !llr_rob_valid)
   else fail("a_record_spacing");
 
   a_record_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       llr_rob_valid |-> llr_rob_rec.nbytes inside {[6'd2 : 6'd32]})
   else fail("a_record_bytes");
 
   for (genvar byte_index = 0; byte_index < MAX_BITS; byte_index++) begin : g_byte
     a_no_minus_128 :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
         llr_rob_valid |-> llr_rob_rec.llr[byte_index*LLR_W+:LLR_W] != 8'h80)
     else fail("a_no_minus_128");
   end
 
   a_erased_no_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       llr_dispatch_erase_ready |=> !llr_dispatch_credit_valid)
   else fail("a_erased_no_credit");
 

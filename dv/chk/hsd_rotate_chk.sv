@@ -51,7 +51,7 @@ module hsd_rotate_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
 
   // HANDSHAKES
   re_held_until_ready :

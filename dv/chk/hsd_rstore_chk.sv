@@ -36,7 +36,7 @@ module hsd_rstore_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
 
   // HANDSHAKE
   entry_held_until_ready :
