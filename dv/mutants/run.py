@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+"""Runs each mutant of the table on a copy of the tree against its catching test.
+
+A mutant is killed when its test fails after the design was built, which
+includes a failed assertion and the testbench's cycle watchdog. A mutant that
+does not build, a wall-clock time-out or a passing test is not a kill.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+
+
+def read_rows():
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def read_waived():
+    waived = set()
+    if os.path.exists(WAIVED):
+        with open(WAIVED) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    waived.add(line)
+    return waived
+
+
+def run_one(row, work, python, timeout):
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
+    status = subprocess.run(
+        [python, os.path.join(copy, "dv", "mutants", "mutate.py"), "apply",
+         os.path.join(copy, row["file"]), row["line"], row["old"], row["new"]],
+        capture_output=True, text=True)
+    if status.returncode != 0:
+        return row, "line-gone"
+    build = os.path.join(copy, "build")
+    try:
+        result = subprocess.run(
+            ["make", "-C", copy, row["test"], f"BUILD={build}", f"PYTHON={python}"],
+            capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    test_dir = os.path.join(build, row["test"])
+    log = os.path.join(test_dir, "sim.log")
+    started = os.path.exists(log) and "cocotb.regression" in open(log, errors="replace").read()
+    if not started:
+        return row, "no-build"
+    if result.returncode != 0:
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "killed"
+    return row, "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="", help="comma list of units whose share runs")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--python", default=sys.executable)
+    args = parser.parse_args()
+
+    rows = read_rows()
+    units = set(filter(None, args.units.split(",")))
+    if units:
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        print("no mutant selected")
+        return 1
+    waived = read_waived()
+    os.makedirs(args.work, exist_ok=True)
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.work, args.python, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome = future.result()
+            note = ""
+            if outcome != "killed":
+                if row["id"] in waived:
+                    note = " (waived)"
+                else:
+                    failures += 1
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {outcome}{note}")
+    print(f"{len(rows) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
