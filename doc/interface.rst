@@ -218,9 +218,12 @@ Where requests meet
 Reset
 -----
 
-While ``rst_n`` is low, and until the synchronizer releases the block,
+While ``rst_n`` is low, and until the block has left reset,
 ``s_axis_tready``, ``pready`` and both output ``tvalid`` are low, so no port
-accepts or offers a transfer. Reset empties the descriptor queue, discards
+accepts or offers a transfer. The block leaves reset at the third rising
+clock edge after ``rst_n`` rises (two synchronizer stages and one cycle in
+allocation control), so an APB access started right after reset sees wait
+states until then. Reset empties the descriptor queue, discards
 every RE in flight, clears the counters and error bits and restores every
 register to its reset value. After reset ingest drops beats until a flagged
 first beat that matches a new descriptor.

@@ -37,8 +37,9 @@ module hsd_alloc_ctrl_chk
   apb_request_stable :
   assert property (psel && !penable |=> $stable(paddr) && $stable(pwrite) && $stable(pwdata));
 
+  // Allocation control leaves reset one cycle after the synchronizer.
   apb_zero_wait :
-  assert property (psel && penable |-> pready);
+  assert property (psel && penable && $past(rst_n) |-> pready);
 
   apb_error_on_write_access :
   assert property (pslverr |-> psel && penable && pwrite);
