@@ -272,16 +272,29 @@ Budget pool
 
 The pool holds P free nodes and B nodes lent out, with
 ``P + B <= POOL_MAX`` at all times, and P = POOL_MAX after reset or a write
-of POOL_MAX. Descriptors satisfy ``L <= A <= C <= 512``.
+of POOL_MAX. Descriptors satisfy ``L <= A <= C <= 512``. An RE starts with
+its own average budget and draws more from the pool only when it runs short,
+so the pool goes to the REs that need it.
 
-* Dispatch of a budgeted RE: ``g = min(C, A + P)``, then the grant is trimmed
-  to the turns that fit before the finish-by time, never below L. The
-  borrowed part ``g - A`` (if positive) moves from P to B.
-* Completion after n nodes: the borrowed part leaves B, and P becomes
+* Dispatch of a budgeted RE: the grant is ``g = A``, trimmed to the turns
+  that fit before the finish-by time and never below L.
+* Top-up: a searching context whose grant is below its cap and that has at
+  most 8 nodes of it left asks its engine for a top-up, and keeps asking
+  until it is served or the RE ends. The dispatcher serves one request per
+  cycle, engines in turn, with ``d = min(32, C - g, P)`` nodes. A request
+  with ``P = 0`` waits. The d nodes move from P to B and the grant becomes
+  ``g + d``. The lent part of an RE is ``g - A`` for its final grant, or 0 when a trimmed
+  grant is below A.
+* Completion after n nodes: the lent part leaves B, and P becomes
   ``min(P + g - n, POOL_MAX - B)`` with the new B.
-* A completion and a dispatch in the same cycle are both applied, the
-  completion first.
+* A completion, a dispatch and a top-up in the same cycle are all applied,
+  in that order.
 * Unlimited REs get ``g = 2^18 - 1`` and leave the pool alone.
+
+When the top-up comes in time the search goes on without a gap, because it
+changes only the limit. The node order never depends on when a top-up came,
+so the model replays an RE from the node count and final grant in its status
+beat.
 
 Finish-by time
 --------------

@@ -91,6 +91,35 @@ received-vector beat is admitted only when all of these hold:
 * the LLR bytes accepted but not yet sent, plus the RE's own, are at most
   ``64 C`` for the RE's cap C (unlimited REs: 32,768).
 
+Stream errors
+~~~~~~~~~~~~~
+
+Inside an allocation ingest expects the beats in the order above. Every RE
+that the descriptor announces leaves the block exactly once, searched or
+erased, so the output always carries the allocation's full RE count. An
+erased RE leaves in its place with all-zero LLRs and the ERAS status flag.
+
+* A flagged first beat inside an allocation closes it. Its REs not yet
+  received are erased (MISORDER), and the flagged beat is handled as the
+  start of the next allocation.
+* ``tlast`` on a beat that is not the symbol's last sets SHORT. The symbol's
+  REs not yet received are erased, and the next beat is expected to be the
+  first of the next symbol. After the allocation's last symbol the
+  allocation ends.
+* The symbol's last beat without ``tlast`` sets NOTLAST, and the symbol is
+  closed by its count.
+* Any other beat that is not the one expected (wrong kind, wrong symbol
+  index) sets MISORDER and is dropped, and so is every beat after it until
+  channel column 0 of a later symbol of the allocation, whose REs in between
+  are erased, or a flagged first beat.
+
+A group whose channel columns all arrived has an R store entry and a W, and
+its last RE carries ``last_in_group`` whether it is searched or erased. The
+REs of a group whose columns did not all arrive are erased, and none of them
+carries ``last_in_group``. Ingest sends at most one RE per cycle to rotation,
+erased or not, and erased REs count against the admission limits like the
+others.
+
 LLR stream
 ----------
 
@@ -194,8 +223,8 @@ bit   name      set by
 1     QFULL     a push with 16 entries held
 2     MISORDER  a dropped beat, before a matching flagged beat or inside an
                 allocation; every dropped beat is one event
-3     SHORT     ``tlast`` before a symbol's last beat (not built)
-4     NOTLAST   a symbol's last beat without ``tlast`` (not built)
+3     SHORT     ``tlast`` before a symbol's last beat
+4     NOTLAST   a symbol's last beat without ``tlast``
 5     NLIM      an unlimited RE reached the node limit
 6     POOLWR    a refused write of POOL_MAX
 ===== ========= ========================================================

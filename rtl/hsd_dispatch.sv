@@ -408,23 +408,14 @@ module hsd_dispatch
                     || (dispatch_llr_erase_valid && llr_dispatch_erase_ready);
 
   // R STORE RELEASE
-  // A group whose first RE was erased never had a pilot, so it holds no entry.
-  logic group_has_entry_q;
-  logic s2_group_has_entry;
-
-  assign s2_group_has_entry = s2_load_q.rot.tag.first_in_group ? !s2_erased : group_has_entry_q;
-
+  // Only REs of a group that reached QR carry last_in_group, searched or erased.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_has_entry_q <= 1'b0;
       dispatch_rstore_release <= 1'b0;
       dispatch_rstore_release_grp <= '0;
       dispatch_ingest_taken <= 1'b0;
     end else begin
-      if (s2_leave) begin
-        group_has_entry_q <= s2_group_has_entry;
-      end
-      dispatch_rstore_release <= s2_leave && s2_load_q.rot.tag.last_in_group && s2_group_has_entry;
+      dispatch_rstore_release <= s2_leave && s2_load_q.rot.tag.last_in_group;
       if (s2_leave) begin
         dispatch_rstore_release_grp <= s2_load_q.rot.tag.grp;
       end

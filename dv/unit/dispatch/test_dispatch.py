@@ -257,9 +257,11 @@ async def random_flow(dut):
     groups_with_entry = []
     for group in range(120):
         size = rng.randint(1, 12)
-        erase_all = rng.random() < 0.1
+        # A group that never reached QR has only erased REs and none carries last_in_group
+        erase_all = rng.random() < 0.15
+        no_entry = erase_all and rng.random() < 0.5
         grp = group % 16
-        if not erase_all:
+        if not no_entry:
             groups_with_entry.append(grp)
         unlimited = rng.random() < 0.1
         for index in range(size):
@@ -269,7 +271,7 @@ async def random_flow(dut):
                 unlimited=unlimited,
                 age=rng.choice([0, 0, 5, 300, 2000]),
                 first=index == 0,
-                last=index == size - 1,
+                last=index == size - 1 and not no_entry,
                 grp=grp,
             )
             sent.append(re)
