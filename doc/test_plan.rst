@@ -1,0 +1,275 @@
+Test plan
+=========
+
+The top-level tests drive ``hsd_top`` from cocotb through models of the
+channel estimator, the APB master and the LDPC-side sink. Every LLR byte
+and every status field that can be predicted is compared with the
+bit-true reference model, which is written from the interface
+specification and the detection algorithm note. The tests live in
+``dv/top`` and run with ``make top-NAME`` for a module ``test_NAME.py``.
+
+Environment
+-----------
+
+``dv/top/hsd_env.py`` holds the testbench. The clock runs at 384 MHz and
+``rst_n`` is driven by the test, asserted between clock edges. The
+simulator starts every flop from a random state. Every test body runs
+under a watchdog counted in clock cycles, so a hang fails the test.
+
+The parts of the testbench are:
+
+* APB master. It waits for ``pready`` but records wait states, and the
+  register test requires none. It checks ``pslverr`` on every access.
+* Source. One Rayleigh channel is drawn per group of 4, 6 or 12
+  subcarriers, with the modulation's normalization folded into H. The
+  signal is scaled so that each part of y has an RMS of 1/6 of full
+  scale, and y = H a + n is quantized to 16 bits. SNR is the signal
+  power of one layer over the noise power at one receive antenna. The
+  noise variance field is rounded to ``nv_m`` and ``nv_e``. Beats are
+  packed as the interface specification gives them, with the allocation
+  number on the flagged first beat, and random ``tvalid`` gaps can be
+  added.
+* Sinks. Each output port has its own ``tready`` pattern (always ready,
+  random, or held). A beat held without ``tready`` must not change or
+  drop. LLR bytes are reassembled by ``tkeep``, which must be contiguous
+  from byte 0. A partial beat must end on an RE boundary, and ``tlast``
+  must come exactly at the allocation's last byte.
+* Ingest view. An independent replay of the ingest rules on the beats
+  that were actually sent says which REs are searched, with which data,
+  and which are erased. It is used where beats are lost, added or sent
+  with the wrong allocation number.
+* Scoreboard. Allocations must leave in push order with the predicted
+  tag. Each RE is replayed in the model with the node limit taken from
+  its status beat, as listed below, and its LLRs, node count, ending
+  flags and ZDIAG are compared.
+
+================= ===========================================
+status ending     node limit given to the model
+================= ===========================================
+DONE, budgeted    GRANT, and the model must end complete
+DONE, unlimited   none, and the model must end complete
+EXH or CUT        NODES, and the model must end on the grant
+NLIM              none, and the model must reach 2^18 - 1
+================= ===========================================
+
+The scoreboard also checks these invariants on every RE:
+
+* exactly one of DONE, EXH, CUT and NLIM is set, and CAPL is set exactly
+  when EXH is set with GRANT equal to the cap;
+* L <= GRANT <= CAP and NODES <= GRANT for budgeted REs, and GRANT is
+  2^18 - 1 for unlimited REs;
+* every nonzero LLR has the sign of the model's ML bit, no LLR is -128,
+  and none exceeds the clip level;
+* an erased RE has ERAS set and all-zero LLRs;
+* when the sink has been ready throughout, a budgeted RE leaves within
+  4 x cap + 200 cycles of its received-vector beat. REs whose input
+  arrived while an unlimited RE ahead of them was still in flight are
+  exempt, because no latency is promised behind an unlimited RE.
+
+The pool register is read at quiet points and every 64 to 300 cycles in
+the tests that stress it, and P + B must never exceed POOL_MAX. The
+counter registers are compared with the sums over the status stream.
+
+Sizes are reduced by default so that each module runs in well under a
+minute of simulation. ``HSD_FULL=1`` selects the full sizes, and the
+``HSD_*_PRB`` variables in the test modules set single sizes.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - what it does and covers
+     - requirement or review finding
+   * - ``smoke.test_budgeted``
+     - one PRB for each of 1 to 4 layers and QPSK to 256-QAM, budgeted,
+       then the counters
+     - whole path, counters
+   * - ``smoke.test_unlimited``
+     - the same 16 configurations in unlimited mode at 30 dB
+     - node limit and GRANT of unlimited REs
+   * - ``mixed.test_rank_interleave``
+     - rank 1 and 2 allocations between rank 4 ones, group sizes 4, 6
+       and 12, pushed back to back
+     - rank 1 and 2 interleaved with rank 4
+   * - ``mixed.test_modulation_change``
+     - rank 4 allocations from QPSK to 256-QAM while engines are busy
+     - modulation change under traffic
+   * - ``mixed.test_distance_ties``
+     - y = 0 and identical channel columns, budgeted and unlimited
+     - distance ties
+   * - ``mixed.test_zero_diagonal``, ``test_zero_diagonal_sorted``
+     - two identical columns in natural and sorted order
+     - zero R diagonal, ZDIAG, layer still searched
+   * - ``flow.test_reorder_full``
+     - 600 one-layer QPSK REs against a held sink until the input
+       stalls with at least 512 REs taken, then release
+     - sink stall that fills the reorder buffer
+   * - ``flow.test_backpressure``
+     - random ``tready`` on both outputs, random input gaps, one
+       allocation without status
+     - nothing lost, duplicated or reordered
+   * - ``flow.test_partial_flush_between_symbols``
+     - one PRB, one layer, QPSK, with a pause between the symbols
+     - 16-cycle partial-beat flush
+   * - ``flow.test_partial_flush_inside_symbol``
+     - the same pause after the first group
+     - flush inside a symbol
+   * - ``reset.test_reset_mid_traffic``
+     - reset during a 256-QAM allocation, reset values, then a new
+       allocation
+     - reset in mid-traffic, ports quiet in reset
+   * - ``reset.test_access_first_cycle``
+     - an APB read and an input beat presented in the first cycle after
+       ``rst_n`` rises
+     - access in the first cycle after reset
+   * - ``reset.test_drop_until_flag``
+     - the tail of an interrupted allocation before a flagged first beat
+     - drop until a flagged first beat, MISORDER
+   * - ``reset.test_alloc_number_mismatch``
+     - a whole allocation with the wrong number, then the right one
+     - allocation number check, ``irq``
+   * - ``regs.test_register_map``
+     - reset values, read-write masks, undefined addresses, no wait
+       states
+     - register map
+   * - ``regs.test_push_checks``
+     - every field check, boundary values that pass, a full queue
+     - push checks, BADDESC, QFULL, STATUS counts
+   * - ``regs.test_pool_max_write``
+     - POOL_MAX in and out of range, with an entry held and with traffic
+     - POOLWR, DR10
+   * - ``regs.test_irq``
+     - ``irq`` against ERR and ERR_EN
+     - error interrupt
+   * - ``regs.test_w1c_set_wins``
+     - a stray beat sets MISORDER while a W1C of it lands from two cycles
+       before to four after, with the set edge found from ``irq``
+     - W1C set wins
+   * - ``review.test_dr1_pool_ceiling``
+     - 30 dB then 10 dB at 4 layers, 256-QAM, cap 512, pool read every
+       64 cycles
+     - DR1
+   * - ``review.test_dr2_slot_wait``
+     - a scrambled first RE with grant 512, then 575 easy REs
+     - DR2
+   * - ``review.test_dr3_cap_broadcast``
+     - a cap-8 allocation behind a cap-512 one with hard REs
+     - DR3
+   * - ``review.test_dr4_clip_radius_exponent``
+     - the same statistics on a channel 16 times smaller (group
+       exponent 9 or more), fixed radius
+     - DR4
+   * - ``review.test_dr8_near_tie``
+     - a noise variance field far above the real noise, so that most
+       LLRs round to zero
+     - DR8
+   * - ``review.test_dr9_budget_above_supply``
+     - A = C = 128 at 10 dB
+     - DR9
+   * - ``review.test_dr10_settings_per_descriptor``
+     - F and STAT_EN changing between allocations in flight, POOL_MAX
+       refused while busy
+     - DR10
+   * - ``review.test_dr13_fast_admission``
+     - a scrambled first RE, then easy REs at 30 dB, group size 12
+     - DR13
+   * - ``review.test_pool_borrowing_hard_res``
+     - 5% of REs at 6 dB among REs at 22 dB, BER against unlimited
+       search reported
+     - pool borrowing
+   * - ``review.test_lost_and_surplus_beat``
+     - one received vector left out, one sent twice, then a clean
+       allocation
+     - lost or surplus beat, erasure
+   * - ``review.test_long_stall_then_search``
+     - a 6,000-cycle sink stall, then no RE may be cut
+     - time stops during a stall
+   * - ``review.test_zero_diag_nonzero_llrs``
+     - as ``test_zero_diagonal``
+     - zero-diagonal layer keeps its LLRs
+   * - ``review.test_lower_cap_after_cap512``
+     - a cap-32 allocation at group size 12 behind a cap-512 one
+     - latency across caps
+   * - ``review.test_partial_beat_inside_allocation``
+     - a pause after 40 bytes of one allocation
+     - partial beat inside an allocation, ``tlast`` only at the end
+
+Measurements
+------------
+
+``make measure`` runs ``test_measure.py``. Each figure is printed with
+its target, and the test fails when a target is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - method
+     - target
+   * - ``test_throughput``
+     - four back-to-back copies of the 52-PRB, two-symbol allocation at
+       4 layers, 256-QAM, budget 64 and cap 512, at 10, 20 and 30 dB and
+       group sizes 4 and 12, with the source always valid and the sink
+       always ready. The cycles between the first input beats of copies
+       2 and 4 are divided by the REs of two copies. The single-copy
+       figure and the worst latency are printed beside it.
+     - 4.19 cycles per RE, latency 4 x cap + 200
+   * - ``test_exactness``
+     - unlimited search, radius mode none, F = 1, for 4-layer 16-QAM at
+       8 dB and 2-layer 64-QAM and 256-QAM at 14 and 20 dB. Hard
+       decisions are compared with ``ml_exhaustive``, where a zero LLR
+       passes only on an exact tie, and LLRs with ``maxlog_float``
+       scaled by 2^F and clipped.
+     - every RE, 99% within one LSB
+   * - ``test_budgeted_ber``
+     - 4 layers, 64-QAM, 20 dB, budget 64 and cap 512, 2,016 REs at
+       full size. Unlimited BER comes from the model on the same REs.
+     - within 15% of unlimited
+
+Cover points
+------------
+
+Each cover point below is reached by the named test, which logs it or
+asserts it.
+
+* Reorder buffer full: input stalled with at least 512 REs taken
+  (``test_reorder_full``).
+* Every layer count with every modulation (``smoke``).
+* EXH, CAPL, CUT and DONE endings (``test_dr2_slot_wait``,
+  ``test_dr9_budget_above_supply``, ``smoke``).
+* Trimmed grant, below the pool's offer (``test_dr9_budget_above_supply``).
+* Grant above the average budget (``test_pool_borrowing_hard_res``).
+* ZDIAG set in natural and sorted order (``test_zero_diagonal``).
+* LLR of one step from a rounded near tie (``test_dr8_near_tie``).
+* Partial LLR beat between and inside symbols (``test_partial_flush_*``).
+* Erased REs in the middle and at the end of an allocation
+  (``test_lost_and_surplus_beat``).
+* Set and W1C clear on one edge (``test_w1c_set_wins``).
+* APB access and input beat in the first cycle after reset
+  (``test_access_first_cycle``).
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, the tests take the reading
+below.
+
+* Allocation tags are handed out in push order, modulo 16, from 0 after
+  reset.
+* A beat whose kind or symbol index differs from the expected one is
+  dropped with the beats after it until the column-0 beat of a later
+  symbol of the same allocation or a flagged beat. REs not received by
+  then are erased, and REs already received keep the data they got,
+  even when a lost beat shifted it.
+* A flagged beat inside an allocation ends it, with the rest erased.
+* ``tlast`` on the input is not checked, because SHORT and NOTLAST are
+  not built.
+* A beat dropped before the first flagged beat after reset sets
+  MISORDER.
+* Bits of a register that the map does not name read as 0.
+* ``irq`` follows ERR in the same cycle.

@@ -1,0 +1,1015 @@
+import math
+import os
+import random
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, RisingEdge, Timer, with_timeout
+
+import hsd_model as model
+
+# CONSTANTS
+CLK_PS = 2604
+NODE_LIMIT = (1 << 18) - 1
+ROB_SLOTS = 512
+QUEUE_DEPTH = 16
+ID_VALUE = 0x48534401
+POOL_MAX_RESET = 1024
+NORM = {2: 2, 4: 10, 6: 42, 8: 170}
+
+# REGISTERS
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_STATUS = 0x008
+REG_ERR = 0x00C
+REG_ERR_EN = 0x010
+REG_POOL_MAX = 0x014
+REG_POOL = 0x018
+REG_NODES_LO = 0x020
+REG_NODES_HI = 0x024
+REG_RE_COUNT = 0x028
+REG_EXH_COUNT = 0x02C
+REG_CAP_COUNT = 0x030
+REG_CUT_COUNT = 0x034
+REG_ALLOC_COUNT = 0x038
+REG_ERR_COUNT = 0x03C
+REG_DESC0 = 0x040
+REG_DESC1 = 0x044
+REG_DESC2 = 0x048
+REG_DESC3 = 0x04C
+REG_PUSH = 0x050
+
+# ERROR BITS
+ERR_BADDESC = 1 << 0
+ERR_QFULL = 1 << 1
+ERR_MISORDER = 1 << 2
+ERR_SHORT = 1 << 3
+ERR_NOTLAST = 1 << 4
+ERR_NLIM = 1 << 5
+ERR_POOLWR = 1 << 6
+
+KIND_RX = 4
+
+
+def full_size():
+    return os.environ.get("HSD_FULL", "0") == "1"
+
+
+def env_int(name, reduced, full):
+    if name in os.environ:
+        return int(os.environ[name])
+    return full if full_size() else reduced
+
+
+def now():
+    return int(get_sim_time(unit="ps")) // CLK_PS
+
+
+# DESCRIPTOR
+@dataclass
+class Desc:
+    nprb: int = 1
+    first_prb: int = 0
+    nsym: int = 1
+    layers: int = 4
+    qm: int = 4
+    group: int = 4
+    order: int = 0
+    radius: int = 1
+    unlimited: bool = False
+    stat_en: bool = True
+    frac: int = 2
+    avg: int = 64
+    cap: int = 512
+    clip: int = 127
+    alloc_num: int = 0
+
+    def words(self):
+        desc1 = (self.nsym | self.layers << 4 | self.qm << 8 | self.group << 12 | self.order << 16
+                 | self.radius << 18 | int(self.unlimited) << 20 | int(self.stat_en) << 21 | self.frac << 24)
+        return [self.first_prb | self.nprb << 16, desc1, self.avg | self.cap << 16, self.clip | self.alloc_num << 8]
+
+    @property
+    def re_per_sym(self):
+        return 12 * self.nprb
+
+    @property
+    def num_re(self):
+        return 12 * self.nprb * self.nsym
+
+    @property
+    def re_bytes(self):
+        return self.layers * self.qm
+
+    def config(self):
+        return model.Config(layers=self.layers, qm=self.qm, order_mode=self.order,
+                            radius_mode=self.radius, frac=self.frac, clip=self.clip)
+
+
+# STIMULUS
+@dataclass
+class Re:
+    H: tuple
+    y: tuple
+    nv: int
+    bits: list  # transmitted bits in output order
+    sym: int
+    group: int
+
+
+@dataclass
+class Beat:
+    data: int
+    user: int
+    last: int
+    re: int = -1  # RE index of a received-vector beat
+
+
+@dataclass
+class Alloc:
+    desc: Desc
+    res: list
+    beats: list = field(default_factory=list)
+    tag: int = -1
+    rx_cycle: dict = field(default_factory=dict)
+    beat_cycles: list = field(default_factory=list)
+    first_cycle: int = -1
+    erased: set = field(default_factory=set)
+    used: list = None  # per RE the (H, y, nv) that ingest takes, None when erased
+    snr_db: float = None
+
+
+def pack_ants(values):
+    word = 0
+    for antenna, (re_part, im_part) in enumerate(values):
+        word |= ((re_part & 0xFFFF) | (im_part & 0xFFFF) << 16) << (32 * antenna)
+    return word
+
+
+def unpack_ants(word):
+    out = []
+    for antenna in range(4):
+        lane = word >> (32 * antenna)
+        parts = []
+        for shift in (0, 16):
+            value = (lane >> shift) & 0xFFFF
+            parts.append(value - 0x10000 if value & 0x8000 else value)
+        out.append(tuple(parts))
+    return tuple(out)
+
+
+def encode_nv(sigma2):
+    value = max(1, int(round(sigma2)))
+    exponent = 0
+    while (value + ((1 << exponent) >> 1)) >> exponent > 4095:
+        exponent += 1
+    if exponent > 15:
+        return 0xFFFF
+    return exponent << 12 | ((value + ((1 << exponent) >> 1)) >> exponent)
+
+
+def decode_nv(nv):
+    return max(1, nv & 0xFFF) * (1 << (nv >> 12))
+
+
+def sat16(value):
+    return max(-32768, min(32767, int(value)))
+
+
+def random_bits(rng, count):
+    return [rng.randrange(2) for _ in range(count)]
+
+
+class Source:
+    """Channel estimator model: Rayleigh channels per group with the lattice normalization in H."""
+
+    RMS_TARGET = 32768 / 6  # per part of y
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.nprng = np.random.default_rng(seed)
+
+    def scale(self, desc, snr_db):
+        noise = 10 ** (-snr_db / 10)
+        return self.RMS_TARGET / math.sqrt((desc.layers + noise) / 2), noise
+
+    def channel(self, desc, scale):
+        cn = (self.nprng.standard_normal((4, desc.layers)) + 1j * self.nprng.standard_normal((4, desc.layers)))
+        cn *= scale / math.sqrt(2 * NORM[desc.qm])
+        return tuple(tuple((sat16(round(cn[a, l].real)), sat16(round(cn[a, l].imag))) for l in range(desc.layers))
+                     for a in range(4))
+
+    def make(self, desc, snr_db=20.0, channel_fn=None, re_fn=None):
+        """Builds an allocation. channel_fn(sym, group, H) and re_fn(index, Re) may replace the random values."""
+        scale, noise = self.scale(desc, snr_db)
+        sigma2 = scale * scale * noise
+        nv = encode_nv(sigma2)
+        groups = desc.re_per_sym // desc.group
+        res = []
+        for sym in range(desc.nsym):
+            for group in range(groups):
+                H = self.channel(desc, scale)
+                if channel_fn is not None:
+                    H = channel_fn(sym, group, H)
+                for _ in range(desc.group):
+                    bits = random_bits(self.rng, desc.layers * desc.qm)
+                    amps = [model.amp_of_bits(desc.qm, bits[l * desc.qm:(l + 1) * desc.qm])
+                            for l in range(desc.layers)]
+                    noise_std = math.sqrt(sigma2 / 2)
+                    y = []
+                    for a in range(4):
+                        acc_re = sum(H[a][l][0] * amps[l][0] - H[a][l][1] * amps[l][1] for l in range(desc.layers))
+                        acc_im = sum(H[a][l][0] * amps[l][1] + H[a][l][1] * amps[l][0] for l in range(desc.layers))
+                        y.append((sat16(acc_re + round(self.nprng.normal(0, noise_std))),
+                                  sat16(acc_im + round(self.nprng.normal(0, noise_std)))))
+                    re_rec = Re(H=H, y=tuple(y), nv=nv, bits=bits, sym=sym, group=group)
+                    if re_fn is not None:
+                        re_rec = re_fn(len(res), re_rec)
+                    res.append(re_rec)
+        alloc = Alloc(desc=desc, res=res, snr_db=snr_db)
+        alloc.beats = stream_beats(desc, res)
+        alloc.used = [(r.H, r.y, r.nv) for r in res]
+        return alloc
+
+
+    def renoise(self, desc, re_rec, snr_db):
+        """Draws the RE again at another SNR on the same channel and bits."""
+        scale, _ = self.scale(desc, 20.0)
+        sigma2 = scale * scale * 10 ** (-snr_db / 10)
+        amps = [model.amp_of_bits(desc.qm, re_rec.bits[l * desc.qm:(l + 1) * desc.qm]) for l in range(desc.layers)]
+        H = re_rec.H
+        noise_std = math.sqrt(sigma2 / 2)
+        y = []
+        for a in range(4):
+            acc_re = sum(H[a][l][0] * amps[l][0] - H[a][l][1] * amps[l][1] for l in range(desc.layers))
+            acc_im = sum(H[a][l][0] * amps[l][1] + H[a][l][1] * amps[l][0] for l in range(desc.layers))
+            y.append((sat16(acc_re + round(self.nprng.normal(0, noise_std))),
+                      sat16(acc_im + round(self.nprng.normal(0, noise_std)))))
+        re_rec.y = tuple(y)
+        re_rec.nv = encode_nv(sigma2)
+        return re_rec
+
+    def scramble(self, re_rec):
+        """Replaces the received vector by large random values, which makes the RE use its whole grant."""
+        re_rec.y = tuple((self.rng.randint(-20000, 20000), self.rng.randint(-20000, 20000)) for _ in range(4))
+        return re_rec
+
+
+def zero_y(index, re_rec):
+    re_rec.y = tuple((0, 0) for _ in range(4))
+    return re_rec
+
+
+def twin_columns(sym, group, H):
+    return tuple((row[0], row[0]) + tuple(row[2:]) for row in H)
+
+
+def stream_beats(desc, res):
+    beats = []
+    per_sym = desc.re_per_sym
+    groups = per_sym // desc.group
+    for sym in range(desc.nsym):
+        for group in range(groups):
+            base = sym * per_sym + group * desc.group
+            H = res[base].H
+            for layer in range(desc.layers):
+                user = layer | sym << 3
+                if sym == 0 and group == 0 and layer == 0:
+                    user |= 1 << 7 | desc.alloc_num << 8
+                beats.append(Beat(pack_ants([H[a][layer] for a in range(4)]), user, 0))
+            for j in range(desc.group):
+                re_rec = res[base + j]
+                user = KIND_RX | sym << 3 | re_rec.nv << 8
+                beats.append(Beat(pack_ants(re_rec.y), user, 0, re=base + j))
+        beats[-1].last = 1
+    return beats
+
+
+def ingest_view(descs, beats):
+    """Replays the ingest rules on a beat sequence. Returns, per descriptor, the (H, y, nv) of every RE or
+    None for an erased one, and the number of dropped beats."""
+    out = [[None] * d.num_re for d in descs]
+    started = [False] * len(descs)
+    dropped = 0
+    nxt = 0
+    cur = None
+    state = "seek"
+    pos = None
+
+    def expected(desc, pos):
+        sym, group, step = pos
+        return (step if step < desc.layers else KIND_RX), sym
+
+    def advance(desc, pos):
+        sym, group, step = pos
+        step += 1
+        if step == desc.layers + desc.group:
+            step, group = 0, group + 1
+            if group == desc.re_per_sym // desc.group:
+                group, sym = 0, sym + 1
+                if sym == desc.nsym:
+                    return None
+        return (sym, group, step)
+
+    columns = {}
+    for beat in beats:
+        kind = beat.user & 7
+        sym = (beat.user >> 3) & 15
+        flag = (beat.user >> 7) & 1
+        number = (beat.user >> 8) & 0xFF
+        if flag:
+            cur = None
+            if nxt < len(descs) and number == descs[nxt].alloc_num and kind == 0 and sym == 0:
+                cur = nxt
+                started[cur] = True
+                nxt += 1
+                state = "run"
+                pos = (0, 0, 0)
+                columns = {}
+            else:
+                state = "seek"
+                dropped += 1
+                continue
+        elif state == "seek":
+            dropped += 1
+            continue
+        desc = descs[cur]
+        if state == "resync":
+            if kind == 0 and pos[0] < sym < desc.nsym:
+                pos = (sym, 0, 0)
+                columns = {}
+                state = "run"
+            else:
+                dropped += 1
+                continue
+        want_kind, want_sym = expected(desc, pos)
+        if kind != want_kind or sym != want_sym:
+            dropped += 1
+            state = "resync"
+            continue
+        s, g, step = pos
+        if step < desc.layers:
+            columns[step] = unpack_ants(beat.data)
+        else:
+            index = s * desc.re_per_sym + g * desc.group + step - desc.layers
+            H = tuple(tuple(columns[l][a] for l in range(desc.layers)) for a in range(4))
+            out[cur][index] = (H, unpack_ants(beat.data), (beat.user >> 8) & 0xFFFF)
+        pos = advance(desc, pos)
+        if pos is None:
+            state = "seek"
+            cur = None
+    return out, dropped, started
+
+
+# APB
+class Apb:
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.lock = Lock()
+        self.wait_limit = 64
+        self.waits = 0
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        dut.paddr.value = 0
+        dut.pwdata.value = 0
+        dut.pstrb.value = 0
+        dut.pprot.value = 0
+
+    async def _access(self, addr, write, data=0, first_edge=True):
+        async with self.lock:
+            dut = self.dut
+            if first_edge:
+                await RisingEdge(dut.clk)
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.paddr.value = addr
+            dut.pwrite.value = int(write)
+            dut.pwdata.value = data & 0xFFFFFFFF
+            dut.pstrb.value = 0xF
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+            waits = 0
+            while True:
+                await FallingEdge(dut.clk)
+                ready = int(dut.pready.value)
+                rdata = int(dut.prdata.value) if not write and ready else 0
+                error = int(dut.pslverr.value) if ready else 0
+                await RisingEdge(dut.clk)
+                if ready:
+                    self.last_edge = now()
+                    break
+                waits += 1
+                assert waits < self.wait_limit, f"APB access to 0x{addr:03x} never completed"
+            self.waits += waits
+            self.last_waits = waits
+            dut.psel.value = 0
+            dut.penable.value = 0
+            return rdata, error
+
+    async def write(self, addr, data, expect_error=False):
+        _, error = await self._access(addr, True, data)
+        assert error == int(expect_error), \
+            f"write 0x{data:08x} to 0x{addr:03x}: pslverr {error}, expected {int(expect_error)}"
+        return error
+
+    async def read(self, addr):
+        data, error = await self._access(addr, False)
+        assert error == 0, f"read of 0x{addr:03x} raised pslverr"
+        return data
+
+
+# INPUT STREAM
+class Driver:
+    def __init__(self, dut, env, seed):
+        self.dut = dut
+        self.env = env
+        self.rng = random.Random(seed)
+        self.p_gap = 0.0
+        self.lock = Lock()
+        self.accepted = 0
+        self.abort = False
+        self.busy = False
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tuser.value = 0
+        dut.s_axis_tlast.value = 0
+
+    async def send(self, beats, alloc=None, pause_after=None):
+        """Sends beats in order. pause_after maps a beat position to a number of idle cycles after it."""
+        dut = self.dut
+        async with self.lock:
+            self.busy = True
+            try:
+                return await self._send(beats, alloc, pause_after)
+            finally:
+                self.busy = False
+
+    async def _send(self, beats, alloc, pause_after):
+        dut = self.dut
+        for position, beat in enumerate(beats):
+            while self.p_gap and self.rng.random() < self.p_gap:
+                dut.s_axis_tvalid.value = 0
+                await RisingEdge(dut.clk)
+            dut.s_axis_tvalid.value = 1
+            dut.s_axis_tdata.value = beat.data
+            dut.s_axis_tuser.value = beat.user
+            dut.s_axis_tlast.value = beat.last
+            while True:
+                await RisingEdge(dut.clk)
+                if self.abort:
+                    dut.s_axis_tvalid.value = 0
+                    self.abort = False
+                    return False
+                if int(dut.s_axis_tready.value):
+                    break
+            cycle = now()
+            self.accepted += 1
+            if alloc is not None:
+                alloc.beat_cycles.append(cycle)
+                if position == 0:
+                    alloc.first_cycle = cycle
+                if beat.re >= 0:
+                    alloc.rx_cycle[beat.re] = cycle
+            dut.s_axis_tvalid.value = 0
+            if pause_after and position in pause_after:
+                await ClockCycles(dut.clk, pause_after[position])
+        dut.s_axis_tvalid.value = 0
+        return True
+
+
+# OUTPUT STREAMS
+class Sink:
+    """Takes one AXI4-Stream output, drives its tready and checks that a pending beat holds still."""
+
+    def __init__(self, dut, env, prefix, seed, has_keep):
+        self.dut = dut
+        self.env = env
+        self.prefix = prefix
+        self.rng = random.Random(seed)
+        self.has_keep = has_keep
+        self.valid = getattr(dut, prefix + "_tvalid")
+        self.ready = getattr(dut, prefix + "_tready")
+        self.data = getattr(dut, prefix + "_tdata")
+        self.last = getattr(dut, prefix + "_tlast")
+        self.keep = getattr(dut, prefix + "_tkeep") if has_keep else None
+        self.user = getattr(dut, prefix + "_tuser", None) if has_keep else None
+        self.p_ready = 1.0
+        self.hold = False
+        self.beats = []
+        self.pending = None
+        self.listeners = []
+        self.ready.value = 1
+        self.errors = []
+
+    def set_ready(self, p_ready=1.0, hold=False):
+        self.p_ready = p_ready
+        self.hold = hold
+
+    def flush(self):
+        self.pending = None
+
+    async def run(self):
+        clk = self.dut.clk
+        ready_now = 1
+        while True:
+            await RisingEdge(clk)
+            if self.env.reset_seen and not self.env.in_reset:
+                valid = int(self.valid.value)
+                if not valid and self.pending is None:
+                    # Nothing offered: sleep until tvalid rises, which it does after a clock edge
+                    await RisingEdge(self.valid)
+                    continue
+                if valid:
+                    beat = (int(self.data.value), int(self.keep.value) if self.keep is not None else 0,
+                            int(self.last.value), int(self.user.value) if self.user is not None else 0)
+                    if self.pending is not None and self.pending != beat:
+                        self.errors.append(f"{self.prefix}: beat changed while waiting for tready")
+                    if ready_now:
+                        self.pending = None
+                        self.beats.append((now(), *beat))
+                        for listener in self.listeners:
+                            listener(now(), *beat)
+                    else:
+                        self.pending = beat
+                elif self.pending is not None:
+                    self.errors.append(f"{self.prefix}: tvalid dropped without a transfer")
+                    self.pending = None
+            ready_now = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
+            self.ready.value = ready_now
+
+
+# SCOREBOARD
+class Scoreboard:
+    def __init__(self, env):
+        self.env = env
+        self.expected = []  # allocations in push order
+        self.llr_done = 0
+        self.stat_done = 0
+        self.llr_bytes = []
+        self.llr_cycles = []
+        self.llr_user = set()
+        self.stat_beats = []
+        self.errors = []
+        self.next_tag = 0
+        self.checked_res = 0
+        self.latency_max = 0
+        self.latency_checked = 0
+        self.check_latency = True
+        self.unlimited_left = 0  # last cycle at which an unlimited RE left; no latency is promised behind one
+        self.latency_exempt = 0
+        self.cache = {}
+        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "allocs": 0}
+        self.records = []  # (alloc, index, llr bytes, status dict or None, last cycle)
+
+    def expect(self, alloc):
+        alloc.tag = self.next_tag
+        self.next_tag = (self.next_tag + 1) % QUEUE_DEPTH
+        self.expected.append(alloc)
+
+    def error(self, text):
+        self.errors.append(text)
+        self.env.log.error(text)
+
+    def pending_llr(self):
+        return self.expected[self.llr_done:]
+
+    def idle(self):
+        stat_left = [a for a in self.expected[self.stat_done:] if a.desc.stat_en]
+        return self.llr_done == len(self.expected) and not stat_left
+
+    def on_llr(self, cycle, data, keep, last, user):
+        if self.llr_done >= len(self.expected):
+            self.error(f"LLR beat at cycle {cycle} with no allocation expected")
+            return
+        alloc = self.expected[self.llr_done]
+        count = bin(keep).count("1")
+        if keep != (1 << count) - 1 or count == 0:
+            self.error(f"tkeep 0x{keep:04x} is not contiguous from byte 0")
+        if user != alloc.tag:
+            self.error(f"LLR tuser {user} in allocation with tag {alloc.tag}")
+        re_bytes = alloc.desc.re_bytes
+        if count < 16 and not last and (len(self.llr_bytes) + count) % re_bytes:
+            self.error(f"partial LLR beat ends inside an RE at byte {len(self.llr_bytes) + count}")
+        for index in range(count):
+            value = (data >> (8 * index)) & 0xFF
+            self.llr_bytes.append(value - 256 if value & 0x80 else value)
+            self.llr_cycles.append(cycle)
+        total = alloc.desc.num_re * re_bytes
+        if len(self.llr_bytes) > total:
+            self.error(f"allocation {alloc.tag}: {len(self.llr_bytes)} LLR bytes without tlast, {total} expected")
+        if last:
+            if len(self.llr_bytes) != total:
+                self.error(f"allocation {alloc.tag}: tlast after {len(self.llr_bytes)} bytes, {total} expected")
+            alloc.llr = list(self.llr_bytes)
+            alloc.llr_cycles = list(self.llr_cycles)
+            self.llr_bytes = []
+            self.llr_cycles = []
+            self.llr_done += 1
+
+    def on_stat(self, cycle, data, keep, last, user):
+        while self.stat_done < len(self.expected) and not self.expected[self.stat_done].desc.stat_en:
+            self.stat_done += 1
+        if self.stat_done >= len(self.expected):
+            self.error(f"status beat at cycle {cycle} with no allocation expected")
+            return
+        alloc = self.expected[self.stat_done]
+        self.stat_beats.append(decode_status(data))
+        if len(self.stat_beats) == alloc.desc.num_re and not last:
+            self.error(f"allocation {alloc.tag}: status tlast missing on the last RE")
+        if last:
+            if len(self.stat_beats) != alloc.desc.num_re:
+                self.error(f"allocation {alloc.tag}: status tlast after {len(self.stat_beats)} beats, "
+                           f"{alloc.desc.num_re} expected")
+            alloc.stat = list(self.stat_beats)
+            self.stat_beats = []
+            self.stat_done += 1
+
+    def discard_in_flight(self):
+        """Reset drops every allocation that has not left whole."""
+        self.expected = self.expected[:self.llr_done]
+        self.stat_done = min(self.stat_done, self.llr_done)
+        self.llr_bytes, self.llr_cycles, self.stat_beats = [], [], []
+        self.next_tag = 0
+
+    def run_model(self, desc, used, node_limit):
+        key = (used, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip, node_limit)
+        if key not in self.cache:
+            H, y, nv = used
+            self.cache[key] = model.detect(H, y, nv, desc.config(), node_limit=node_limit)
+        return self.cache[key]
+
+    def check_alloc(self, alloc):
+        desc = alloc.desc
+        if not hasattr(alloc, "llr"):
+            self.error(f"allocation {alloc.tag} never completed on the LLR port")
+            return
+        if desc.stat_en and not hasattr(alloc, "stat"):
+            self.error(f"allocation {alloc.tag} never completed on the status port")
+            return
+        nbytes = desc.re_bytes
+        self.counts["allocs"] += 1
+        for index in range(desc.num_re):
+            llr = alloc.llr[index * nbytes:(index + 1) * nbytes]
+            if len(llr) < nbytes:
+                return
+            stat = alloc.stat[index] if desc.stat_en else None
+            last_cycle = alloc.llr_cycles[(index + 1) * nbytes - 1]
+            self.check_re(alloc, index, llr, stat, last_cycle)
+            self.checked_res += 1
+
+    def check_re(self, alloc, index, llr, stat, last_cycle):
+        desc = alloc.desc
+        where = f"allocation {alloc.tag} RE {index}"
+        used = alloc.used[index]
+        erased = used is None
+        self.counts["res"] += 1
+        for value in llr:
+            if value == -128 or abs(value) > desc.clip:
+                self.error(f"{where}: LLR {value} outside the clip level {desc.clip}")
+                break
+        if erased:
+            if any(llr):
+                self.error(f"{where}: erased RE has nonzero LLRs")
+        if stat is not None:
+            if stat["index"] != index:
+                self.error(f"{where}: status INDEX {stat['index']}")
+            if stat["tag"] != alloc.tag:
+                self.error(f"{where}: status TAG {stat['tag']}, expected {alloc.tag}")
+            if stat["rsvd"]:
+                self.error(f"{where}: status bit 47 set")
+            if stat["eras"] != int(erased):
+                self.error(f"{where}: ERAS {stat['eras']}, expected {int(erased)}")
+            self.counts["nodes"] += stat["nodes"]
+            self.counts["exh"] += stat["exh"]
+            self.counts["cap"] += stat["capl"]
+            self.counts["cut"] += stat["cut"]
+        if erased:
+            self.records.append((alloc, index, llr, stat, None))
+            return
+
+        # Expected node limit
+        if stat is None:
+            if not desc.unlimited:
+                self.records.append((alloc, index, llr, stat, None))
+                return
+            limit = None
+        else:
+            self.check_status_fields(where, desc, stat)
+            if stat["done"]:
+                limit = None if desc.unlimited else stat["grant"]
+            elif stat["nlim"]:
+                limit = None
+            else:
+                limit = stat["nodes"]
+            if limit is not None and not desc.layers <= limit <= NODE_LIMIT:
+                self.error(f"{where}: node limit {limit} cannot be replayed")
+                self.records.append((alloc, index, llr, stat, None))
+                return
+        det = self.run_model(desc, used, limit)
+        res = det.res
+        if llr != det.llr:
+            self.error(f"{where}: LLRs {llr} expected {det.llr} (nodes {res.nodes}, {res.ending})")
+        ml_out = model.output_bits(det.qr, res.ml_bits, desc.qm)
+        for bit, value in enumerate(llr):
+            if value and (value < 0) != bool(ml_out[bit]):
+                self.error(f"{where}: LLR {bit} sign disagrees with ML bit {ml_out[bit]}")
+                break
+        if stat is not None:
+            ending = "done" if stat["done"] else "nlim" if stat["nlim"] else "grant"
+            if res.ending != ending:
+                self.error(f"{where}: model ends '{res.ending}', status flags say '{ending}'")
+            if res.nodes != stat["nodes"]:
+                self.error(f"{where}: NODES {stat['nodes']}, model {res.nodes}")
+            zdiag = int(any(det.qr.zdiag[:desc.layers]))
+            if stat["zdiag"] != zdiag:
+                self.error(f"{where}: ZDIAG {stat['zdiag']}, model {zdiag}")
+        if desc.unlimited:
+            self.unlimited_left = max(self.unlimited_left, last_cycle)
+        elif index in alloc.rx_cycle and alloc.rx_cycle[index] < self.unlimited_left:
+            self.latency_exempt += 1
+        elif self.check_latency and index in alloc.rx_cycle:
+            latency = last_cycle - alloc.rx_cycle[index]
+            self.latency_max = max(self.latency_max, latency)
+            self.latency_checked += 1
+            if latency > 4 * desc.cap + 200:
+                self.error(f"{where}: latency {latency} cycles, bound {4 * desc.cap + 200}")
+        self.records.append((alloc, index, llr, stat, det))
+
+    def check_status_fields(self, where, desc, stat):
+        endings = stat["done"] + stat["exh"] + stat["cut"] + stat["nlim"]
+        if endings != 1:
+            self.error(f"{where}: {endings} ending flags in status {stat}")
+        if desc.unlimited:
+            if stat["grant"] != NODE_LIMIT:
+                self.error(f"{where}: unlimited RE with GRANT {stat['grant']}")
+            if stat["exh"] or stat["capl"] or stat["cut"]:
+                self.error(f"{where}: unlimited RE with a budget flag {stat}")
+            if stat["nlim"] and stat["nodes"] != NODE_LIMIT:
+                self.error(f"{where}: NLIM with NODES {stat['nodes']}")
+        else:
+            if not desc.layers <= stat["grant"] <= desc.cap:
+                self.error(f"{where}: GRANT {stat['grant']} outside {desc.layers}..{desc.cap}")
+            if stat["nodes"] > stat["grant"]:
+                self.error(f"{where}: NODES {stat['nodes']} above GRANT {stat['grant']}")
+            if stat["nlim"]:
+                self.error(f"{where}: budgeted RE with NLIM")
+            if stat["exh"] and stat["nodes"] != stat["grant"]:
+                self.error(f"{where}: EXH with NODES {stat['nodes']} below GRANT {stat['grant']}")
+            capl = int(bool(stat["exh"]) and stat["grant"] == desc.cap)
+            if stat["capl"] != capl:
+                self.error(f"{where}: CAPL {stat['capl']}, expected {capl}")
+        if stat["nodes"] < desc.layers:
+            self.error(f"{where}: NODES {stat['nodes']} below the first leaf")
+
+    def check_all(self):
+        for alloc in self.expected:
+            self.check_alloc(alloc)
+
+
+def decode_status(word):
+    return {
+        "nodes": word & 0x3FFFF,
+        "grant": (word >> 18) & 0x3FFFF,
+        "tag": (word >> 36) & 0xF,
+        "exh": (word >> 40) & 1,
+        "capl": (word >> 41) & 1,
+        "cut": (word >> 42) & 1,
+        "eras": (word >> 43) & 1,
+        "zdiag": (word >> 44) & 1,
+        "nlim": (word >> 45) & 1,
+        "done": (word >> 46) & 1,
+        "rsvd": (word >> 47) & 1,
+        "index": (word >> 48) & 0xFFFF,
+    }
+
+
+# ENVIRONMENT
+class Env:
+    def __init__(self, dut, seed=None):
+        self.dut = dut
+        self.log = dut._log
+        self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        self.in_reset = False  # rst_n low
+        self.reset_seen = False
+        self.pool_max = POOL_MAX_RESET
+        dut.rst_n.value = 1
+        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        self.apb = Apb(dut, self)
+        self.driver = Driver(dut, self, self.seed + 1)
+        self.source = Source(self.seed + 2)
+        self.llr = Sink(dut, self, "m_axis_llr", self.seed + 3, True)
+        self.stat = Sink(dut, self, "m_axis_stat", self.seed + 4, False)
+        self.sb = Scoreboard(self)
+        self.llr.listeners.append(self.sb.on_llr)
+        self.stat.listeners.append(self.sb.on_stat)
+        cocotb.start_soon(self.llr.run())
+        cocotb.start_soon(self.stat.run())
+        self.pool_reads = []
+        self.reset_violations = []
+        self.reset_event = Event()
+        cocotb.start_soon(self._reset_monitor())
+
+    async def _reset_monitor(self):
+        dut = self.dut
+        while True:
+            if not self.in_reset:
+                await self.reset_event.wait()
+                self.reset_event.clear()
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                for name in ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid"):
+                    value = getattr(dut, name).value
+                    if not value.is_resolvable or int(value):
+                        self.reset_violations.append(f"{name} is {value} at cycle {now()} in reset")
+
+    async def reset(self, cycles=10, release_wait=8):
+        dut = self.dut
+        self.driver.abort = self.driver.busy
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.s_axis_tvalid.value = 0
+
+        # Assert between clock edges, since the reset is asynchronous
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await Timer(1, "ns")
+        self.in_reset = True
+        self.reset_seen = True
+        self.reset_event.set()
+        await ClockCycles(dut.clk, cycles)
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.llr.flush()
+        self.stat.flush()
+        self.sb.discard_in_flight()
+        self.pool_max = POOL_MAX_RESET
+        await ClockCycles(dut.clk, release_wait)
+
+    async def start(self, enable=True, pool_max=None):
+        await self.reset()
+        assert await self.apb.read(REG_ID) == ID_VALUE, "ID register"
+        if pool_max is not None:
+            await self.apb.write(REG_POOL_MAX, pool_max)
+            self.pool_max = pool_max
+        if enable:
+            await self.apb.write(REG_CTRL, 1)
+
+    async def push(self, desc, expect_error=0):
+        for offset, word in zip((REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3), desc.words()):
+            await self.apb.write(offset, word)
+        return await self.apb.write(REG_PUSH, 1, expect_error=bool(expect_error))
+
+    async def submit(self, alloc):
+        await self.push(alloc.desc)
+        self.sb.expect(alloc)
+
+    def make(self, desc, snr_db=20.0, **kwargs):
+        return self.source.make(desc, snr_db, **kwargs)
+
+    async def send(self, alloc, **kwargs):
+        await self.driver.send(alloc.beats, alloc, **kwargs)
+
+    async def queue_held(self):
+        return (await self.apb.read(REG_STATUS) >> 8) & 0x1F
+
+    async def run(self, allocs, drain=True, drain_cycles=None, gap_cycles=0):
+        """Pushes descriptors while the queue has room and streams the allocations in order behind them."""
+        async def sender():
+            for alloc in allocs:
+                while alloc.tag < 0:
+                    await ClockCycles(self.dut.clk, 8)
+                await self.send(alloc)
+                if gap_cycles:
+                    await ClockCycles(self.dut.clk, gap_cycles)
+
+        task = cocotb.start_soon(sender())
+        for alloc in allocs:
+            while await self.queue_held() >= QUEUE_DEPTH - 1:
+                await ClockCycles(self.dut.clk, 32)
+            await self.submit(alloc)
+        await task
+        if drain:
+            await self.drain(drain_cycles)
+
+    async def drain(self, limit=None):
+        """Waits until every expected allocation has left, within a bound of cycles."""
+        if limit is None:
+            pending = self.sb.pending_llr()
+            limit = 10000 + sum(a.desc.num_re * (2000 if a.desc.unlimited else 16) for a in pending)
+        start = now()
+        while not self.sb.idle():
+            await ClockCycles(self.dut.clk, 32)
+            if now() - start > limit:
+                raise AssertionError(f"outputs still missing after {limit} cycles: "
+                                     f"{len(self.sb.pending_llr())} allocations pending")
+        await ClockCycles(self.dut.clk, 64)
+
+    async def read_pool(self):
+        word = await self.apb.read(REG_POOL)
+        free, lent = word & 0xFFF, (word >> 16) & 0xFFF
+        self.pool_reads.append((now(), free, lent))
+        assert free + lent <= self.pool_max, f"pool overdrawn: P {free} + B {lent} > POOL_MAX {self.pool_max}"
+        return free, lent
+
+    async def pool_watch(self, every=200):
+        while True:
+            await ClockCycles(self.dut.clk, every)
+            if not self.in_reset:
+                await self.read_pool()
+
+    async def check_counters(self):
+        counts = self.sb.counts
+        assert await self.apb.read(REG_RE_COUNT) == counts["res"] & 0xFFFFFFFF, "RE_COUNT"
+        assert await self.apb.read(REG_ALLOC_COUNT) == counts["allocs"] & 0xFFFFFFFF, "ALLOC_COUNT"
+        assert await self.apb.read(REG_EXH_COUNT) == counts["exh"], "EXH_COUNT"
+        assert await self.apb.read(REG_CAP_COUNT) == counts["cap"], "CAP_COUNT"
+        assert await self.apb.read(REG_CUT_COUNT) == counts["cut"], "CUT_COUNT"
+        low = await self.apb.read(REG_NODES_LO)
+        high = await self.apb.read(REG_NODES_HI)
+        assert (high << 32 | low) == counts["nodes"], f"node total {high << 32 | low}, status says {counts['nodes']}"
+
+    def finish(self):
+        """Runs the model over everything received and fails on any error seen."""
+        self.sb.check_all()
+        errors = self.reset_violations + self.llr.errors + self.stat.errors + self.sb.errors
+        self.log.info(f"{self.sb.checked_res} REs checked against the model, worst latency "
+                      f"{self.sb.latency_max} cycles over {self.sb.latency_checked} REs")
+        assert not errors, f"{len(errors)} errors, first: " + "; ".join(errors[:5])
+
+
+def apply_view(allocs, beats):
+    """Sets what ingest takes for each allocation from the beats actually sent."""
+    view, dropped, started = ingest_view([a.desc for a in allocs], beats)
+    for alloc, used in zip(allocs, view):
+        alloc.used = used
+    return dropped, started
+
+
+def hard_bits(llr):
+    return [1 if value < 0 else 0 for value in llr]
+
+
+async def zero_diagonal_case(dut, order):
+    """Two identical columns give a zero R diagonal; the layer is still searched, so its LLRs are not all zero."""
+    env = Env(dut)
+    await env.start()
+    allocs = [
+        env.make(Desc(nprb=2, layers=4, qm=4, order=order, avg=64, cap=256, alloc_num=1), snr_db=20,
+                 channel_fn=twin_columns),
+        env.make(Desc(nprb=1, layers=2, qm=6, order=order, unlimited=True, radius=1, clip=60, alloc_num=2),
+                 snr_db=20, channel_fn=twin_columns),
+    ]
+    await env.run(allocs)
+    env.finish()
+    for alloc in allocs:
+        flagged = [record for record in env.sb.records
+                   if record[0] is alloc and record[4] is not None and any(record[4].qr.zdiag)]
+        assert flagged, f"allocation {alloc.tag}: the twin columns gave no zero diagonal"
+        assert all(record[3]["zdiag"] for record in flagged if record[3] is not None), "ZDIAG missing"
+        qm = alloc.desc.qm
+        nonzero = 0
+        for _, _, llr, _, det in flagged:
+            layer = det.qr.order[det.qr.zdiag.index(True)]
+            nonzero += any(llr[layer * qm:(layer + 1) * qm])
+        dut._log.info(f"allocation {alloc.tag}: {nonzero} of {len(flagged)} zero-diagonal layers "
+                      f"have nonzero LLRs")
+        assert nonzero > 0, f"allocation {alloc.tag}: every zero-diagonal layer left all-zero LLRs"
+    return env
+
+
+async def partial_flush(dut, pause_beat):
+    """One PRB, one layer, QPSK, with a pause after the given beat. Everything received before the pause must
+    leave during it, which takes a flushed partial beat."""
+    env = Env(dut)
+    await env.start()
+    desc = Desc(nprb=1, nsym=2, layers=1, qm=2, group=4, avg=8, cap=16, alloc_num=21)
+    alloc = env.make(desc, snr_db=20)
+    after = env.make(Desc(nprb=1, layers=2, qm=4, group=4, avg=16, cap=32, alloc_num=22), snr_db=20)
+    await env.submit(alloc)
+    await env.submit(after)
+    beats = []
+    env.llr.listeners.append(lambda cycle, data, keep, last, user: beats.append((cycle, keep, last)))
+    await env.send(alloc, pause_after={pause_beat: 4 * desc.cap + 400})
+    await env.send(after)
+    await env.drain()
+    env.finish()
+
+    resume = alloc.beat_cycles[pause_beat + 1]
+    before = [(cycle, keep) for cycle, keep, _ in beats if cycle < resume]
+    sent = sum(bin(keep).count("1") for _, keep in before)
+    received = sum(1 for beat in alloc.beats[:pause_beat + 1] if beat.re >= 0)
+    assert sent == received * desc.re_bytes, \
+        f"{sent} LLR bytes left during the pause, {received * desc.re_bytes} expected"
+    assert before and before[-1][1] != 0xFFFF, "no partial beat was flushed during the pause"
+    return env
+
+
+async def bounded(dut, coro, cycles):
+    """Runs a test body under a watchdog of simulated cycles."""
+    return await with_timeout(coro, cycles * CLK_PS, "ps")

@@ -1,0 +1,283 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import hsd_model as model
+from hsd_env import (ERR_MISORDER, REG_ERR, REG_POOL_MAX, Desc, Env, Source, apply_view, bounded, env_int,
+                     hard_bits, partial_flush, zero_diagonal_case)
+
+
+def scrambled(env, indices):
+    def re_fn(index, re_rec):
+        return env.source.scramble(re_rec) if index in indices else re_rec
+    return re_fn
+
+
+def latencies(alloc):
+    ends = alloc.llr_cycles[alloc.desc.re_bytes - 1::alloc.desc.re_bytes]
+    return [ends[index] - alloc.rx_cycle[index] for index in range(len(ends))]
+
+
+@cocotb.test()
+async def test_dr1_pool_ceiling(dut):
+    """DR1: easy REs at 30 dB must not bank credit in live grants that a 10 dB allocation then spends."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        nprb = env_int("HSD_REVIEW_PRB", 4, 26)
+        easy = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, avg=64, cap=512, alloc_num=1), snr_db=30)
+        hard = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, avg=64, cap=512, alloc_num=2), snr_db=10)
+        cocotb.start_soon(env.pool_watch(64))
+        await env.run([easy, hard])
+        env.finish()
+        worst = max(latencies(hard))
+        dut._log.info(f"10 dB allocation: worst latency {worst} cycles against {4 * 512 + 200}, "
+                      f"{len(env.pool_reads)} pool reads")
+        assert len(env.pool_reads) > 10
+    await bounded(dut, body(), 400_000)
+
+
+async def hard_head(dut, snr_db, group, layers, qm, nprb):
+    env = Env(dut)
+    await env.start()
+    desc = Desc(nprb=nprb, layers=layers, qm=qm, group=group, avg=64, cap=512, alloc_num=3)
+    alloc = env.make(desc, snr_db=snr_db, re_fn=scrambled(env, {0}))
+    await env.run([alloc])
+    env.finish()
+    head = alloc.stat[0]
+    dut._log.info(f"hard RE: {head['nodes']} nodes of grant {head['grant']}, worst latency "
+                  f"{max(latencies(alloc))} cycles against {4 * desc.cap + 200}")
+    return env, alloc
+
+
+@cocotb.test()
+async def test_dr2_slot_wait(dut):
+    """DR2: a hard RE with grant 512 holds slot 0 while easy REs fill the reorder buffer."""
+    await bounded(dut, hard_head(dut, 20, 4, 4, 8, env_int("HSD_REVIEW_BIG_PRB", 48, 60)), 400_000)
+
+
+@cocotb.test()
+async def test_dr13_fast_admission(dut):
+    """DR13: at 30 dB with group size 12 and the source always valid, easy REs arrive faster than line rate."""
+    await bounded(dut, hard_head(dut, 30, 12, 4, 8, env_int("HSD_REVIEW_BIG_PRB", 48, 60)), 400_000)
+
+
+async def cap_drop(dut, low_cap, group):
+    env = Env(dut)
+    await env.start()
+    first = env.make(Desc(nprb=1, layers=4, qm=8, avg=64, cap=512, alloc_num=4), snr_db=10,
+                     re_fn=scrambled(env, set(range(0, 12, 3))))
+    second = env.make(Desc(nprb=2, layers=4, qm=4, group=group, avg=low_cap, cap=low_cap, alloc_num=5),
+                      snr_db=15)
+    await env.run([first, second])
+    env.finish()
+    lead = latencies(second)[:4]
+    dut._log.info(f"cap {low_cap} after cap 512: first REs leave after {lead} cycles, "
+                  f"bound {4 * low_cap + 200}")
+    return env
+
+
+@cocotb.test()
+async def test_dr3_cap_broadcast(dut):
+    """DR3: a cap-8 allocation right behind a cap-512 one keeps its own bound of 232 cycles."""
+    await bounded(dut, cap_drop(dut, 8, 4), 200_000)
+
+
+@cocotb.test()
+async def test_lower_cap_after_cap512(dut):
+    """Second review: a cap-32 allocation at group size 12 behind a cap-512 one."""
+    await bounded(dut, cap_drop(dut, 32, 12), 200_000)
+
+
+@cocotb.test()
+async def test_dr4_clip_radius_exponent(dut):
+    """DR4: a channel 16 times smaller has a larger group exponent and must give the same LLR spread."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        small = Source(env.seed + 2)
+        small.RMS_TARGET = Source.RMS_TARGET / 16
+        desc = dict(nprb=2, layers=4, qm=6, radius=1, clip=32, frac=1, avg=64, cap=256)
+        normal = env.make(Desc(alloc_num=6, **desc), snr_db=12)
+        scaled = small.make(Desc(alloc_num=7, **desc), 12.0)
+        shifts = {model.qr_group(re.H, 4, 0).sh for re in scaled.res}
+        dut._log.info(f"group exponents of the small channel: {sorted(shifts)}")
+        assert min(shifts) >= 4
+        await env.run([normal, scaled])
+        env.finish()
+
+        def inner(alloc):
+            return sum(0 < abs(value) < alloc.desc.clip for value in alloc.llr) / len(alloc.llr)
+        dut._log.info(f"LLRs below the clip level: {inner(normal):.2f} normal, {inner(scaled):.2f} scaled")
+        assert inner(scaled) >= 0.5 * inner(normal), "the small channel's LLRs collapsed to the clip level"
+    await bounded(dut, body(), 200_000)
+
+
+@cocotb.test()
+async def test_dr8_near_tie(dut):
+    """DR8: a noise variance far above the real noise makes most LLRs round to zero; they must leave as one
+    step with the ML sign."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+
+        def loud(index, re_rec):
+            re_rec.nv = 0xF000 | (0x800 + index)
+            return re_rec
+        allocs = [env.make(Desc(nprb=2, layers=4, qm=4, frac=0, avg=64, cap=256, alloc_num=8), snr_db=20,
+                           re_fn=loud),
+                  env.make(Desc(nprb=1, layers=2, qm=8, frac=0, unlimited=True, radius=0, alloc_num=9),
+                           snr_db=25, re_fn=loud)]
+        await env.run(allocs)
+        env.finish()
+        for alloc in allocs:
+            ones = sum(abs(value) == 1 for value in alloc.llr)
+            zeros = sum(value == 0 for value in alloc.llr)
+            dut._log.info(f"allocation {alloc.tag}: {ones} LLRs of one step, {zeros} zero")
+            assert ones > len(alloc.llr) // 4, "the case made too few near-tie LLRs"
+    await bounded(dut, body(), 200_000)
+
+
+@cocotb.test()
+async def test_dr9_budget_above_supply(dut):
+    """DR9: A = C = 128 at 10 dB asks for more turns than the engines supply; latency still holds."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        nprb = env_int("HSD_REVIEW_PRB", 4, 26)
+        alloc = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, avg=128, cap=128, alloc_num=10), snr_db=10)
+        cocotb.start_soon(env.pool_watch(128))
+        await env.run([alloc])
+        env.finish()
+        cut = sum(stat["cut"] for stat in alloc.stat)
+        trimmed = sum(stat["grant"] < 128 for stat in alloc.stat)
+        dut._log.info(f"{cut} REs cut, {trimmed} grants trimmed, worst latency {max(latencies(alloc))} "
+                      f"against {4 * 128 + 200}")
+    await bounded(dut, body(), 400_000)
+
+
+@cocotb.test()
+async def test_dr10_settings_per_descriptor(dut):
+    """DR10: fraction bits and status enable change between allocations in flight, and POOL_MAX is refused
+    while busy."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        plan = [(0, True), (3, False), (1, True), (2, False), (3, True)]
+        allocs = [env.make(Desc(nprb=2, layers=4, qm=6, frac=frac, stat_en=stat, clip=100, avg=64, cap=256,
+                                alloc_num=20 + index), snr_db=14)
+                  for index, (frac, stat) in enumerate(plan)]
+        task = cocotb.start_soon(env.run(allocs, drain=False))
+        await ClockCycles(dut.clk, 400)
+        await env.apb.write(REG_POOL_MAX, 2048, expect_error=True)
+        await task
+        await env.drain()
+        env.finish()
+        assert await env.apb.read(REG_POOL_MAX) == 1024
+        status_beats = sum(len(alloc.stat) for alloc in allocs if alloc.desc.stat_en)
+        assert len(env.stat.beats) == status_beats, \
+            f"{len(env.stat.beats)} status beats, {status_beats} expected"
+    await bounded(dut, body(), 200_000)
+
+
+@cocotb.test()
+async def test_pool_borrowing_hard_res(dut):
+    """Second review: 5% hard REs borrow from the pool. Reports the BER against unlimited search."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        nprb = env_int("HSD_REVIEW_PRB", 4, 26)
+        desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, avg=64, cap=512, alloc_num=30)
+        hard = set(range(7, desc.num_re, 20))
+        alloc = env.make(desc, snr_db=22,
+                         re_fn=lambda index, re: env.source.renoise(desc, re, 6) if index in hard else re)
+        cocotb.start_soon(env.pool_watch(100))
+        await env.run([alloc])
+        env.finish()
+        # The pool goes to whichever RE is dispatched while it holds credit, so borrowing is looked for over
+        # the whole allocation and only reported for the hard REs
+        lenders = [index for index, stat in enumerate(alloc.stat) if stat["grant"] > desc.avg]
+        assert lenders, "no RE got a grant above its average budget"
+        borrowed = [index for index in hard if alloc.stat[index]["grant"] > desc.avg]
+        exhausted = [index for index in hard if alloc.stat[index]["exh"]]
+
+        errors_budget = errors_unlimited = 0
+        for index, re in enumerate(alloc.res):
+            llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+            errors_budget += sum(a != b for a, b in zip(hard_bits(llr), re.bits))
+            det = model.detect(re.H, re.y, re.nv, desc.config(), node_limit=None)
+            errors_unlimited += sum(a != b for a, b in zip(hard_bits(det.llr), re.bits))
+        bits = desc.num_re * desc.re_bytes
+        dut._log.info(f"{len(lenders)} REs borrowed, {len(borrowed)} of them hard; {len(exhausted)} of "
+                      f"{len(hard)} hard REs exhausted their grant; BER {errors_budget / bits:.2e} "
+                      f"budgeted, {errors_unlimited / bits:.2e} unlimited")
+    await bounded(dut, body(), 400_000)
+
+
+@cocotb.test()
+async def test_lost_and_surplus_beat(dut):
+    """Second review: a lost received vector and a surplus one, each followed by a clean allocation."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        await env.apb.write(0x010, ERR_MISORDER)
+        lost = env.make(Desc(nprb=1, nsym=2, layers=2, qm=4, avg=16, cap=64, alloc_num=40), snr_db=20)
+        surplus = env.make(Desc(nprb=1, nsym=2, layers=3, qm=4, avg=16, cap=64, alloc_num=41), snr_db=20)
+        clean = env.make(Desc(nprb=1, layers=4, qm=4, avg=32, cap=64, alloc_num=42), snr_db=20)
+        victim = next(position for position, beat in enumerate(lost.beats) if beat.re == 5)
+        del lost.beats[victim]
+        extra = next(position for position, beat in enumerate(surplus.beats) if beat.re == 16)
+        surplus.beats.insert(extra, surplus.beats[extra])
+        allocs = [lost, surplus, clean]
+        dropped, started = apply_view(allocs, lost.beats + surplus.beats + clean.beats)
+        assert all(started) and dropped > 0
+        for alloc in allocs:
+            alloc.erased = {index for index, used in enumerate(alloc.used) if used is None}
+            dut._log.info(f"allocation {alloc.desc.alloc_num}: REs {sorted(alloc.erased)} expected erased")
+        assert lost.erased and surplus.erased and not clean.erased
+        await env.run(allocs)
+        env.finish()
+        assert await env.apb.read(REG_ERR) & ERR_MISORDER
+        assert int(dut.irq.value) == 1
+    await bounded(dut, body(), 200_000)
+
+
+@cocotb.test()
+async def test_long_stall_then_search(dut):
+    """Second review: REs waiting through a long sink stall are searched normally afterwards, never cut."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        env.sb.check_latency = False
+        alloc = env.make(Desc(nprb=env_int("HSD_REVIEW_PRB", 4, 26), layers=4, qm=6, avg=64, cap=256,
+                              alloc_num=50), snr_db=15)
+        env.llr.set_ready(hold=True)
+        env.stat.set_ready(hold=True)
+        await env.submit(alloc)
+        sender = cocotb.start_soon(env.send(alloc))
+        await ClockCycles(dut.clk, 6000)
+        env.llr.set_ready()
+        env.stat.set_ready()
+        await sender
+        await env.drain()
+        env.finish()
+        cut = [index for index, stat in enumerate(alloc.stat) if stat["cut"]]
+        assert not cut, f"REs {cut[:8]} were cut after the stall"
+    await bounded(dut, body(), 200_000)
+
+
+@cocotb.test()
+async def test_zero_diag_nonzero_llrs(dut):
+    """Second review: a zero-diagonal layer is searched and gives nonzero LLRs."""
+    await bounded(dut, zero_diagonal_case(dut, 0), 300_000)
+
+
+@cocotb.test()
+async def test_partial_beat_inside_allocation(dut):
+    """Second review: a partial beat flushed in the middle of an allocation, with tlast only at its end."""
+    desc = Desc(nprb=1, nsym=2, layers=1, qm=2, group=4)
+    per_group = desc.layers + desc.group
+
+    # After the second group of symbol 1, 40 bytes have been sent: two full beats and a partial one
+    env = await bounded(dut, partial_flush(dut, 5 * per_group - 1), 100_000)
+    lasts = [beat for beat in env.llr.beats if beat[3]]
+    assert len(lasts) == 2, f"{len(lasts)} beats with tlast for two allocations"
