@@ -1,0 +1,289 @@
+// Formal harness of the budget pool inside the dispatcher.
+module hsd_dispatch_formal
+  import hsd_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rotate_dispatch_valid,
+    input rot_out_t                       rotate_dispatch_re,
+    input rentry_t                        rstore_dispatch_rd_data,
+    input logic         [NUM_ENGINES-1:0] engine_dispatch_ready,
+    input logic                           llr_dispatch_erase_ready,
+    input logic                           llr_dispatch_credit_valid,
+    input pool_credit_t                   llr_dispatch_credit,
+    input logic                           egress_dispatch_free,
+    input time_t                          ingest_now,
+    input logic                           ingest_cap_valid,
+    input budget_t                        ingest_cap,
+    input logic         [     POOL_W-1:0] ctrl_dispatch_pool_max,
+    input logic                           ctrl_dispatch_pool_load
+);
+
+  localparam int unsigned CONTEXTS = NUM_ENGINES * NUM_CTX;
+  localparam int unsigned CAP_MAX = 512;
+  localparam int unsigned POOL_MAX_MIN = 512;
+
+  // RESET
+  logic rst_n = 1'b0;
+  logic first_q;
+
+  always_ff @(posedge clk) begin
+    rst_n   <= 1'b1;
+    first_q <= !rst_n;
+  end
+
+  logic                        dispatch_rotate_ready;
+  logic                        dispatch_rstore_rd_en;
+  logic      [      GRP_W-1:0] dispatch_rstore_rd_grp;
+  logic                        dispatch_rstore_release;
+  logic      [      GRP_W-1:0] dispatch_rstore_release_grp;
+  logic      [NUM_ENGINES-1:0] dispatch_engine_load_valid;
+  eng_load_t                   dispatch_engine_load;
+  logic                        dispatch_llr_erase_valid;
+  re_tag_t                     dispatch_llr_erase_tag;
+  logic                        dispatch_ingest_taken;
+  logic      [     POOL_W-1:0] pool_free;
+  logic      [     POOL_W-1:0] pool_lent;
+
+  hsd_dispatch u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .rotate_dispatch_valid      (rotate_dispatch_valid),
+      .dispatch_rotate_ready      (dispatch_rotate_ready),
+      .rotate_dispatch_re         (rotate_dispatch_re),
+      .dispatch_rstore_rd_en      (dispatch_rstore_rd_en),
+      .dispatch_rstore_rd_grp     (dispatch_rstore_rd_grp),
+      .rstore_dispatch_rd_data    (rstore_dispatch_rd_data),
+      .dispatch_rstore_release    (dispatch_rstore_release),
+      .dispatch_rstore_release_grp(dispatch_rstore_release_grp),
+      .engine_dispatch_ready      (engine_dispatch_ready),
+      .dispatch_engine_load_valid (dispatch_engine_load_valid),
+      .dispatch_engine_load       (dispatch_engine_load),
+      .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
+      .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
+      .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
+      .llr_dispatch_credit_valid  (llr_dispatch_credit_valid),
+      .llr_dispatch_credit        (llr_dispatch_credit),
+      .egress_dispatch_free       (egress_dispatch_free),
+      .dispatch_ingest_taken      (dispatch_ingest_taken),
+      .ingest_now                 (ingest_now),
+      .ingest_cap_valid           (ingest_cap_valid),
+      .ingest_cap                 (ingest_cap),
+      .ctrl_dispatch_pool_max     (ctrl_dispatch_pool_max),
+      .ctrl_dispatch_pool_load    (ctrl_dispatch_pool_load),
+      .dispatch_ctrl_pool_free    (pool_free),
+      .dispatch_ctrl_pool_lent    (pool_lent)
+  );
+
+  function automatic logic cfg_ok(input re_cfg_t cfg);
+    return cfg.layers >= 3'd1 && cfg.layers <= 3'(MAX_LAYERS) && budget_t'(cfg.layers) <= cfg.avg
+           && cfg.avg <= cfg.cap && cfg.cap <= budget_t'(CAP_MAX);
+  endfunction
+
+  function automatic logic [POOL_W-1:0] over_avg(input nodes_t grant, input budget_t avg);
+    return (grant > nodes_t'(avg)) ? POOL_W'(grant - nodes_t'(avg)) : '0;
+  endfunction
+
+  // OUTSTANDING WORK
+  // REs inside the dispatcher, and budgeted REs loaded but not yet credited
+  // with the sum of their borrowed nodes.
+  re_cfg_t              load_cfg;
+  logic                 taking;
+  logic                 loading;
+  logic                 erasing;
+  logic                 load_budgeted;
+  logic                 credit_budgeted;
+  logic    [POOL_W-1:0] credit_over;
+  logic    [       1:0] inside_q;
+  logic    [       6:0] loaded_q;
+  logic    [  POOL_W:0] loaded_over_q;
+
+  assign load_cfg = dispatch_engine_load.rot.tag.cfg;
+  assign taking = rotate_dispatch_valid && dispatch_rotate_ready;
+  assign loading = |dispatch_engine_load_valid;
+  assign erasing = dispatch_llr_erase_valid && llr_dispatch_erase_ready;
+  assign load_budgeted = loading && !load_cfg.unlimited;
+  assign credit_budgeted = llr_dispatch_credit_valid && !llr_dispatch_credit.unlimited;
+  assign credit_over = over_avg(llr_dispatch_credit.grant, llr_dispatch_credit.avg);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inside_q <= '0;
+      loaded_q <= '0;
+      loaded_over_q <= '0;
+    end else begin
+      inside_q <= inside_q + 2'(taking) - 2'(loading || erasing);
+      loaded_q <= loaded_q + 7'(load_budgeted) - 7'(credit_budgeted);
+      loaded_over_q <= loaded_over_q + (load_budgeted ? (POOL_W + 1)'(over_avg(
+          dispatch_engine_load.grant, load_cfg.avg
+      )) : '0) - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
+    end
+  end
+
+  // Credit as the pool sees it one cycle later
+  logic              credit_q;
+  logic [POOL_W-1:0] credit_over_q;
+  logic [POOL_W-1:0] credit_return_q;
+
+  always_ff @(posedge clk) begin
+    credit_q <= rst_n && credit_budgeted;
+    credit_over_q <= credit_over;
+    credit_return_q <= POOL_W'(llr_dispatch_credit.grant - llr_dispatch_credit.nodes);
+  end
+
+  // POOL_MAX and its reload pulse rise together, and the pool follows a
+  // cycle later, so the ceiling in force is the value at the last reload.
+  logic [POOL_W-1:0] pool_max_q;
+  logic [POOL_W-1:0] ceiling_q;
+
+  always_ff @(posedge clk) pool_max_q <= ctrl_dispatch_pool_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ceiling_q <= '0;
+    end else if (first_q || ctrl_dispatch_pool_load) begin
+      ceiling_q <= ctrl_dispatch_pool_max;
+    end
+  end
+
+  // ENVIRONMENT
+  // Descriptors keep L <= AVG <= CAP <= 512. A credit names a budgeted RE
+  // still out, through the count and the sum of borrowed nodes only, which
+  // admits more orders than the LLR unit can give. POOL_MAX changes only with
+  // its reload pulse, and both only while nothing is in flight.
+  logic idle;
+
+  assign idle = inside_q == '0 && loaded_q == '0 && !credit_q;
+
+  always_comb begin
+    if (rotate_dispatch_valid) begin
+      assume (cfg_ok(rotate_dispatch_re.tag.cfg));
+    end
+    if (ingest_cap_valid) begin
+      assume (ingest_cap >= budget_t'(1) && ingest_cap <= budget_t'(CAP_MAX));
+    end
+    assume (ctrl_dispatch_pool_max >= POOL_W'(POOL_MAX_MIN));
+    if (rst_n) begin
+      assume (ctrl_dispatch_pool_max == pool_max_q || ctrl_dispatch_pool_load);
+      assume (!ctrl_dispatch_pool_load || idle);
+      if (credit_budgeted) begin
+        assume (loaded_q != '0);
+        assume ((POOL_W + 1)'(credit_over) <= loaded_over_q);
+        assume (loaded_q != 7'd1 || (POOL_W + 1)'(credit_over) == loaded_over_q);
+        assume (llr_dispatch_credit.grant <= nodes_t'(CAP_MAX));
+        assume (llr_dispatch_credit.nodes <= llr_dispatch_credit.grant);
+      end
+      if (loaded_q == 7'(CONTEXTS)) begin
+        assume (engine_dispatch_ready == '0);
+      end
+    end
+  end
+
+  // POOL MODEL
+  // Completion first, then the dispatch takes the smaller of its trimmed
+  // grant and the average plus what is free.
+  logic    [  POOL_W:0] lent_credited;
+  logic    [  POOL_W:0] free_credited;
+  logic    [  POOL_W:0] free_room;
+  logic                 reload;
+  logic                 dispatching;
+  re_cfg_t              s1_cfg;
+  nodes_t               avg_and_free;
+  nodes_t               grant_expect;
+  logic    [POOL_W-1:0] grant_over;
+
+  assign lent_credited = credit_q ? {1'b0, pool_lent} - {1'b0, credit_over_q} : {1'b0, pool_lent};
+  assign free_room = {1'b0, ctrl_dispatch_pool_max} - lent_credited;
+  assign free_credited = !credit_q ? {1'b0, pool_free}
+      : ({1'b0, pool_free} + {1'b0, credit_return_q} < free_room)
+      ? {1'b0, pool_free} + {1'b0, credit_return_q} : free_room;
+  assign reload = first_q || ctrl_dispatch_pool_load;
+  assign s1_cfg = u_dut.s1_re_q.tag.cfg;
+  assign dispatching = u_dut.s1_move && !u_dut.s1_re_q.tag.erased && !s1_cfg.unlimited;
+  assign avg_and_free = nodes_t'(s1_cfg.avg) + nodes_t'(free_credited);
+  assign grant_expect = (nodes_t'(u_dut.s1_limit_q) < avg_and_free) ? nodes_t'(u_dut.s1_limit_q)
+                                                                    : avg_and_free;
+  assign grant_over = dispatching ? over_avg(u_dut.grant, s1_cfg.avg) : '0;
+
+  logic            step_q = 1'b0;
+  logic [POOL_W:0] free_expect_q;
+  logic [POOL_W:0] lent_expect_q;
+
+  always_ff @(posedge clk) begin
+    step_q <= rst_n;
+    if (reload) begin
+      free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
+      lent_expect_q <= lent_credited;
+    end else begin
+      free_expect_q <= free_credited - (POOL_W + 1)'(grant_over);
+      lent_expect_q <= lent_credited + (POOL_W + 1)'(grant_over);
+    end
+  end
+
+  // Borrowed nodes of the RE waiting in the load register
+  re_cfg_t              s2_cfg;
+  logic    [POOL_W-1:0] s2_over;
+
+  assign s2_cfg = u_dut.s2_load_q.rot.tag.cfg;
+  assign s2_over = (u_dut.s2_valid_q && !u_dut.s2_erased && !s2_cfg.unlimited) ? over_avg(
+      u_dut.s2_load_q.grant, s2_cfg.avg
+  ) : '0;
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_n) begin
+      a_pool_ceiling : assert ({1'b0, pool_free} + {1'b0, pool_lent} <= {1'b0, ceiling_q});
+      a_lent_no_wrap : assert (!credit_q || credit_over_q <= pool_lent);
+      a_free_no_wrap : assert (reload || (POOL_W + 1)'(grant_over) <= free_credited);
+      a_lent_sum :
+      assert ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q) + (POOL_W + 2)'(s2_over)
+              + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0));
+      a_grant_first : assert (!dispatching || u_dut.grant == grant_expect);
+      a_grant_cap :
+      assert (!(loading && !load_cfg.unlimited)
+              || dispatch_engine_load.grant <= nodes_t'(load_cfg.cap));
+      a_grant_layers : assert (!loading || dispatch_engine_load.grant >= nodes_t'(load_cfg.layers));
+    end
+    if (step_q) begin
+      a_pool_step :
+      assert ({1'b0, pool_free} == free_expect_q && {1'b0, pool_lent} == lent_expect_q);
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (rst_n) begin
+      c_borrow : cover (dispatching && grant_over != '0);
+      c_pool_short : cover (dispatching && grant_over != '0 && grant_over == free_credited);
+      c_credit_and_borrow : cover (dispatching && credit_q && grant_over > pool_free);
+      c_credit_clamp : cover (credit_q && {1'b0, pool_free} + {1'b0, credit_return_q} > free_room);
+      c_trimmed : cover (dispatching && u_dut.s1_short_q);
+      c_grant_cap :
+      cover (load_budgeted
+             && dispatch_engine_load.grant == nodes_t'(load_cfg.cap)
+             && load_cfg.cap > load_cfg.avg);
+      c_reload : cover (ctrl_dispatch_pool_load && ctrl_dispatch_pool_max != pool_max_q);
+    end
+  end
+
+  // Invariants that the induction needs
+  always_comb begin
+    if (rst_n) begin
+      h_init : assert (first_q == u_dut.pool_init_q);
+      h_inside : assert (inside_q == 2'(u_dut.s1_valid_q) + 2'(u_dut.s2_valid_q));
+      h_settled : assert (!u_dut.s1_settled_q || u_dut.s1_valid_q);
+      h_s1_cfg : assert (!u_dut.s1_valid_q || cfg_ok(s1_cfg));
+      h_s2_cfg : assert (!u_dut.s2_valid_q || cfg_ok(s2_cfg));
+      h_s2_grant :
+      assert (!u_dut.s2_valid_q || u_dut.s2_erased || s2_cfg.unlimited
+              || (u_dut.s2_load_q.grant <= nodes_t'(s2_cfg.cap)
+                  && u_dut.s2_load_q.grant >= nodes_t'(s2_cfg.layers)));
+      h_s2_unlimited :
+      assert (!u_dut.s2_valid_q || u_dut.s2_erased || !s2_cfg.unlimited
+              || u_dut.s2_load_q.grant == NODE_LIMIT);
+      h_loaded : assert (loaded_q != '0 || loaded_over_q == '0);
+      h_contexts : assert (loaded_q <= 7'(CONTEXTS));
+      h_ceiling : assert (first_q || ceiling_q == pool_max_q);
+    end
+  end
+
+endmodule
