@@ -27,6 +27,8 @@ module hsd_alloc_ctrl
     output logic       [ TAG_W-1:0] ctrl_ingest_pend_tag,
     input  logic                    ingest_ctrl_take,
     input  logic                    ingest_ctrl_err_misorder,
+    input  logic                    ingest_ctrl_err_short,
+    input  logic                    ingest_ctrl_err_notlast,
     // Egress
     input  logic                    egress_ctrl_re_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -234,6 +236,8 @@ module hsd_alloc_ctrl
     err_set[ERR_BADDESC]  = push_write && push_bad;
     err_set[ERR_QFULL]    = push_write && push_full;
     err_set[ERR_MISORDER] = ingest_ctrl_err_misorder;
+    err_set[ERR_SHORT]    = ingest_ctrl_err_short;
+    err_set[ERR_NOTLAST]  = ingest_ctrl_err_notlast;
     err_set[ERR_NLIM]     = re_valid_q1 && re_nlim_q1;
     err_set[ERR_POOLWR]   = pool_write && pool_refused;
   end

@@ -1,5 +1,4 @@
-// Input stream parsing, RE tagging, staging and admission.
-// The short-symbol and missing-tlast checks are not built, so tlast is left unread.
+// Input stream parsing, RE tagging, erasure of lost REs, staging and admission.
 module hsd_ingest
   import hsd_pkg::*;
 (
@@ -10,10 +9,7 @@ module hsd_ingest
     output logic                s_axis_tready,
     input  logic    [    127:0] s_axis_tdata,
     input  logic    [     23:0] s_axis_tuser,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Symbols are closed by their count until the short-symbol check is built.
     input  logic                s_axis_tlast,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Allocation control
     input  logic                ctrl_ingest_enable,
     input  logic                ctrl_ingest_pend_valid,
@@ -24,6 +20,8 @@ module hsd_ingest
     input  logic    [TAG_W-1:0] ctrl_ingest_pend_tag,
     output logic                ingest_ctrl_take,
     output logic                ingest_ctrl_err_misorder,
+    output logic                ingest_ctrl_err_short,
+    output logic                ingest_ctrl_err_notlast,
     // QR
     output logic                ingest_qr_valid,
     input  logic                qr_ingest_ready,
@@ -54,17 +52,60 @@ module hsd_ingest
   localparam int unsigned BUCKET_W = $clog2(PACE_BYTES + 1);
   localparam int unsigned BYTES_W = 17;
   localparam int unsigned SC_W = 12;  // subcarriers of a symbol, up to 3,276
+  localparam int unsigned SYM_W = 4;
   localparam int unsigned SUBCARRIERS_PER_PRB = 12;
   localparam int unsigned BUDGET_BYTES_SHIFT = 6;  // 64 bytes per node of cap
   localparam logic [BUCKET_W-1:0] PACE_STEP = BUCKET_W'(16);
   localparam logic [BUCKET_W-1:0] BUCKET_FULL = BUCKET_W'(PACE_BYTES);
   localparam logic [BYTES_W-1:0] UNLIMITED_BYTES = BYTES_W'(32768);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_ARMED,
-    ST_ACTIVE
+    ST_ACTIVE,
+    ST_DROP,
+    ST_ERASE
   } state_e;
+
+  // HELD BEAT
+  // A flagged beat that closes an allocation, or the column 0 that ends a
+  // drop, is taken off the stream and replayed once the erasure before it is
+  // done, so tready never has to look at tuser.
+  logic         held_valid_q;
+  logic [127:0] held_data_q;
+  logic [ 23:0] held_user_q;
+  logic         held_last_q;
+  logic         in_valid;
+  logic         in_ready;
+  logic         in_fire;
+  logic         hold_capture;
+  logic [127:0] in_data;
+  logic [ 23:0] in_user;
+  logic         in_last;
+
+  assign in_valid = held_valid_q || s_axis_tvalid;
+  assign in_data  = held_valid_q ? held_data_q : s_axis_tdata;
+  assign in_user  = held_valid_q ? held_user_q : s_axis_tuser;
+  assign in_last  = held_valid_q ? held_last_q : s_axis_tlast;
+  assign in_fire  = in_valid && in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (hold_capture) begin
+      held_valid_q <= 1'b1;
+    end else if (in_fire) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_capture) begin
+      held_data_q <= s_axis_tdata;
+      held_user_q <= s_axis_tuser;
+      held_last_q <= s_axis_tlast;
+    end
+  end
 
   // BEAT FIELDS
   logic [ 2:0] beat_kind;
@@ -73,11 +114,11 @@ module hsd_ingest
   logic [ 7:0] beat_alloc_num;
   logic [15:0] beat_nv;
 
-  assign beat_kind      = s_axis_tuser[2:0];
-  assign beat_sym       = s_axis_tuser[6:3];
-  assign beat_first     = s_axis_tuser[7];
-  assign beat_alloc_num = s_axis_tuser[15:8];
-  assign beat_nv        = s_axis_tuser[23:8];
+  assign beat_kind      = in_user[2:0];
+  assign beat_sym       = in_user[6:3];
+  assign beat_first     = in_user[7];
+  assign beat_alloc_num = in_user[15:8];
+  assign beat_nv        = in_user[23:8];
 
   // ACTIVE DESCRIPTOR
   state_e                state_q;
@@ -87,7 +128,7 @@ module hsd_ingest
   logic    [  TAG_W-1:0] tag_q;
   logic    [        1:0] col_last_q;  // L - 1
   logic    [        3:0] grp_last_q;  // G - 1
-  logic    [        3:0] sym_last_q;  // NSYM - 1
+  logic    [  SYM_W-1:0] sym_last_q;  // NSYM - 1
   logic    [   SC_W-1:0] sc_last_q;  // 12 NPRB - 1
   logic    [        5:0] re_bytes_q;
   logic    [BYTES_W-1:0] byte_limit_q;
@@ -119,41 +160,74 @@ module hsd_ingest
     end
   end
 
-  // PARSING
+  // POSITION IN THE ALLOCATION
   logic               col_phase_q;  // expecting channel columns
-  logic [        3:0] idx_q;  // column, or RE within the group
-  logic [        3:0] sym_q;
+  logic [        1:0] col_q;
+  logic [        3:0] sub_q;  // RE within the group
+  logic               grp_ok_q;  // every column of this group went to QR
+  logic [  SYM_W-1:0] sym_q;
   logic [   SC_W-1:0] sc_q;
   logic [INDEX_W-1:0] index_q;
   logic [  SEQ_W-1:0] seq_q;
   logic [  GRP_W-1:0] grp_q;
-  logic               beat_fire;
+  logic [  SYM_W-1:0] stop_sym_q;  // first symbol not to erase
+
+  // BEAT CHECKS
   logic               start;
-  logic               in_alloc;
   logic [        2:0] expected_kind;
-  logic               beat_match;
+  logic               beat_expected;
+  logic               take_beat;
   logic               col_fire;
   logic               rx_fire;
-  logic               drop_fire;
   logic               col_last;
-  logic               rx_last_in_group;
-  logic               rx_last_in_sym;
-  logic               rx_last_in_alloc;
+  logic               sym_last_beat;
+  logic               flag_close;
+  logic               misorder;
+  logic               resync;
+  logic               drop_fire;
+  logic               short_symbol;
+  logic               no_tlast;
 
-  assign beat_fire = s_axis_tvalid && s_axis_tready;
-  assign start = state_q == ST_ARMED && beat_first && beat_alloc_num == alloc_num_q;
-  assign in_alloc = start || (state_q == ST_ACTIVE && !beat_first);
-  assign expected_kind = col_phase_q ? idx_q[2:0] : KIND_RX;
-  assign beat_match = in_alloc && beat_kind == expected_kind && beat_sym == sym_q;
-  assign col_fire = beat_fire && beat_match && col_phase_q;
-  assign rx_fire = beat_fire && beat_match && !col_phase_q;
-  assign drop_fire = beat_fire && !beat_match;
+  assign start = state_q == ST_ARMED && beat_first && beat_alloc_num == alloc_num_q
+      && beat_kind == 3'd0 && beat_sym == '0;
+  assign expected_kind = col_phase_q ? {1'b0, col_q} : KIND_RX;
+  assign beat_expected = !beat_first && beat_kind == expected_kind && beat_sym == sym_q;
+  assign take_beat = in_fire && (start || (state_q == ST_ACTIVE && beat_expected));
+  assign col_fire = take_beat && col_phase_q;
+  assign rx_fire = take_beat && !col_phase_q;
 
-  assign col_last = idx_q[1:0] == col_last_q;
-  assign rx_last_in_group = idx_q == grp_last_q;
-  assign rx_last_in_sym = sc_q == sc_last_q;
-  assign rx_last_in_alloc = rx_last_in_sym && sym_q == sym_last_q;
+  assign col_last = col_q == col_last_q;
+  assign sym_last_beat = !col_phase_q && sc_q == sc_last_q;
 
+  assign flag_close = in_fire && beat_first && (state_q == ST_ACTIVE || state_q == ST_DROP);
+  assign misorder = in_fire && state_q == ST_ACTIVE && !beat_first && !beat_expected;
+  assign resync = in_fire && state_q == ST_DROP && !beat_first && beat_kind == 3'd0
+      && beat_sym >= stop_sym_q && beat_sym <= sym_last_q;
+  assign drop_fire = in_fire && ((state_q == ST_ARMED && !start)
+      || (state_q == ST_DROP && !beat_first && !resync) || misorder);
+  assign short_symbol = take_beat && in_last && !sym_last_beat;
+  assign no_tlast = take_beat && !in_last && sym_last_beat;
+
+  assign hold_capture = flag_close || resync;
+
+  // ERASURE
+  logic re_fire;
+  logic erase_run;
+  logic erase_fire;
+  logic rx_admit;
+  logic re_last_in_group;
+  logic re_last_in_sym;
+  logic re_last_in_alloc;
+
+  assign erase_run = (state_q == ST_DROP || state_q == ST_ERASE) && sym_q < stop_sym_q;
+  assign erase_fire = erase_run && rx_admit;
+  assign re_fire = rx_fire || erase_fire;
+
+  assign re_last_in_group = sub_q == grp_last_q;
+  assign re_last_in_sym = sc_q == sc_last_q;
+  assign re_last_in_alloc = re_last_in_sym && sym_q == sym_last_q;
+
+  // STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
@@ -165,13 +239,31 @@ module hsd_ingest
           end
         end
         ST_ARMED: begin
-          if (beat_fire && start) begin
-            state_q <= ST_ACTIVE;
+          if (take_beat) begin
+            state_q <= short_symbol ? ST_ERASE : ST_ACTIVE;
           end
         end
         ST_ACTIVE: begin
-          if (rx_fire && rx_last_in_alloc) begin
+          if (rx_fire && re_last_in_alloc) begin
             state_q <= ST_IDLE;
+          end else if (short_symbol || flag_close) begin
+            state_q <= ST_ERASE;
+          end else if (misorder) begin
+            state_q <= ST_DROP;
+          end
+        end
+        ST_DROP: begin
+          if (erase_fire && re_last_in_alloc) begin
+            state_q <= ST_IDLE;
+          end else if (hold_capture) begin
+            state_q <= ST_ERASE;
+          end
+        end
+        ST_ERASE: begin
+          if (erase_fire && re_last_in_alloc) begin
+            state_q <= ST_IDLE;
+          end else if (!erase_run) begin
+            state_q <= ST_ACTIVE;
           end
         end
         default: state_q <= ST_IDLE;
@@ -179,10 +271,28 @@ module hsd_ingest
     end
   end
 
+  // A short symbol and a misordered beat erase the rest of the current
+  // symbol, a resync beat the symbols before its own, a flagged beat the
+  // rest of the allocation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_sym_q <= '0;
+    end else if (flag_close) begin
+      stop_sym_q <= sym_last_q + 1'b1;
+    end else if (resync) begin
+      stop_sym_q <= beat_sym;
+    end else if (short_symbol || misorder) begin
+      stop_sym_q <= sym_q + 1'b1;
+    end
+  end
+
+  // POSITION UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_phase_q <= 1'b1;
-      idx_q       <= '0;
+      col_q       <= '0;
+      sub_q       <= '0;
+      grp_ok_q    <= 1'b0;
       sym_q       <= '0;
       sc_q        <= '0;
       index_q     <= '0;
@@ -191,39 +301,49 @@ module hsd_ingest
     end else if (col_fire) begin
       if (col_last) begin
         col_phase_q <= 1'b0;
-        idx_q       <= '0;
+        col_q       <= '0;
+        grp_ok_q    <= 1'b1;
       end else begin
-        idx_q <= idx_q + 1'b1;
+        col_q <= col_q + 1'b1;
       end
-    end else if (rx_fire) begin
+    end else if (re_fire) begin
+      // An erasure that starts among the columns drops the columns taken so far.
+      col_q <= '0;
       seq_q <= seq_q + 1'b1;
-      if (rx_last_in_group) begin
+      if (re_last_in_group) begin
         col_phase_q <= 1'b1;
-        idx_q       <= '0;
-        grp_q       <= grp_q + 1'b1;
+        sub_q       <= '0;
+        grp_ok_q    <= 1'b0;
+        grp_q       <= grp_q + GRP_W'(grp_ok_q);
       end else begin
-        idx_q <= idx_q + 1'b1;
+        col_phase_q <= 1'b0;
+        sub_q       <= sub_q + 1'b1;
       end
-      if (rx_last_in_sym) begin
+      if (re_last_in_sym) begin
         sc_q  <= '0;
-        sym_q <= rx_last_in_alloc ? '0 : sym_q + 1'b1;
+        sym_q <= re_last_in_alloc ? '0 : sym_q + 1'b1;
       end else begin
         sc_q <= sc_q + 1'b1;
       end
-      index_q <= rx_last_in_alloc ? '0 : index_q + 1'b1;
+      index_q <= re_last_in_alloc ? '0 : index_q + 1'b1;
     end
   end
 
-  // Take, error and cap pulses leave from flops.
+  // Take, error and cap pulses leave from flops. A flagged beat that ends a
+  // drop is not counted again, because the drop has already set MISORDER.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingest_ctrl_take         <= 1'b0;
       ingest_ctrl_err_misorder <= 1'b0;
+      ingest_ctrl_err_short    <= 1'b0;
+      ingest_ctrl_err_notlast  <= 1'b0;
       ingest_cap_valid         <= 1'b0;
     end else begin
-      ingest_ctrl_take         <= beat_fire && start;
-      ingest_ctrl_err_misorder <= drop_fire;
-      ingest_cap_valid         <= beat_fire && start && !cfg_q.unlimited;
+      ingest_ctrl_take         <= take_beat && start;
+      ingest_ctrl_err_misorder <= drop_fire || (flag_close && state_q == ST_ACTIVE);
+      ingest_ctrl_err_short    <= short_symbol;
+      ingest_ctrl_err_notlast  <= no_tlast;
+      ingest_cap_valid         <= take_beat && start && !cfg_q.unlimited;
     end
   end
 
@@ -248,16 +368,15 @@ module hsd_ingest
   logic [ BYTES_W-1:0] outstanding_q;
   logic [BUCKET_W-1:0] bucket_taken;
   logic [  BUCKET_W:0] bucket_refill;
-  logic [ BYTES_W-1:0] rx_bytes;
+  logic [ BYTES_W-1:0] re_bytes_taken;
   logic                col_room;
-  logic                rx_admit;
 
   assign rx_admit = pend_count_q < PEND_W'(PENDING_MAX)
       && bucket_q >= BUCKET_W'(re_bytes_q)
       && outstanding_q + BYTES_W'(re_bytes_q) <= byte_limit_q;
 
-  assign rx_bytes = rx_fire ? BYTES_W'(re_bytes_q) : '0;
-  assign bucket_taken = bucket_q - BUCKET_W'(rx_bytes);
+  assign re_bytes_taken = re_fire ? BYTES_W'(re_bytes_q) : '0;
+  assign bucket_taken = bucket_q - BUCKET_W'(re_bytes_taken);
   assign bucket_refill = (BUCKET_W + 1)'(bucket_taken) + (BUCKET_W + 1)'(PACE_STEP);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,23 +385,26 @@ module hsd_ingest
       bucket_q      <= BUCKET_FULL;
       outstanding_q <= '0;
     end else begin
-      pend_count_q <= pend_count_q + PEND_W'(rx_fire) - PEND_W'(dispatch_ingest_taken);
+      pend_count_q <= pend_count_q + PEND_W'(re_fire) - PEND_W'(dispatch_ingest_taken);
       bucket_q <= bucket_refill > (BUCKET_W + 1)'(BUCKET_FULL) ? BUCKET_FULL
           : bucket_refill[BUCKET_W-1:0];
-      outstanding_q <= outstanding_q + rx_bytes - BYTES_W'(egress_ingest_bytes);
+      outstanding_q <= outstanding_q + re_bytes_taken - BYTES_W'(egress_ingest_bytes);
     end
   end
 
-  // The ready depends on the expected beat kind only, so no path runs from
-  // tuser to tready.
+  // The ready depends on the state and the expected beat kind only, so no
+  // path runs from tuser to tready.
   always_comb begin
     case (state_q)
-      ST_IDLE:   s_axis_tready = 1'b0;
-      ST_ARMED:  s_axis_tready = ctrl_ingest_enable && col_room;
-      ST_ACTIVE: s_axis_tready = ctrl_ingest_enable && (col_phase_q ? col_room : rx_admit);
-      default:   s_axis_tready = 1'b0;
+      ST_IDLE:   in_ready = 1'b0;
+      ST_ARMED:  in_ready = ctrl_ingest_enable && col_room;
+      ST_ACTIVE: in_ready = ctrl_ingest_enable && (col_phase_q ? col_room : rx_admit);
+      ST_DROP:   in_ready = ctrl_ingest_enable;
+      default:   in_ready = 1'b0;
     endcase
   end
+
+  assign s_axis_tready = in_ready && !held_valid_q;
 
   // CHANNEL COLUMN STAGING
   ant_vec_t [ MAX_LAYERS-1:0] col_h_q     [COL_SLOTS];
@@ -304,7 +426,7 @@ module hsd_ingest
   always_ff @(posedge clk) begin
     for (int unsigned col = 0; col < MAX_LAYERS; col++) begin
       if (col_fire && (beat_kind == 3'(col) || beat_kind == 3'd0)) begin
-        col_h_q[col_wr_q][col] <= beat_kind == 3'(col) ? ant_vec_t'(s_axis_tdata) : ant_vec_t'('0);
+        col_h_q[col_wr_q][col] <= beat_kind == 3'(col) ? ant_vec_t'(in_data) : ant_vec_t'('0);
       end
     end
   end
@@ -340,31 +462,38 @@ module hsd_ingest
   assign ingest_qr_group.h          = col_h_q[col_rd_q];
 
   // RE TAGGING
-  logic   rx_valid_q1;
-  rx_re_t rx_re_q1;
+  // An erased RE keeps the received vector of the last received one, which
+  // nothing downstream reads.
+  logic   re_valid_q1;
+  rx_re_t re_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_valid_q1 <= 1'b0;
+      re_valid_q1 <= 1'b0;
     end else begin
-      rx_valid_q1 <= rx_fire;
+      re_valid_q1 <= re_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (re_fire) begin
+      re_q1.tag.seq            <= seq_q;
+      re_q1.tag.alloc          <= tag_q;
+      re_q1.tag.grp            <= grp_q;
+      re_q1.tag.index          <= index_q;
+      re_q1.tag.first_in_group <= sub_q == '0;
+      re_q1.tag.last_in_group  <= re_last_in_group && grp_ok_q;
+      re_q1.tag.last_in_alloc  <= re_last_in_alloc;
+      re_q1.tag.erased         <= erase_fire;
+      re_q1.tag.arrival        <= now_q;
+      re_q1.tag.cfg            <= cfg_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rx_fire) begin
-      rx_re_q1.tag.seq            <= seq_q;
-      rx_re_q1.tag.alloc          <= tag_q;
-      rx_re_q1.tag.grp            <= grp_q;
-      rx_re_q1.tag.index          <= index_q;
-      rx_re_q1.tag.first_in_group <= idx_q == '0;
-      rx_re_q1.tag.last_in_group  <= rx_last_in_group;
-      rx_re_q1.tag.last_in_alloc  <= rx_last_in_alloc;
-      rx_re_q1.tag.erased         <= 1'b0;
-      rx_re_q1.tag.arrival        <= now_q;
-      rx_re_q1.tag.cfg            <= cfg_q;
-      rx_re_q1.y                  <= ant_vec_t'(s_axis_tdata);
-      rx_re_q1.nv                 <= beat_nv;
+      re_q1.y  <= ant_vec_t'(in_data);
+      re_q1.nv <= beat_nv;
     end
   end
 
@@ -387,9 +516,9 @@ module hsd_ingest
       .DEPTH(STAGE_DEPTH)
   ) u_stage_ram (
       .clk  (clk),
-      .we   (rx_valid_q1),
+      .we   (re_valid_q1),
       .waddr(stage_wr_q[STAGE_ADDR_W-1:0]),
-      .wdata(rx_re_q1),
+      .wdata(re_q1),
       .re   (stage_read),
       .raddr(stage_rd_q[STAGE_ADDR_W-1:0]),
       .rdata(stage_rdata)
@@ -412,7 +541,7 @@ module hsd_ingest
       out_head_q    <= 1'b0;
       out_count_q   <= '0;
     end else begin
-      if (rx_valid_q1) begin
+      if (re_valid_q1) begin
         stage_wr_q <= stage_wr_q + 1'b1;
       end
       if (stage_read) begin

@@ -20,11 +20,17 @@ module hsd_ingest_chk
     input logic           dispatch_ingest_taken,
     input logic   [  4:0] egress_ingest_bytes,
     input logic           rx_fire,
+    input logic           erase_fire,
+    input logic           re_fire,
+    input logic           grp_ok_q,
+    input logic           held_valid_q,
+    input logic           ingest_ctrl_err_short,
+    input logic           ingest_ctrl_err_notlast,
     input logic   [  5:0] pend_count_q,
     input logic   [  8:0] bucket_q,
     input logic   [ 16:0] outstanding_q,
     input logic   [ 16:0] byte_limit_q,
-    input logic   [ 16:0] rx_bytes,
+    input logic   [ 16:0] re_bytes_taken,
     input logic   [  5:0] re_bytes_q,
     input logic   [  2:0] col_count_q,
     input logic   [  6:0] stage_level,
@@ -34,7 +40,9 @@ module hsd_ingest_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
+  default disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1);
 
   // HANDSHAKES
   input_held_until_ready :
@@ -74,13 +82,38 @@ module hsd_ingest_chk
   assert property (bucket_q <= 9'(PACE_BYTES));
 
   bucket_covers_re :
-  assert property (rx_fire |-> bucket_q >= 9'(re_bytes_q));
+  assert property (re_fire |-> bucket_q >= 9'(re_bytes_q));
 
   outstanding_covers_sent :
-  assert property (outstanding_q + rx_bytes >= 17'(egress_ingest_bytes));
+  assert property (outstanding_q + re_bytes_taken >= 17'(egress_ingest_bytes));
 
   outstanding_within_limit :
-  assert property (rx_fire |-> outstanding_q + 17'(re_bytes_q) <= byte_limit_q);
+  assert property (re_fire |-> outstanding_q + 17'(re_bytes_q) <= byte_limit_q);
+
+  pending_room_for_re :
+  assert property (re_fire |-> pend_count_q < 6'(PENDING_MAX));
+
+  // ERASURE
+  one_re_per_cycle :
+  assert property (!(rx_fire && erase_fire));
+
+  searched_re_has_group :
+  assert property (rx_fire |-> grp_ok_q);
+
+  held_beat_blocks_input :
+  assert property (held_valid_q |-> !s_axis_tready);
+
+  erased_group_end_cover :
+  cover property (erase_fire && !grp_ok_q);
+
+  held_beat_cover :
+  cover property (held_valid_q && s_axis_tvalid);
+
+  short_symbol_cover :
+  cover property (ingest_ctrl_err_short);
+
+  missing_tlast_cover :
+  cover property (ingest_ctrl_err_notlast);
 
   // STAGING
   columns_bound :
@@ -101,31 +134,37 @@ module hsd_ingest_chk
 endmodule
 
 bind hsd_ingest hsd_ingest_chk u_ingest_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .s_axis_tvalid         (s_axis_tvalid),
-    .s_axis_tready         (s_axis_tready),
-    .s_axis_tdata          (s_axis_tdata),
-    .s_axis_tuser          (s_axis_tuser),
-    .s_axis_tlast          (s_axis_tlast),
-    .ctrl_ingest_pend_valid(ctrl_ingest_pend_valid),
-    .ingest_ctrl_take      (ingest_ctrl_take),
-    .ingest_qr_valid       (ingest_qr_valid),
-    .qr_ingest_ready       (qr_ingest_ready),
-    .ingest_qr_group       (ingest_qr_group),
-    .ingest_rotate_valid   (ingest_rotate_valid),
-    .rotate_ingest_ready   (rotate_ingest_ready),
-    .ingest_rotate_re      (ingest_rotate_re),
-    .dispatch_ingest_taken (dispatch_ingest_taken),
-    .egress_ingest_bytes   (egress_ingest_bytes),
-    .rx_fire               (rx_fire),
-    .pend_count_q          (pend_count_q),
-    .bucket_q              (bucket_q),
-    .outstanding_q         (outstanding_q),
-    .byte_limit_q          (byte_limit_q),
-    .rx_bytes              (rx_bytes),
-    .re_bytes_q            (re_bytes_q),
-    .col_count_q           (col_count_q),
-    .stage_level           (stage_level),
-    .out_count_q           (out_count_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_axis_tvalid          (s_axis_tvalid),
+    .s_axis_tready          (s_axis_tready),
+    .s_axis_tdata           (s_axis_tdata),
+    .s_axis_tuser           (s_axis_tuser),
+    .s_axis_tlast           (s_axis_tlast),
+    .ctrl_ingest_pend_valid (ctrl_ingest_pend_valid),
+    .ingest_ctrl_take       (ingest_ctrl_take),
+    .ingest_qr_valid        (ingest_qr_valid),
+    .qr_ingest_ready        (qr_ingest_ready),
+    .ingest_qr_group        (ingest_qr_group),
+    .ingest_rotate_valid    (ingest_rotate_valid),
+    .rotate_ingest_ready    (rotate_ingest_ready),
+    .ingest_rotate_re       (ingest_rotate_re),
+    .dispatch_ingest_taken  (dispatch_ingest_taken),
+    .egress_ingest_bytes    (egress_ingest_bytes),
+    .rx_fire                (rx_fire),
+    .erase_fire             (erase_fire),
+    .re_fire                (re_fire),
+    .grp_ok_q               (grp_ok_q),
+    .held_valid_q           (held_valid_q),
+    .ingest_ctrl_err_short  (ingest_ctrl_err_short),
+    .ingest_ctrl_err_notlast(ingest_ctrl_err_notlast),
+    .pend_count_q           (pend_count_q),
+    .bucket_q               (bucket_q),
+    .outstanding_q          (outstanding_q),
+    .byte_limit_q           (byte_limit_q),
+    .re_bytes_taken         (re_bytes_taken),
+    .re_bytes_q             (re_bytes_q),
+    .col_count_q            (col_count_q),
+    .stage_level            (stage_level),
+    .out_count_q            (out_count_q)
 );

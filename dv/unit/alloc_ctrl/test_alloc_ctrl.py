@@ -112,6 +112,8 @@ async def start(dut):
     apb = Apb(dut)
     dut.ingest_ctrl_take.value = 0
     dut.ingest_ctrl_err_misorder.value = 0
+    dut.ingest_ctrl_err_short.value = 0
+    dut.ingest_ctrl_err_notlast.value = 0
     dut.egress_ctrl_re_valid.value = 0
     dut.egress_ctrl_re_stat.value = 0
     dut.egress_ctrl_alloc_done.value = 0
@@ -370,6 +372,14 @@ async def err_w1c_set_wins(dut):
     dut.ingest_ctrl_err_misorder.value = 0
     assert await apb.read(ERR) == MISORDER
     assert await apb.read(ERR_COUNT) == 4
+
+    # Short symbol and missing tlast each set their own bit and count once
+    await apb.write(ERR, MISORDER)
+    await pulse(dut, dut.ingest_ctrl_err_short)
+    assert await apb.read(ERR) == SHORT
+    await pulse(dut, dut.ingest_ctrl_err_notlast)
+    assert await apb.read(ERR) == SHORT | NOTLAST
+    assert await apb.read(ERR_COUNT) == 6
 
 
 @cocotb.test()

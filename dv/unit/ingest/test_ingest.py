@@ -47,7 +47,10 @@ def alloc_stream(desc):
 
 
 class Model:
-    """Parser, tagger and admission state written from the interface note."""
+    """Parser, tagger, erasure rules and admission state written from the interface note.
+
+    Erased REs are produced as soon as a beat decides them, so their arrival time is
+    not predicted; the admission counters are exact only while nothing was erased."""
 
     def __init__(self):
         self.active = None
@@ -56,13 +59,16 @@ class Model:
         self.groups = []
         self.res = []
         self.drops = 0
+        self.shorts = 0
+        self.notlasts = 0
+        self.erased = 0
         self.caps = []
         self.bucket = PACE_BYTES
         self.pending = 0
         self.outstanding = 0
 
     def expect_rx(self):
-        return self.active is not None and self.active["col"] is None
+        return self.active is not None and self.active["mode"] == "run" and self.active["col"] is None
 
     def re_bytes(self):
         desc = self.active["desc"]
@@ -77,16 +83,66 @@ class Model:
         return (self.pending < PENDING_MAX and self.bucket >= bytes_
                 and self.outstanding + bytes_ <= self.limit())
 
+    def emit(self, erased, item=None, now=None):
+        """The RE at the current position, received or erased, and the step past it."""
+        state = self.active
+        desc = state["desc"]
+        last_sym = state["sc"] == 12 * desc["num_prb"] - 1
+        last_alloc = last_sym and state["sym"] == desc["num_sym"] - 1
+        last_group = state["sub"] == desc["group"] - 1
+        cfg = {name: desc[name] for name in hsd_pack.zero("re_cfg_t")}
+        tag = dict(seq=self.seq, alloc=state["tag"], grp=self.grp, index=state["index"],
+                   first_in_group=int(state["sub"] == 0),
+                   last_in_group=int(last_group and state["grp_ok"]),
+                   last_in_alloc=int(last_alloc), erased=int(erased), arrival=now, cfg=cfg)
+        record = dict(tag=tag)
+        if not erased:
+            record.update(y=hsd_pack.unpack("ant_vec_t", item["data"]), nv=item["user"] >> 8)
+        self.res.append(record)
+        self.erased += int(erased)
+        self.pending += 1
+        self.bucket -= self.re_bytes()
+        self.outstanding += self.re_bytes()
+        self.seq = (self.seq + 1) & 0xFFFF
+        state["index"] += 1
+        state["sub"] += 1
+        state["sc"] += 1
+        state["col"] = None
+        if last_group:
+            state["sub"] = 0
+            state["col"] = 0
+            state["h"] = [0, 0, 0, 0]
+            if state["grp_ok"]:
+                self.grp = (self.grp + 1) & 15
+            state["grp_ok"] = False
+        if last_sym:
+            state["sc"] = 0
+            state["sym"] += 1
+        if last_alloc:
+            self.active = None
+
+    def erase_until(self, stop_sym):
+        """Erases from the current position up to the first RE of symbol `stop_sym`."""
+        while self.active is not None and self.active["sym"] < stop_sym:
+            self.emit(True)
+
     def accept(self, item, now, pend):
         """One accepted beat; `pend` is the queue of pending (tag, descriptor)."""
         user = item["user"]
         kind, sym, first = user & 7, (user >> 3) & 15, (user >> 7) & 1
+        state = self.active
         started = False
+        if first and state is not None:
+            # A flagged beat closes the allocation and is then taken as a first beat
+            if state["mode"] == "run":
+                self.drops += 1
+            self.erase_until(state["desc"]["num_sym"])
         if self.active is None:
-            if first and pend and (user >> 8) & 0xFF == pend[0][1]["alloc_num"]:
+            if (first and pend and (user >> 8) & 0xFF == pend[0][1]["alloc_num"]
+                    and kind == 0 and sym == 0):
                 tag, desc = pend.popleft()
-                self.active = dict(tag=tag, desc=desc, sym=0, sc=0, col=0, sub=0, index=0,
-                                   h=[0, 0, 0, 0])
+                self.active = dict(tag=tag, desc=desc, mode="run", sym=0, sc=0, col=0, sub=0,
+                                   index=0, grp_ok=False, h=[0, 0, 0, 0])
                 if not desc["unlimited"]:
                     self.caps.append(desc["cap"])
                 started = True
@@ -95,10 +151,23 @@ class Model:
                 return
         state = self.active
         desc = state["desc"]
+        if state["mode"] == "drop":
+            if first or kind != 0 or not state["sym"] <= sym < desc["num_sym"]:
+                self.drops += 1
+                return
+            self.erase_until(sym)
+            state["mode"] = "run"
         expected = KIND_RX if state["col"] is None else state["col"]
-        if (first and not started) or kind != expected or sym != state["sym"]:
+        if kind != expected or sym != state["sym"]:
             self.drops += 1
+            state["mode"] = "drop"
+            self.erase_until(state["sym"] + 1)
             return
+        last_sym = state["col"] is None and state["sc"] == 12 * desc["num_prb"] - 1
+        if item["last"] and not last_sym:
+            self.shorts += 1
+        if last_sym and not item["last"]:
+            self.notlasts += 1
         if state["col"] is not None:
             state["h"][kind] = item["data"]
             state["col"] += 1
@@ -108,32 +177,11 @@ class Model:
                                         h=[hsd_pack.unpack("ant_vec_t", col) for col in state["h"]]))
                 state["h"] = [0, 0, 0, 0]
                 state["col"] = None
-            return
-        last_sym = state["sc"] == 12 * desc["num_prb"] - 1
-        last_alloc = last_sym and state["sym"] == desc["num_sym"] - 1
-        last_group = state["sub"] == desc["group"] - 1
-        cfg = {name: desc[name] for name in hsd_pack.zero("re_cfg_t")}
-        tag = dict(seq=self.seq, alloc=state["tag"], grp=self.grp, index=state["index"],
-                   first_in_group=int(state["sub"] == 0), last_in_group=int(last_group),
-                   last_in_alloc=int(last_alloc), erased=0, arrival=now, cfg=cfg)
-        self.res.append(dict(tag=tag, y=hsd_pack.unpack("ant_vec_t", item["data"]),
-                             nv=user >> 8))
-        self.pending += 1
-        self.bucket -= self.re_bytes()
-        self.outstanding += self.re_bytes()
-        self.seq = (self.seq + 1) & 0xFFFF
-        state["index"] += 1
-        state["sub"] += 1
-        state["sc"] += 1
-        if last_group:
-            state["sub"] = 0
-            state["col"] = 0
-            self.grp = (self.grp + 1) & 15
-        if last_sym:
-            state["sc"] = 0
-            state["sym"] += 1
-        if last_alloc:
-            self.active = None
+                state["grp_ok"] = True
+        else:
+            self.emit(False, item, now)
+        if item["last"] and not last_sym:
+            self.erase_until(sym + 1)
 
 
 class Bench:
@@ -184,6 +232,8 @@ class Bench:
         self.res = []
         self.caps = []
         self.drops = 0
+        self.shorts = 0
+        self.notlasts = 0
         self.takes = 0
         self.dispatch_queue = deque()
         self.sendable = 0
@@ -237,7 +287,7 @@ class Bench:
             assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
 
             # Admission: exact while a received vector is due, never without an allocation
-            if model.expect_rx():
+            if model.expect_rx() and not model.erased:
                 expect = int(knobs["enable"] and model.admit())
                 assert tready == expect, (
                     f"tready {tready} at cycle {self.cycle}: pending {model.pending}, "
@@ -263,6 +313,8 @@ class Bench:
                 self.takes += 1
                 pend.popleft()
             self.drops += int(dut.ingest_ctrl_err_misorder.value)
+            self.shorts += int(dut.ingest_ctrl_err_short.value)
+            self.notlasts += int(dut.ingest_ctrl_err_notlast.value)
             if int(dut.ingest_cap_valid.value):
                 self.caps.append(int(dut.ingest_cap.value))
 
@@ -308,10 +360,35 @@ class Bench:
         for number, (got, want) in enumerate(zip(self.groups, model.groups)):
             assert got == want, f"group {number}: {got} != {want}"
         assert len(self.res) == len(model.res)
+        last_arrival = None
         for number, (got, want) in enumerate(zip(self.res, model.res)):
-            assert got == want, f"RE {number}: {got} != {want}"
-        assert self.drops == model.drops, f"{self.drops} misorder pulses, {model.drops} drops"
+            got_tag = dict(got["tag"])
+            want_tag = dict(want["tag"])
+            if want_tag["erased"]:
+                # Arrival of an erased RE is its admission, which only has to keep RE order,
+                # and its group number is read only when it closes its group
+                assert last_arrival is None or (got_tag["arrival"] - last_arrival) & TIME_MASK < 1 << 20, \
+                    f"RE {number}: arrival {got_tag['arrival']} before {last_arrival}"
+                want_tag["arrival"] = got_tag["arrival"]
+                if not want_tag["last_in_group"]:
+                    want_tag["grp"] = got_tag["grp"]
+                assert got_tag == want_tag, f"erased RE {number}: {got_tag} != {want_tag}"
+            else:
+                assert got == want, f"RE {number}: {got} != {want}"
+            last_arrival = got_tag["arrival"]
+        assert self.drops == model.drops, f"{self.drops} misorder pulses, {model.drops} expected"
+        assert self.shorts == model.shorts, f"{self.shorts} short pulses, {model.shorts} expected"
+        assert self.notlasts == model.notlasts, \
+            f"{self.notlasts} missing-tlast pulses, {model.notlasts} expected"
         assert self.caps == model.caps
+
+    def check_complete(self, descs, first_tag=0):
+        """Every allocation left its announced RE count in index order, last_in_alloc on the last."""
+        for number, desc in enumerate(descs):
+            tags = [record["tag"] for record in self.res if record["tag"]["alloc"] == first_tag + number]
+            count = 12 * desc["num_prb"] * desc["num_sym"]
+            assert [tag["index"] for tag in tags] == list(range(count)), f"allocation {number}"
+            assert [tag["last_in_alloc"] for tag in tags] == [0] * (count - 1) + [1]
 
 
 async def bench(dut, seed):
@@ -434,17 +511,264 @@ async def misorder_inside(dut):
     tb = await bench(dut, 8)
     desc = make_desc(layers=3, qm=6, group=4, num_prb=1, num_sym=2, alloc_num=11)
     beats = alloc_stream(desc)
-    # Extra beats of the wrong kind, symbol or flag between good ones
-    extras = {2: beat(0, 0), 5: beat(KIND_RX, 1), 9: beat(3, 0), 14: beat(0, 0, True, 11),
-              30: beat(5, 1), 31: beat(2, 0)}
+    # A stray column 0 drops the rest of symbol 0, the others fall inside the drop
+    extras = {2: beat(0, 0), 5: beat(KIND_RX, 1), 9: beat(3, 0), 14: beat(0, 0),
+              20: beat(5, 1), 21: beat(2, 0)}
     stream = []
     for position, item in enumerate(beats):
         if position in extras:
             stream.append(extras[position])
         stream.append(item)
     await tb.run([desc], stream)
-    assert tb.drops == len(extras)
-    assert len(tb.res) == 24
+    tb.check_complete([desc])
+    assert tb.drops == find(stream, 0, 1) - 2
+    assert [record["tag"]["erased"] for record in tb.res] == [1] * 12 + [0] * 12
+
+
+def find(beats, kind, sym, nth=0):
+    """Position of the nth beat of a kind in a symbol."""
+    return [number for number, item in enumerate(beats)
+            if item["user"] & 7 == kind and (item["user"] >> 3) & 15 == sym][nth]
+
+
+def erased_indices(tb, alloc=0):
+    return [record["tag"]["index"] for record in tb.res
+            if record["tag"]["erased"] and record["tag"]["alloc"] == alloc]
+
+
+@cocotb.test()
+async def lost_rx_beat(dut):
+    tb = await bench(dut, 11)
+    tb.knobs.update(valid=0.8, rot_ready=0.7)
+    desc = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=3, alloc_num=12)
+    beats = alloc_stream(desc)
+    del beats[find(beats, KIND_RX, 0, 5)]
+    await tb.run([desc], beats)
+    tb.check_complete([desc])
+    # REs 5 and 6 take the next two vectors, column 0 of group 2 is the first misordered beat
+    assert erased_indices(tb) == [7, 8, 9, 10, 11]
+    assert tb.res[7]["tag"]["last_in_group"] == 1
+    assert not any(tb.res[index]["tag"]["last_in_group"] for index in range(8, 12))
+    assert tb.drops == 6 and tb.shorts == 0 and tb.notlasts == 0
+    assert len(tb.groups) == 8 and tb.res[12]["tag"]["grp"] == 2
+
+
+@cocotb.test()
+async def surplus_beat(dut):
+    tb = await bench(dut, 12)
+    first = make_desc(layers=3, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=40)
+    second = make_desc(layers=2, qm=2, group=6, num_prb=1, num_sym=1, alloc_num=41)
+    beats = alloc_stream(first)
+    extra = find(beats, KIND_RX, 1, 4)
+    beats.insert(extra, dict(beats[extra]))
+    await tb.run([first, second], beats + alloc_stream(second))
+    tb.check_complete([first, second])
+    # The surplus pushes RE 19's vector onto column 0 of the last group, whose REs are erased
+    assert erased_indices(tb) == [20, 21, 22, 23]
+    assert not any(record["tag"]["last_in_group"] for record in tb.res[20:24])
+    assert tb.drops == 8 and tb.takes == 2
+    assert not erased_indices(tb, 1)
+
+
+@cocotb.test()
+async def early_tlast(dut):
+    tb = await bench(dut, 13)
+    desc = make_desc(layers=2, qm=4, group=4, num_prb=2, num_sym=2, alloc_num=13)
+    beats = alloc_stream(desc)
+    cut = find(beats, KIND_RX, 0, 9)
+    beats[cut]["last"] = True
+    del beats[cut + 1:find(beats, 0, 1)]
+    await tb.run([desc], beats)
+    tb.check_complete([desc])
+    assert erased_indices(tb) == list(range(10, 24))
+    assert [record["tag"]["last_in_group"] for record in tb.res[10:24]] == [0, 1] + [0] * 12
+    assert tb.shorts == 1 and tb.drops == 0 and tb.notlasts == 0
+    assert len(tb.groups) == 9 and tb.res[24]["tag"]["grp"] == 3
+
+
+@cocotb.test()
+async def early_tlast_column(dut):
+    tb = await bench(dut, 14)
+    tb.knobs.update(qr_ready=0.5)
+    # tlast on column 0 of two: the group never reaches QR
+    partial = make_desc(layers=2, qm=4, group=6, num_prb=1, num_sym=2, alloc_num=14)
+    # tlast on the last column: the group reaches QR and its last erased RE closes it
+    whole = make_desc(layers=2, qm=2, group=4, num_prb=1, num_sym=1, alloc_num=15)
+    beats = alloc_stream(partial)
+    cut = find(beats, 0, 1, 1)
+    beats[cut]["last"] = True
+    del beats[cut + 1:]
+    tail = alloc_stream(whole)
+    cut = find(tail, 1, 0, 1)
+    tail[cut]["last"] = True
+    del tail[cut + 1:]
+    await tb.run([partial, whole], beats + tail)
+    tb.check_complete([partial, whole])
+    assert erased_indices(tb, 0) == [18, 19, 20, 21, 22, 23]
+    assert not any(record["tag"]["last_in_group"] for record in tb.res[18:24])
+    assert erased_indices(tb, 1) == list(range(4, 12))
+    assert [record["tag"]["last_in_group"] for record in tb.res[28:36]] == [0, 0, 0, 1] + [0] * 4
+    assert tb.shorts == 2 and tb.drops == 0
+    # Three groups of the first allocation and two of the second reached QR
+    assert [group["grp"] for group in tb.groups] == [0, 1, 2, 3, 4]
+    assert tb.res[24]["tag"]["grp"] == 3 and tb.res[31]["tag"]["grp"] == 4
+
+
+@cocotb.test()
+async def missing_tlast(dut):
+    tb = await bench(dut, 15)
+    desc = make_desc(layers=4, qm=6, group=12, num_prb=1, num_sym=3, alloc_num=16)
+    beats = alloc_stream(desc)
+    beats[find(beats, KIND_RX, 1, 11)]["last"] = False
+    await tb.run([desc], beats)
+    tb.check_complete([desc])
+    assert not erased_indices(tb)
+    assert tb.notlasts == 1 and tb.shorts == 0 and tb.drops == 0
+
+
+@cocotb.test()
+async def wrong_kind(dut):
+    tb = await bench(dut, 16)
+    desc = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=17)
+    beats = alloc_stream(desc)
+    bad = find(beats, KIND_RX, 0, 2)
+    beats[bad]["user"] = (beats[bad]["user"] & ~7) | 6
+    await tb.run([desc], beats)
+    tb.check_complete([desc])
+    assert erased_indices(tb) == list(range(2, 12))
+    assert tb.res[3]["tag"]["last_in_group"] == 1
+    assert tb.drops == find(beats, 0, 1) - bad
+
+
+@cocotb.test()
+async def wrong_symbol(dut):
+    tb = await bench(dut, 17)
+    desc = make_desc(layers=1, qm=8, group=6, num_prb=1, num_sym=3, alloc_num=18)
+    beats = alloc_stream(desc)
+    bad = find(beats, KIND_RX, 0, 6)
+    beats[bad]["user"] = (beats[bad]["user"] & ~(15 << 3)) | 2 << 3
+    # Column 0 of the symbol being dropped does not end the drop
+    beats.insert(bad + 1, beat(0, 0))
+    await tb.run([desc], beats)
+    tb.check_complete([desc])
+    assert erased_indices(tb) == list(range(6, 12))
+    assert tb.drops == find(beats, 0, 1) - bad
+
+
+@cocotb.test()
+async def flag_inside(dut):
+    tb = await bench(dut, 18)
+    tb.knobs.update(valid=0.6, rot_ready=0.6, dispatch_delay=(1, 20))
+    cut_short = make_desc(layers=4, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=20)
+    dropping = make_desc(layers=2, qm=2, group=6, num_prb=1, num_sym=3, alloc_num=21)
+    clean = make_desc(layers=3, qm=6, group=12, num_prb=1, num_sym=1, alloc_num=22)
+    first = alloc_stream(cut_short)
+    del first[find(first, KIND_RX, 1, 2) + 1:]
+    second = alloc_stream(dropping)
+    bad = find(second, 1, 0)
+    second[bad]["user"] |= 3 << 3
+    del second[find(second, KIND_RX, 0, 9):]
+    await tb.run([cut_short, dropping, clean], first + second + alloc_stream(clean))
+    tb.check_complete([cut_short, dropping, clean])
+    assert erased_indices(tb, 0) == list(range(15, 24))
+    assert tb.res[15]["tag"]["last_in_group"] == 1
+    assert erased_indices(tb, 1) == list(range(0, 36))
+    assert not erased_indices(tb, 2)
+    # One event for the flag in the running allocation, one per beat dropped in the other
+    assert tb.drops == 1 + len(second) - bad
+    assert tb.takes == 3
+
+
+@cocotb.test()
+async def lost_column(dut):
+    tb = await bench(dut, 19)
+    desc = make_desc(layers=3, qm=4, group=6, num_prb=1, num_sym=2, alloc_num=23)
+    beats = alloc_stream(desc)
+    del beats[find(beats, 1, 0, 1)]
+    await tb.run([desc], beats)
+    tb.check_complete([desc])
+    assert erased_indices(tb) == list(range(6, 12))
+    assert not any(record["tag"]["last_in_group"] for record in tb.res[6:12])
+    assert [group["grp"] for group in tb.groups] == [0, 1, 2]
+    assert tb.res[12]["tag"]["grp"] == 1 and tb.res[17]["tag"]["last_in_group"] == 1
+
+
+@cocotb.test()
+async def erasures_are_admitted(dut):
+    tb = await bench(dut, 20)
+    # Pending REs: a symbol of 72 erased REs stops at 32 while nothing is dispatched
+    desc = make_desc(layers=1, qm=2, group=12, num_prb=6, num_sym=2, alloc_num=24)
+    beats = alloc_stream(desc)
+    bad = find(beats, KIND_RX, 0, 0)
+    beats[bad]["user"] = (beats[bad]["user"] & ~7) | 5
+    tb.knobs.update(dispatch=False)
+    rest = await tb.run([desc], beats, stop_after=tb.cycle + 300)
+    assert len(tb.res) == PENDING_MAX and all(record["tag"]["erased"] for record in tb.res)
+    tb.knobs.update(dispatch=True)
+    await tb.run([], rest)
+    tb.check_complete([desc])
+    # Outstanding bytes: 64 x 8 bytes hold 16 REs of 32 bytes, erased ones included
+    small = make_desc(layers=4, qm=8, group=4, num_prb=4, num_sym=1, avg=8, cap=8, alloc_num=25)
+    beats = alloc_stream(small)
+    cut = find(beats, KIND_RX, 0, 2)
+    beats[cut]["last"] = True
+    del beats[cut + 1:]
+    tb.knobs.update(egress=False)
+    start = len(tb.res)
+    rest = await tb.run([small], beats, stop_after=tb.cycle + 300, first_tag=1)
+    assert len(tb.res) - start == 16 and tb.res[-1]["tag"]["erased"]
+    tb.knobs.update(egress=True)
+    await tb.run([], rest)
+    # Pacing: erased REs take from the bucket like received ones
+    paced = make_desc(layers=4, qm=8, group=12, num_prb=8, num_sym=1, cap=512, alloc_num=26)
+    beats = alloc_stream(paced)
+    cut = find(beats, KIND_RX, 0, 0)
+    beats[cut]["last"] = True
+    del beats[cut + 1:]
+    start = len(tb.res)
+    await tb.run([paced], beats, first_tag=2)
+    arrivals = [record["tag"]["arrival"] for record in tb.res[start:]]
+    assert len(arrivals) == 96 and sum(record["tag"]["erased"] for record in tb.res[start:]) == 95
+    for first in range(len(arrivals)):
+        for last in range(first, len(arrivals)):
+            window = arrivals[last] - arrivals[first] + 1
+            assert (last - first + 1) * 32 <= PACE_BYTES + PACE_STEP * window
+    assert arrivals[-1] - arrivals[0] >= (96 * 32 - PACE_BYTES) // PACE_STEP - 1
+
+
+@cocotb.test()
+async def random_stream_errors(dut):
+    tb = await bench(dut, 21)
+    tb.knobs.update(valid=0.8, qr_ready=0.5, rot_ready=0.7, stall=0.1, dispatch_delay=(1, 30))
+    descs = []
+    beats = []
+    for number in range(14):
+        layers = random.randint(1, 4)
+        avg = random.randint(layers, 64)
+        desc = make_desc(layers=layers, qm=random.choice([2, 4, 6, 8]),
+                         group=random.choice([4, 6, 12]), num_prb=random.randint(1, 2),
+                         num_sym=random.randint(1, 4), avg=avg, cap=random.randint(avg, 512),
+                         unlimited=random.getrandbits(1), alloc_num=number * 13 + 1)
+        stream = alloc_stream(desc)
+        for _ in range(random.randint(0, 3)):
+            where = random.randrange(1, len(stream))
+            fault = random.choice(["lose", "repeat", "tlast", "kind", "symbol"])
+            if fault == "lose":
+                del stream[where]
+            elif fault == "repeat":
+                stream.insert(where, dict(stream[where]))
+            elif fault == "tlast":
+                stream[where] = dict(stream[where], last=not stream[where]["last"])
+            elif fault == "kind":
+                stream[where] = dict(stream[where], user=stream[where]["user"] ^ random.randint(1, 7))
+            else:
+                stream[where] = dict(stream[where], user=stream[where]["user"] ^ random.randint(1, 15) << 3)
+        descs.append(desc)
+        beats += stream
+    closing = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=1, alloc_num=250)
+    await tb.run(descs + [closing], beats + alloc_stream(closing), max_cycles=80000)
+    tb.check_complete(descs + [closing])
+    assert tb.drops and tb.shorts and tb.model.erased
 
 
 @cocotb.test()
