@@ -18,6 +18,10 @@ module hsd_dispatch
     input  logic         [NUM_ENGINES-1:0] engine_dispatch_ready,
     output logic         [NUM_ENGINES-1:0] dispatch_engine_load_valid,
     output eng_load_t                      dispatch_engine_load,
+    input  logic         [NUM_ENGINES-1:0] engine_dispatch_topup_req,
+    input  topup_t       [NUM_ENGINES-1:0] engine_dispatch_topup_need,
+    output logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid,
+    output topup_t                         dispatch_engine_topup_nodes,
     // Erasures to the LLR unit
     output logic                           dispatch_llr_erase_valid,
     input  logic                           llr_dispatch_erase_ready,
@@ -66,10 +70,8 @@ module hsd_dispatch
   budget_t               s1_cap_eff_q;
   time_t                 s1_base_q;
   budget_t               s1_limit_q;
-  budget_t               s1_excess_q;
   logic                  s1_short_q;
   logic                  s1_move;
-  logic                  s1_budgeted;
 
   logic                  s2_valid_q;
   logic                  s2_leave;
@@ -83,7 +85,6 @@ module hsd_dispatch
   assign s1_move = s1_valid_q && s1_settled_q && (!s2_valid_q || s2_leave);
   assign dispatch_rotate_ready = (!s1_valid_q || s1_move) && slot_free && !pool_init_q;
   assign in_take = rotate_dispatch_valid && dispatch_rotate_ready;
-  assign s1_budgeted = !s1_re_q.tag.erased && !s1_re_q.tag.cfg.unlimited;
 
   // REORDER SLOTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,9 +219,8 @@ module hsd_dispatch
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s1_limit_q  <= limit;
-      s1_short_q  <= (limit < s1_re_q.tag.cfg.avg);
-      s1_excess_q <= (limit > s1_re_q.tag.cfg.avg) ? limit - s1_re_q.tag.cfg.avg : '0;
+      s1_limit_q <= limit;
+      s1_short_q <= (limit < s1_re_q.tag.cfg.avg);
     end
   end
 
@@ -247,15 +247,18 @@ module hsd_dispatch
   end
 
   // POOL
-  // A completion is applied before a dispatch of the same cycle.
+  // A completion, a dispatch and a top-up of one cycle apply in that order. A
+  // dispatch takes nothing from the pool.
   logic   [POOL_W-1:0] pool_free_q;
   logic   [POOL_W-1:0] pool_lent_q;
   logic   [POOL_W-1:0] lent_after_credit;
   logic   [POOL_W-1:0] free_after_credit;
   logic   [  POOL_W:0] free_plus_return;
   logic   [POOL_W-1:0] free_room;
-  logic   [POOL_W-1:0] borrowed;
+  logic                pool_reload;
   nodes_t              grant;
+
+  assign pool_reload = pool_init_q || ctrl_dispatch_pool_load;
 
   always_comb begin
     lent_after_credit = pool_lent_q;
@@ -273,14 +276,6 @@ module hsd_dispatch
   end
 
   always_comb begin
-    borrowed = '0;
-    if (s1_move && s1_budgeted && !s1_short_q) begin
-      borrowed = (POOL_W'(s1_excess_q) < free_after_credit) ? POOL_W'(s1_excess_q)
-                                                            : free_after_credit;
-    end
-  end
-
-  always_comb begin
     if (s1_re_q.tag.erased) begin
       grant = '0;
     end else if (s1_re_q.tag.cfg.unlimited) begin
@@ -288,7 +283,49 @@ module hsd_dispatch
     end else if (s1_short_q) begin
       grant = nodes_t'(s1_limit_q);
     end else begin
-      grant = nodes_t'(s1_re_q.tag.cfg.avg) + nodes_t'(borrowed);
+      grant = nodes_t'(s1_re_q.tag.cfg.avg);
+    end
+  end
+
+  // TOP-UPS
+  // One request is served per cycle, engines in turn. With no free nodes
+  // every request waits.
+  logic   [NUM_ENGINES-1:0] topup_above;
+  logic   [NUM_ENGINES-1:0] topup_pick;
+  logic   [      ENG_W-1:0] topup_pick_index;
+  logic   [      ENG_W-1:0] topup_last_q;
+  topup_t                   topup_need;
+  topup_t                   topup_nodes;
+  logic                     topup_go;
+
+  assign topup_above = engine_dispatch_topup_req
+                       & ~((NUM_ENGINES'(2) << topup_last_q) - NUM_ENGINES'(1));
+  assign topup_pick = (|topup_above)
+                      ? (topup_above & (~topup_above + NUM_ENGINES'(1)))
+                      : (engine_dispatch_topup_req & (~engine_dispatch_topup_req + NUM_ENGINES'(1)));
+
+  always_comb begin
+    topup_pick_index = '0;
+    topup_need = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (topup_pick[engine]) begin
+        topup_pick_index = ENG_W'(engine);
+        topup_need = engine_dispatch_topup_need[engine];
+      end
+    end
+  end
+
+  assign topup_nodes = (POOL_W'(topup_need) < free_after_credit) ? topup_need
+                                                                 : topup_t'(free_after_credit);
+  assign topup_go = (|engine_dispatch_topup_req) && !pool_reload && free_after_credit != '0;
+  assign dispatch_engine_topup_valid = topup_go ? topup_pick : '0;
+  assign dispatch_engine_topup_nodes = topup_nodes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topup_last_q <= ENG_W'(NUM_ENGINES - 1);
+    end else if (topup_go) begin
+      topup_last_q <= topup_pick_index;
     end
   end
 
@@ -299,12 +336,15 @@ module hsd_dispatch
       pool_lent_q <= '0;
     end else begin
       pool_init_q <= 1'b0;
-      if (pool_init_q || ctrl_dispatch_pool_load) begin
+      if (pool_reload) begin
         pool_free_q <= ctrl_dispatch_pool_max - lent_after_credit;
         pool_lent_q <= lent_after_credit;
+      end else if (topup_go) begin
+        pool_free_q <= free_after_credit - POOL_W'(topup_nodes);
+        pool_lent_q <= lent_after_credit + POOL_W'(topup_nodes);
       end else begin
-        pool_free_q <= free_after_credit - borrowed;
-        pool_lent_q <= lent_after_credit + borrowed;
+        pool_free_q <= free_after_credit;
+        pool_lent_q <= lent_after_credit;
       end
     end
   end

@@ -17,6 +17,10 @@ module hsd_engine
     input  logic      dispatch_engine_load_valid,
     input  eng_load_t dispatch_engine_load,
     output logic      engine_dispatch_ready,
+    output logic      engine_dispatch_topup_req,
+    output topup_t    engine_dispatch_topup_need,
+    input  logic      dispatch_engine_topup_valid,
+    input  topup_t    dispatch_engine_topup_nodes,
     input  logic      ingest_cap_valid,
     input  budget_t   ingest_cap,
     input  time_t     ingest_now,
@@ -49,15 +53,6 @@ module hsd_engine
     nodes_t grant;
   } ctx_re_t;
 
-  // HELPERS
-  function automatic int unsigned side_top(input logic [3:0] qm);
-    case (qm)
-      4'd2: return 1;
-      4'd4: return 3;
-      4'd6: return 7;
-      default: return 15;
-    endcase
-  endfunction
 
   function automatic amp_t amp_of_index(input logic [AMP_INDEX_W-1:0] index, input logic [3:0] qm);
     return amp_t'(2 * int'(index) - int'(side_top(qm)));
@@ -162,29 +157,8 @@ module hsd_engine
     return list;
   endfunction
 
-  // The product bits below the distance LSB are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dist_t square_dist(input logic [DIFF_W-1:0] diff);
-    logic [DIFF_W-1:0] mag;
-    logic [47:0] square;
-    mag = diff[DIFF_W-1] ? (~diff + 1'b1) : diff;
-    square = 48'(mag[23:0]) * 48'(mag[23:0]);
-    if (mag[DIFF_W-1:24] != '0) return DMAX;
-    return square[47:16];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic dist_t add_sat(input dist_t a, input dist_t b);
-    logic [D_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[D_W] ? DMAX : sum[D_W-1:0];
-  endfunction
 
-  function automatic dist_t add3_sat(input dist_t a, input dist_t b, input dist_t c);
-    logic [D_W+1:0] sum;
-    sum = {2'b0, a} + {2'b0, b} + {2'b0, c};
-    return (sum[D_W+1:D_W] != '0) ? DMAX : sum[D_W-1:0];
-  endfunction
 
   // CONTEXT STATE
   ctx_mode_e [NUM_CTX-1:0] mode_q;
@@ -287,8 +261,8 @@ module hsd_engine
         below1[k][q] = pend_ped_q[ctx1] < lam_q[ctx1][k][q];
       end
     end
-    pass1 = !none_q[ctx1] && |(relevant1 & below1)
-        && (cfg1.radius_mode != 2'd1 || pend_ped_q[ctx1] < ml_radius_q[ctx1]);
+    pass1 = !none_q[ctx1] && (!started_q[ctx1] || (|(relevant1 & below1)
+        && (cfg1.radius_mode != 2'd1 || pend_ped_q[ctx1] < ml_radius_q[ctx1])));
   end
 
   // e of level k-1 with the pending symbol at level k
@@ -585,6 +559,78 @@ module hsd_engine
   assign finish4 = turn4 && (exhausted4 || limit_hit4);
   assign child_ped4 = add3_sat(pend_ped_q[ctx4], dist_i4, dist_q4);
 
+  // TOP-UP REQUEST
+  // A context asks when its own budget is spent down to TOPUP_AHEAD nodes. A
+  // trimmed grant below the average budget never asks, because the pool takes
+  // back only the part of a grant above that budget.
+  logic   [NUM_CTX-1:0] topup_want;
+  logic   [NUM_CTX-1:0] topup_ending;
+  logic   [NUM_CTX-1:0] topup_cand;
+  topup_t [NUM_CTX-1:0] topup_room;
+  logic                 topup_req_q;
+  logic   [  CTX_W-1:0] topup_ctx_q;
+  logic   [  CTX_W-1:0] topup_last_q;
+  topup_t               topup_need_q;
+  logic                 topup_take;
+  logic                 topup_hold;
+  logic                 topup_found;
+  logic   [  CTX_W-1:0] topup_next_ctx;
+
+  assign topup_take = topup_req_q && dispatch_engine_topup_valid;
+
+  // The request is dropped in the cycle of a turn that reaches the grant, so
+  // a top-up never lands on an RE that has just ended by its old grant.
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      nodes_t left;
+      nodes_t room;
+      left = re_q[c].grant - nodes_q[c];
+      room = nodes_t'(re_q[c].tag.cfg.cap) - re_q[c].grant;
+      topup_want[c] = (mode_q[c] == CTX_INIT || mode_q[c] == CTX_RUN)
+          && !re_q[c].tag.cfg.unlimited && re_q[c].grant >= nodes_t'(re_q[c].tag.cfg.avg)
+          && re_q[c].grant < nodes_t'(re_q[c].tag.cfg.cap) && left <= nodes_t'(TOPUP_AHEAD);
+      topup_room[c] = (room > nodes_t'(TOPUP_MAX)) ? topup_t'(TOPUP_MAX) : topup_t'(room);
+      topup_ending[c] = (ctx4 == CTX_W'(c) && (finish4 || cut4))
+          || (turn3 && ctx3 == CTX_W'(c) && nodes_q[c] + 1'b1 == re_q[c].grant)
+          || (topup_take && topup_ctx_q == CTX_W'(c));
+    end
+  end
+
+  assign topup_cand = topup_want & ~topup_ending;
+  assign topup_hold = topup_req_q && topup_cand[topup_ctx_q];
+
+  always_comb begin
+    topup_found = topup_hold;
+    topup_next_ctx = topup_ctx_q;
+    if (!topup_hold) begin
+      for (int step = int'(NUM_CTX); step >= 1; step--) begin
+        if (topup_cand[topup_last_q+CTX_W'(step)]) begin
+          topup_found = 1'b1;
+          topup_next_ctx = topup_last_q + CTX_W'(step);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topup_req_q  <= 1'b0;
+      topup_ctx_q  <= '0;
+      topup_last_q <= CTX_W'(NUM_CTX - 1);
+      topup_need_q <= '0;
+    end else begin
+      topup_req_q <= topup_found;
+      topup_ctx_q <= topup_next_ctx;
+      if (topup_found && !topup_hold) begin
+        topup_last_q <= topup_next_ctx;
+        topup_need_q <= topup_room[topup_next_ctx];
+      end
+    end
+  end
+
+  assign engine_dispatch_topup_req  = topup_req_q;
+  assign engine_dispatch_topup_need = topup_need_q;
+
   // CONTROL STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -710,26 +756,31 @@ module hsd_engine
         ml_radius_q[c] <= DMAX;
         ml_bits_q[c] <= '0;
         lam_q[c] <= {(MAX_LAYERS * LEVEL_BITS) {DMAX}};
-      end else if (turn4 && ctx4 == CTX_W'(c)) begin
-        if (descend4) begin
-          path_i_q[c][level4] <= pend_i_q[c];
-          path_q_q[c][level4] <= pend_q_q[c];
-          path_ped_q[c][level4] <= pend_ped_q[c];
-          path_bits_q[c][level4] <= symbol_bits(pend_i_q[c], pend_q_q[c], cfg4.qm);
-          center_q[c][level4-1'b1] <= center4;
-          pend_i_q[c] <= slice_i4;
-          pend_q_q[c] <= slice_q4;
-          pend_ped_q[c] <= child_ped4;
-        end else begin
-          pend_i_q[c]   <= up_i4;
-          pend_q_q[c]   <= up_q4;
-          pend_ped_q[c] <= up_ped4;
+      end else begin
+        if (topup_take && topup_ctx_q == CTX_W'(c)) begin
+          re_q[c].grant <= re_q[c].grant + nodes_t'(dispatch_engine_topup_nodes);
         end
-        if (leaf4) begin
-          ml_dist_q[c] <= leaf_ml_dist4;
-          ml_radius_q[c] <= leaf_ml_radius4;
-          ml_bits_q[c] <= leaf_ml_bits4;
-          lam_q[c] <= leaf_lam4;
+        if (turn4 && ctx4 == CTX_W'(c)) begin
+          if (descend4) begin
+            path_i_q[c][level4] <= pend_i_q[c];
+            path_q_q[c][level4] <= pend_q_q[c];
+            path_ped_q[c][level4] <= pend_ped_q[c];
+            path_bits_q[c][level4] <= symbol_bits(pend_i_q[c], pend_q_q[c], cfg4.qm);
+            center_q[c][level4-1'b1] <= center4;
+            pend_i_q[c] <= slice_i4;
+            pend_q_q[c] <= slice_q4;
+            pend_ped_q[c] <= child_ped4;
+          end else begin
+            pend_i_q[c]   <= up_i4;
+            pend_q_q[c]   <= up_q4;
+            pend_ped_q[c] <= up_ped4;
+          end
+          if (leaf4) begin
+            ml_dist_q[c] <= leaf_ml_dist4;
+            ml_radius_q[c] <= leaf_ml_radius4;
+            ml_bits_q[c] <= leaf_ml_bits4;
+            lam_q[c] <= leaf_lam4;
+          end
         end
       end
     end

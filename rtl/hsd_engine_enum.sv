@@ -57,32 +57,8 @@ module hsd_engine_enum
   dist_t [NUM_CTX-1:0][ENUM_LEVELS-1:0] next_inc_q;
   logic [NUM_CTX-1:0][ENUM_LEVELS-1:0][AMP_INDEX_W-1:0] next_col_q;
 
-  function automatic int unsigned side_top(input logic [3:0] qm);
-    case (qm)
-      4'd2: return 1;
-      4'd4: return 3;
-      4'd6: return 7;
-      default: return 15;
-    endcase
-  endfunction
 
-  // The product bits below the distance LSB are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic dist_t square_dist(input logic [DIFF_W-1:0] diff);
-    logic [DIFF_W-1:0] mag;
-    logic [47:0] square;
-    mag = diff[DIFF_W-1] ? (~diff + 1'b1) : diff;
-    square = 48'(mag[23:0]) * 48'(mag[23:0]);
-    if (mag[DIFF_W-1:24] != '0) return DMAX;
-    return square[47:16];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic dist_t add_sat(input dist_t a, input dist_t b);
-    logic [D_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[D_W] ? DMAX : sum[D_W-1:0];
-  endfunction
 
   // Entry of a level, read by constant index
   function automatic logic [ENUM_LEVELS-1:0] level_select(input logic [LEVEL_W-1:0] level);

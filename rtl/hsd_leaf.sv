@@ -79,26 +79,8 @@ module hsd_leaf
     endcase
   endfunction
 
-  function automatic int side_top(input logic [3:0] qm);
-    case (qm)
-      4'd2: return 1;
-      4'd4: return 3;
-      4'd6: return 7;
-      default: return 15;
-    endcase
-  endfunction
 
-  function automatic dist_t add_sat(input dist_t a, input dist_t b);
-    logic [D_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[D_W] ? DMAX : sum[D_W-1:0];
-  endfunction
 
-  function automatic dist_t add3_sat(input dist_t a, input dist_t b, input dist_t c);
-    logic [D_W+1:0] sum;
-    sum = {2'b0, a} + {2'b0, b} + {2'b0, c};
-    return (sum[D_W+1:D_W] != '0) ? DMAX : sum[D_W-1:0];
-  endfunction
 
   function automatic dist_t dist_min(input dist_t a, input dist_t b);
     return (b < a) ? b : a;

@@ -35,14 +35,17 @@ package hsd_pkg;
   localparam int unsigned INVN_W = 18;
   localparam int unsigned LSH_W = 8;  // signed
   localparam int unsigned LLR_W = 8;
+  localparam int unsigned TOPUP_W = 6;  // top-up node count, 0 to 32
 
   // CONSTANTS
   localparam logic [D_W-1:0] DMAX = '1;
   localparam logic [NODE_W-1:0] NODE_LIMIT = '1;
-  localparam int unsigned ZERO_DIAG_MIN = 4096;  // smallest D_k kept
+  localparam int unsigned ZERO_DIAG_MIN = 1 << 20;  // smallest D_k kept
   localparam int unsigned FINISH_MARGIN = 128;  // K of the finish-by time
   localparam int unsigned PACE_BYTES = 256;
   localparam int unsigned FLUSH_WAIT = 16;
+  localparam int unsigned TOPUP_MAX = 32;  // nodes per top-up
+  localparam int unsigned TOPUP_AHEAD = 8;  // grant left when a top-up is asked for
   localparam logic [31:0] ID_VALUE = 32'h4853_4401;
 
   // BEAT KINDS
@@ -91,6 +94,7 @@ package hsd_pkg;
   typedef logic [NODE_W-1:0] nodes_t;
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [BUDGET_W-1:0] budget_t;
+  typedef logic [TOPUP_W-1:0] topup_t;
 
   typedef struct packed {
     in_part_t im;
@@ -196,7 +200,7 @@ package hsd_pkg;
 
   typedef struct packed {
     rentry_t rent;
-    w_mat_t w;
+    w_mat_t  w;
   } qr_out_t;
 
   // Ingest to rotation, one RE
@@ -285,6 +289,39 @@ package hsd_pkg;
   typedef struct packed {budget_t cap;} cap_bcast_t;
 
   // HELPERS
+  function automatic int side_top(input logic [3:0] qm);
+    case (qm)
+      4'd2: return 1;
+      4'd4: return 3;
+      4'd6: return 7;
+      default: return 15;
+    endcase
+  endfunction
+
+  function automatic dist_t add_sat(input dist_t a, input dist_t b);
+    logic [D_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[D_W] ? DMAX : sum[D_W-1:0];
+  endfunction
+
+  function automatic dist_t add3_sat(input dist_t a, input dist_t b, input dist_t c);
+    logic [D_W+1:0] sum;
+    sum = {2'b0, a} + {2'b0, b} + {2'b0, c};
+    return (sum[D_W+1:D_W] != '0) ? DMAX : sum[D_W-1:0];
+  endfunction
+
+  // The product bits below the distance LSB are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic dist_t square_dist(input logic [E_W:0] diff);
+    logic [E_W:0] mag;
+    logic [ 47:0] square;
+    mag = diff[E_W] ? (~diff + 1'b1) : diff;
+    square = 48'(mag[23:0]) * 48'(mag[23:0]);
+    if (mag[E_W:24] != '0) return DMAX;
+    return square[47:16];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic [5:0] re_bytes(input logic [2:0] layers, input logic [3:0] qm);
     return 6'(layers * qm);
   endfunction

@@ -26,7 +26,10 @@ module hsd_ram_1r1w #(
 
   if (USE_MACRO) begin : g_macro
     logic [PAD_W-1:0] wdata_pad;
+    // The padding columns of the last tile are read and dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_W-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [5:0] waddr_pad;
     logic [5:0] raddr_pad;
 

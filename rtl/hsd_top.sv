@@ -46,74 +46,80 @@ module hsd_top
   );
 
   // INTERCONNECT
-  logic                                 ctrl_ingest_enable;
-  logic                                 ctrl_ingest_pend_valid;
-  desc_t                                ctrl_ingest_pend_desc;
-  logic         [            TAG_W-1:0] ctrl_ingest_pend_tag;
-  logic                                 ingest_ctrl_take;
-  logic                                 ingest_ctrl_err_misorder;
-  logic                                 egress_ctrl_re_valid;
-  stat_beat_t                           egress_ctrl_re_stat;
-  logic                                 egress_ctrl_alloc_done;
-  logic         [            TAG_W-1:0] egress_ctrl_alloc_tag;
-  logic         [           POOL_W-1:0] ctrl_dispatch_pool_max;
-  logic                                 ctrl_dispatch_pool_load;
-  logic         [           POOL_W-1:0] dispatch_ctrl_pool_free;
-  logic         [           POOL_W-1:0] dispatch_ctrl_pool_lent;
+  logic                           ctrl_ingest_enable;
+  logic                           ctrl_ingest_pend_valid;
+  desc_t                          ctrl_ingest_pend_desc;
+  logic         [      TAG_W-1:0] ctrl_ingest_pend_tag;
+  logic                           ingest_ctrl_take;
+  logic                           ingest_ctrl_err_misorder;
+  logic                           ingest_ctrl_err_short;
+  logic                           ingest_ctrl_err_notlast;
+  logic                           egress_ctrl_re_valid;
+  stat_beat_t                     egress_ctrl_re_stat;
+  logic                           egress_ctrl_alloc_done;
+  logic         [      TAG_W-1:0] egress_ctrl_alloc_tag;
+  logic         [     POOL_W-1:0] ctrl_dispatch_pool_max;
+  logic                           ctrl_dispatch_pool_load;
+  logic         [     POOL_W-1:0] dispatch_ctrl_pool_free;
+  logic         [     POOL_W-1:0] dispatch_ctrl_pool_lent;
 
-  logic                                 ingest_qr_valid;
-  logic                                 qr_ingest_ready;
-  qr_in_t                               ingest_qr_group;
-  logic                                 ingest_rotate_valid;
-  logic                                 rotate_ingest_ready;
-  rx_re_t                               ingest_rotate_re;
-  logic                                 dispatch_ingest_taken;
-  logic         [                  4:0] egress_ingest_bytes;
-  logic                                 egress_ingest_stall;
-  time_t                                ingest_now;
-  logic                                 ingest_cap_valid;
-  budget_t                              ingest_cap;
+  logic                           ingest_qr_valid;
+  logic                           qr_ingest_ready;
+  qr_in_t                         ingest_qr_group;
+  logic                           ingest_rotate_valid;
+  logic                           rotate_ingest_ready;
+  rx_re_t                         ingest_rotate_re;
+  logic                           dispatch_ingest_taken;
+  logic         [            4:0] egress_ingest_bytes;
+  logic                           egress_ingest_stall;
+  time_t                          ingest_now;
+  logic                           ingest_cap_valid;
+  budget_t                        ingest_cap;
 
-  logic                                 qr_rstore_valid;
-  logic                                 rstore_qr_ready;
-  rentry_t                              qr_rstore_entry;
-  logic                                 qr_rotate_valid;
-  logic                                 rotate_qr_ready;
-  qr_out_t                              qr_rotate_group;
+  logic                           qr_rstore_valid;
+  logic                           rstore_qr_ready;
+  rentry_t                        qr_rstore_entry;
+  logic                           qr_rotate_valid;
+  logic                           rotate_qr_ready;
+  qr_out_t                        qr_rotate_group;
 
-  logic                                 rotate_dispatch_valid;
-  logic                                 dispatch_rotate_ready;
-  rot_out_t                             rotate_dispatch_re;
+  logic                           rotate_dispatch_valid;
+  logic                           dispatch_rotate_ready;
+  rot_out_t                       rotate_dispatch_re;
 
-  logic                                 dispatch_rstore_rd_en;
-  logic         [            GRP_W-1:0] dispatch_rstore_rd_grp;
-  rentry_t                              rstore_dispatch_rd_data;
-  logic                                 dispatch_rstore_release;
-  logic         [            GRP_W-1:0] dispatch_rstore_release_grp;
+  logic                           dispatch_rstore_rd_en;
+  logic         [      GRP_W-1:0] dispatch_rstore_rd_grp;
+  rentry_t                        rstore_dispatch_rd_data;
+  logic                           dispatch_rstore_release;
+  logic         [      GRP_W-1:0] dispatch_rstore_release_grp;
 
-  logic         [      NUM_ENGINES-1:0] engine_dispatch_ready;
-  logic         [      NUM_ENGINES-1:0] dispatch_engine_load_valid;
-  eng_load_t                            dispatch_engine_load;
-  logic         [      NUM_ENGINES-1:0] engine_llr_valid;
-  logic         [      NUM_ENGINES-1:0] llr_engine_ready;
-  eng_done_t    [      NUM_ENGINES-1:0] engine_llr_done;
+  logic         [NUM_ENGINES-1:0] engine_dispatch_ready;
+  logic         [NUM_ENGINES-1:0] dispatch_engine_load_valid;
+  eng_load_t                      dispatch_engine_load;
+  logic         [NUM_ENGINES-1:0] engine_dispatch_topup_req;
+  topup_t       [NUM_ENGINES-1:0] engine_dispatch_topup_need;
+  logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid;
+  topup_t                         dispatch_engine_topup_nodes;
+  logic         [NUM_ENGINES-1:0] engine_llr_valid;
+  logic         [NUM_ENGINES-1:0] llr_engine_ready;
+  eng_done_t    [NUM_ENGINES-1:0] engine_llr_done;
 
-  logic                                 dispatch_llr_erase_valid;
-  logic                                 llr_dispatch_erase_ready;
-  re_tag_t                              dispatch_llr_erase_tag;
-  logic                                 llr_dispatch_credit_valid;
-  pool_credit_t                         llr_dispatch_credit;
+  logic                           dispatch_llr_erase_valid;
+  logic                           llr_dispatch_erase_ready;
+  re_tag_t                        dispatch_llr_erase_tag;
+  logic                           llr_dispatch_credit_valid;
+  pool_credit_t                   llr_dispatch_credit;
 
-  logic                                 llr_rob_valid;
-  rob_rec_t                             llr_rob_rec;
-  logic                                 egress_rob_rd_en;
-  logic         [           SLOT_W-1:0] egress_rob_rd_slot;
-  logic                                 rob_egress_rd_valid;
-  logic                                 rob_egress_rd_retry;
-  rob_rec_t                             rob_egress_rd_data;
-  logic                                 egress_rob_free;
-  logic         [           SLOT_W-1:0] egress_rob_free_slot;
-  logic                                 egress_dispatch_free;
+  logic                           llr_rob_valid;
+  rob_rec_t                       llr_rob_rec;
+  logic                           egress_rob_rd_en;
+  logic         [     SLOT_W-1:0] egress_rob_rd_slot;
+  logic                           rob_egress_rd_valid;
+  logic                           rob_egress_rd_retry;
+  rob_rec_t                       rob_egress_rd_data;
+  logic                           egress_rob_free;
+  logic         [     SLOT_W-1:0] egress_rob_free_slot;
+  logic                           egress_dispatch_free;
 
   // ALLOCATION CONTROL
   hsd_alloc_ctrl u_alloc_ctrl (
@@ -136,6 +142,8 @@ module hsd_top
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
+      .ingest_ctrl_err_short   (ingest_ctrl_err_short),
+      .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
       .egress_ctrl_re_valid    (egress_ctrl_re_valid),
       .egress_ctrl_re_stat     (egress_ctrl_re_stat),
       .egress_ctrl_alloc_done  (egress_ctrl_alloc_done),
@@ -161,6 +169,8 @@ module hsd_top
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
+      .ingest_ctrl_err_short   (ingest_ctrl_err_short),
+      .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
       .ingest_qr_valid         (ingest_qr_valid),
       .qr_ingest_ready         (qr_ingest_ready),
       .ingest_qr_group         (ingest_qr_group),
@@ -234,6 +244,10 @@ module hsd_top
       .engine_dispatch_ready      (engine_dispatch_ready),
       .dispatch_engine_load_valid (dispatch_engine_load_valid),
       .dispatch_engine_load       (dispatch_engine_load),
+      .engine_dispatch_topup_req  (engine_dispatch_topup_req),
+      .engine_dispatch_topup_need (engine_dispatch_topup_need),
+      .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
+      .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
       .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
       .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
@@ -253,17 +267,21 @@ module hsd_top
   // SEARCH ENGINES
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     hsd_engine u_engine (
-        .clk                       (clk),
-        .rst_n                     (rst_sync_n),
-        .dispatch_engine_load_valid(dispatch_engine_load_valid[engine]),
-        .dispatch_engine_load      (dispatch_engine_load),
-        .engine_dispatch_ready     (engine_dispatch_ready[engine]),
-        .ingest_cap_valid          (ingest_cap_valid),
-        .ingest_cap                (ingest_cap),
-        .ingest_now                (ingest_now),
-        .engine_llr_valid          (engine_llr_valid[engine]),
-        .llr_engine_ready          (llr_engine_ready[engine]),
-        .engine_llr_done           (engine_llr_done[engine])
+        .clk                        (clk),
+        .rst_n                      (rst_sync_n),
+        .dispatch_engine_load_valid (dispatch_engine_load_valid[engine]),
+        .dispatch_engine_load       (dispatch_engine_load),
+        .engine_dispatch_ready      (engine_dispatch_ready[engine]),
+        .engine_dispatch_topup_req  (engine_dispatch_topup_req[engine]),
+        .engine_dispatch_topup_need (engine_dispatch_topup_need[engine]),
+        .dispatch_engine_topup_valid(dispatch_engine_topup_valid[engine]),
+        .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
+        .ingest_cap_valid           (ingest_cap_valid),
+        .ingest_cap                 (ingest_cap),
+        .ingest_now                 (ingest_now),
+        .engine_llr_valid           (engine_llr_valid[engine]),
+        .llr_engine_ready           (llr_engine_ready[engine]),
+        .engine_llr_done            (engine_llr_done[engine])
     );
   end
 

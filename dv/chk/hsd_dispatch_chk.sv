@@ -2,35 +2,39 @@
 module hsd_dispatch_chk
   import hsd_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        rotate_dispatch_valid,
-    input logic                        dispatch_rotate_ready,
-    input rot_out_t                    rotate_dispatch_re,
-    input logic      [NUM_ENGINES-1:0] engine_dispatch_ready,
-    input logic      [NUM_ENGINES-1:0] dispatch_engine_load_valid,
-    input eng_load_t                   dispatch_engine_load,
-    input logic                        dispatch_llr_erase_valid,
-    input logic                        llr_dispatch_erase_ready,
-    input re_tag_t                     dispatch_llr_erase_tag,
-    input logic                        egress_dispatch_free,
-    input logic      [     POOL_W-1:0] ctrl_dispatch_pool_max,
-    input logic                        ctrl_dispatch_pool_load,
-    input logic      [     POOL_W-1:0] dispatch_ctrl_pool_free,
-    input logic      [     POOL_W-1:0] dispatch_ctrl_pool_lent,
-    input logic                        ingest_cap_valid,
-    input budget_t                     ingest_cap,
-    input logic                        llr_dispatch_credit_valid,
-    input pool_credit_t                llr_dispatch_credit,
-    input logic                        s1_move,
-    input logic                        s1_erased,
-    input re_cfg_t                     s1_cfg,
-    input budget_t                     s1_limit_q,
-    input nodes_t                      grant,
-    input logic                        s2_valid_q,
-    input logic                        s2_erased,
-    input re_cfg_t                     s2_cfg,
-    input nodes_t                      s2_grant
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rotate_dispatch_valid,
+    input logic                           dispatch_rotate_ready,
+    input rot_out_t                       rotate_dispatch_re,
+    input logic         [NUM_ENGINES-1:0] engine_dispatch_ready,
+    input logic         [NUM_ENGINES-1:0] dispatch_engine_load_valid,
+    input eng_load_t                      dispatch_engine_load,
+    input logic         [NUM_ENGINES-1:0] engine_dispatch_topup_req,
+    input topup_t       [NUM_ENGINES-1:0] engine_dispatch_topup_need,
+    input logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid,
+    input topup_t                         dispatch_engine_topup_nodes,
+    input logic                           dispatch_llr_erase_valid,
+    input logic                           llr_dispatch_erase_ready,
+    input re_tag_t                        dispatch_llr_erase_tag,
+    input logic                           egress_dispatch_free,
+    input logic         [     POOL_W-1:0] ctrl_dispatch_pool_max,
+    input logic                           ctrl_dispatch_pool_load,
+    input logic         [     POOL_W-1:0] dispatch_ctrl_pool_free,
+    input logic         [     POOL_W-1:0] dispatch_ctrl_pool_lent,
+    input logic                           ingest_cap_valid,
+    input budget_t                        ingest_cap,
+    input logic                           llr_dispatch_credit_valid,
+    input pool_credit_t                   llr_dispatch_credit,
+    input logic                           s1_move,
+    input logic                           s1_erased,
+    input re_cfg_t                        s1_cfg,
+    input budget_t                        s1_limit_q,
+    input nodes_t                         grant,
+    input logic                           s2_valid_q,
+    input logic                           s2_erased,
+    input re_cfg_t                        s2_cfg,
+    input nodes_t                         s2_grant
 );
 
   // Failed assertions, read by the unit testbench
@@ -68,50 +72,63 @@ module hsd_dispatch_chk
   end
 
   a_pool_ceiling :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1 || ceiling_init_q)
-      {1'b0, dispatch_ctrl_pool_free} + {1'b0, dispatch_ctrl_pool_lent}
-      <= {1'b0, ceiling_q})
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1 || ceiling_init_q) {1'b0, dispatch_ctrl_pool_free} + {1'b0, dispatch_ctrl_pool_lent} <=
+      {1'b0, ceiling_q})
   else fail("a_pool_ceiling");
 
   // LOAD BUS
   a_load_one_hot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) $onehot0(dispatch_engine_load_valid))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) $onehot0(
+      dispatch_engine_load_valid
+  ))
   else fail("a_load_one_hot");
 
   a_load_to_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      (dispatch_engine_load_valid & ~engine_dispatch_ready) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) (dispatch_engine_load_valid & ~engine_dispatch_ready) == '0)
   else fail("a_load_to_ready");
 
   a_load_not_erased :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      loading |-> !dispatch_engine_load.rot.tag.erased)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) loading |-> !dispatch_engine_load.rot.tag.erased)
   else fail("a_load_not_erased");
 
   a_grant_cap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      loading && !load_cfg.unlimited |-> dispatch_engine_load.grant <= nodes_t'(load_cfg.cap))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) loading &&
+      !load_cfg.unlimited |-> dispatch_engine_load.grant <= nodes_t'(load_cfg.cap))
   else fail("a_grant_cap");
 
   a_grant_layers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      loading |-> dispatch_engine_load.grant >= nodes_t'(load_cfg.layers))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) loading |-> dispatch_engine_load.grant >= nodes_t'(load_cfg.layers))
   else fail("a_grant_layers");
 
   a_grant_unlimited :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      loading && load_cfg.unlimited |-> dispatch_engine_load.grant == NODE_LIMIT)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) loading && load_cfg.unlimited |-> dispatch_engine_load.grant == NODE_LIMIT)
   else fail("a_grant_unlimited");
 
   a_cap_eff :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      loading && !load_cfg.unlimited |-> dispatch_engine_load.cap_eff <= load_cfg.cap)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) loading && !load_cfg.unlimited |-> dispatch_engine_load.cap_eff <= load_cfg.cap)
   else fail("a_cap_eff");
 
   a_erase_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      dispatch_llr_erase_valid && !llr_dispatch_erase_ready
-      |=> dispatch_llr_erase_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) dispatch_llr_erase_valid &&
+      !llr_dispatch_erase_ready |=> dispatch_llr_erase_valid && $stable(
       dispatch_llr_erase_tag
   ))
   else fail("a_erase_held");
@@ -142,19 +159,22 @@ module hsd_dispatch_chk
   end
 
   a_slot_once :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1)
       taking |-> !reserved_q[take_slot] || (egress_dispatch_free && free_ptr_q == take_slot))
   else fail("a_slot_once");
 
   a_free_reserved :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      egress_dispatch_free |-> reserved_q[free_ptr_q])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) egress_dispatch_free |-> reserved_q[free_ptr_q])
   else fail("a_free_reserved");
 
   a_input_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      rotate_dispatch_valid && !dispatch_rotate_ready
-      |=> rotate_dispatch_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) rotate_dispatch_valid && !dispatch_rotate_ready |=> rotate_dispatch_valid && $stable(
       rotate_dispatch_re
   ))
   else fail("a_input_held");
@@ -169,6 +189,8 @@ module hsd_dispatch_chk
 
   logic              load_budgeted;
   logic              credit_budgeted;
+  logic              topup_served;
+  logic [POOL_W-1:0] topup_lent;
   logic [POOL_W-1:0] credit_over;
   logic [       1:0] inside_q;
   logic [       6:0] loaded_q;
@@ -182,6 +204,8 @@ module hsd_dispatch_chk
   assign credit_budgeted = llr_dispatch_credit_valid && !llr_dispatch_credit.unlimited;
   assign credit_over = over_avg(llr_dispatch_credit.grant, llr_dispatch_credit.avg);
   assign idle = inside_q == '0 && loaded_q == '0 && !credit_q;
+  assign topup_served = |dispatch_engine_topup_valid;
+  assign topup_lent = topup_served ? POOL_W'(dispatch_engine_topup_nodes) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,9 +217,9 @@ module hsd_dispatch_chk
       inside_q <= inside_q + 2'(taking)
                   - 2'(loading || (dispatch_llr_erase_valid && llr_dispatch_erase_ready));
       loaded_q <= loaded_q + 7'(load_budgeted) - 7'(credit_budgeted);
-      loaded_over_q <= loaded_over_q
-                       + (load_budgeted ? (POOL_W + 1)'(over_avg(dispatch_engine_load.grant, load_cfg.avg)) : '0)
-                       - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
+      loaded_over_q <= loaded_over_q + (load_budgeted ? (POOL_W + 1)'(over_avg(
+          dispatch_engine_load.grant, load_cfg.avg
+      )) : '0) + (POOL_W + 1)'(topup_lent) - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
       credit_q <= credit_budgeted;
     end
   end
@@ -208,48 +232,54 @@ module hsd_dispatch_chk
   // Descriptors keep L <= AVG <= CAP <= 512, credits come only for budgeted
   // REs still out, and POOL_MAX moves only while nothing is in flight.
   a_input_cfg :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      rotate_dispatch_valid |-> rotate_dispatch_re.tag.cfg.layers inside {[3'd1 : 3'(MAX_LAYERS)]}
-      && budget_t'(rotate_dispatch_re.tag.cfg.layers) <= rotate_dispatch_re.tag.cfg.avg
-      && rotate_dispatch_re.tag.cfg.avg <= rotate_dispatch_re.tag.cfg.cap
-      && rotate_dispatch_re.tag.cfg.cap <= budget_t'(CAP_MAX))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) rotate_dispatch_valid |-> rotate_dispatch_re.tag.cfg.layers
+      inside {[3'd1 : 3'(MAX_LAYERS)]} && budget_t'(rotate_dispatch_re.tag.cfg.layers) <=
+      rotate_dispatch_re.tag.cfg.avg && rotate_dispatch_re.tag.cfg.avg <=
+      rotate_dispatch_re.tag.cfg.cap && rotate_dispatch_re.tag.cfg.cap <= budget_t'(CAP_MAX))
   else fail("a_input_cfg");
 
   a_cap_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      ingest_cap_valid |-> ingest_cap inside {[budget_t'(1) : budget_t'(CAP_MAX)]})
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) ingest_cap_valid |-> ingest_cap inside {[budget_t'(1) : budget_t'(CAP_MAX)]})
   else fail("a_cap_range");
 
   a_credit_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      credit_budgeted |-> loaded_q != '0 && (POOL_W + 1)'(credit_over) <= loaded_over_q
-      && (loaded_q != 7'd1 || (POOL_W + 1)'(credit_over) == loaded_over_q)
-      && llr_dispatch_credit.grant <= nodes_t'(CAP_MAX)
-      && llr_dispatch_credit.nodes <= llr_dispatch_credit.grant)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) credit_budgeted |-> loaded_q != '0 && (POOL_W + 1)'(credit_over) <= loaded_over_q &&
+      (loaded_q != 7'd1 || (POOL_W + 1)'(credit_over) == loaded_over_q) && llr_dispatch_credit.grant
+      <= nodes_t'(CAP_MAX) && llr_dispatch_credit.nodes <= llr_dispatch_credit.grant)
   else fail("a_credit_known");
 
   a_reload_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      ctrl_dispatch_pool_load |-> idle)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) ctrl_dispatch_pool_load |-> idle)
   else fail("a_reload_idle");
 
   a_max_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      ctrl_dispatch_pool_max != $past(ctrl_dispatch_pool_max) |-> idle)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) ctrl_dispatch_pool_max != $past(
+      ctrl_dispatch_pool_max
+  ) |-> idle)
   else fail("a_max_idle");
 
   // Pool step: the completion first, then the dispatch
-  logic              reload;
-  logic              dispatching;
-  logic [  POOL_W:0] lent_credited;
-  logic [  POOL_W:0] free_credited;
-  logic [  POOL_W:0] free_room;
-  logic [POOL_W-1:0] grant_over;
-  nodes_t            grant_expect;
-  logic              step_q;
-  logic [  POOL_W:0] free_expect_q;
-  logic [  POOL_W:0] lent_expect_q;
-  logic [POOL_W-1:0] s2_over;
+  logic                reload;
+  logic                dispatching;
+  logic   [  POOL_W:0] lent_credited;
+  logic   [  POOL_W:0] free_credited;
+  logic   [  POOL_W:0] free_room;
+  logic   [POOL_W-1:0] grant_over;
+  nodes_t              grant_expect;
+  logic                step_q;
+  logic   [  POOL_W:0] free_expect_q;
+  logic   [  POOL_W:0] lent_expect_q;
+  logic   [POOL_W-1:0] s2_over;
 
   assign reload = ceiling_init_q || ctrl_dispatch_pool_load;
   assign dispatching = s1_move && !s1_erased && !s1_cfg.unlimited;
@@ -260,9 +290,10 @@ module hsd_dispatch_chk
       : ({1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} < free_room)
       ? {1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} : free_room;
   assign grant_over = dispatching ? over_avg(grant, s1_cfg.avg) : '0;
-  assign grant_expect = (nodes_t'(s1_limit_q) < nodes_t'(s1_cfg.avg) + nodes_t'(free_credited))
-                        ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg) + nodes_t'(free_credited);
-  assign s2_over = (s2_valid_q && !s2_erased && !s2_cfg.unlimited) ? over_avg(s2_grant, s2_cfg.avg) : '0;
+  assign grant_expect = (s1_limit_q < s1_cfg.avg) ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg);
+  assign s2_over = (s2_valid_q && !s2_erased && !s2_cfg.unlimited) ? over_avg(
+      s2_grant, s2_cfg.avg
+  ) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,69 +308,127 @@ module hsd_dispatch_chk
       free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
       lent_expect_q <= lent_credited;
     end else begin
-      free_expect_q <= free_credited - (POOL_W + 1)'(grant_over);
-      lent_expect_q <= lent_credited + (POOL_W + 1)'(grant_over);
+      free_expect_q <= free_credited - (POOL_W + 1)'(grant_over) - (POOL_W + 1)'(topup_lent);
+      lent_expect_q <= lent_credited + (POOL_W + 1)'(grant_over) + (POOL_W + 1)'(topup_lent);
     end
   end
 
   a_pool_step :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      step_q |-> {1'b0, dispatch_ctrl_pool_free} == free_expect_q
-      && {1'b0, dispatch_ctrl_pool_lent} == lent_expect_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) step_q |-> {1'b0, dispatch_ctrl_pool_free} == free_expect_q &&
+      {1'b0, dispatch_ctrl_pool_lent} == lent_expect_q)
   else fail("a_pool_step");
 
   a_grant_first :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      dispatching |-> grant == grant_expect)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) dispatching |-> grant == grant_expect)
   else fail("a_grant_first");
 
   a_lent_no_wrap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      credit_q |-> credit_over_q <= dispatch_ctrl_pool_lent)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) credit_q |-> credit_over_q <= dispatch_ctrl_pool_lent)
   else fail("a_lent_no_wrap");
 
   a_free_no_wrap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      !reload |-> (POOL_W + 1)'(grant_over) <= free_credited)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) !reload |-> (POOL_W + 1)'(grant_over) <= free_credited)
   else fail("a_free_no_wrap");
 
   a_lent_sum :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      (POOL_W + 2)'(dispatch_ctrl_pool_lent)
-      == (POOL_W + 2)'(loaded_over_q) + (POOL_W + 2)'(s2_over)
-         + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) (POOL_W + 2)'(dispatch_ctrl_pool_lent) == (POOL_W + 2)'(loaded_over_q) +
+      (POOL_W + 2)'(s2_over) + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0))
   else fail("a_lent_sum");
+
+
+  // TOP-UPS
+  // The amount is the need of the engine served, cut to the free nodes left
+  // after the completion and dispatch of the same cycle.
+  topup_t topup_need_served;
+
+  always_comb begin
+    topup_need_served = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (dispatch_engine_topup_valid[engine]) begin
+        topup_need_served = engine_dispatch_topup_need[engine];
+      end
+    end
+  end
+
+  a_topup_one_hot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) $onehot0(
+      dispatch_engine_topup_valid
+  ))
+  else fail("a_topup_one_hot");
+
+  a_topup_to_requester :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) (dispatch_engine_topup_valid & ~engine_dispatch_topup_req) == '0)
+  else fail("a_topup_to_requester");
+
+  a_topup_need :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) topup_served |-> topup_need_served inside {[topup_t'(1) : topup_t'(TOPUP_MAX)]})
+  else fail("a_topup_need");
+
+  a_topup_amount :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) topup_served |-> dispatch_engine_topup_nodes <= topup_t'(TOPUP_MAX) &&
+      dispatch_engine_topup_nodes != '0 && (POOL_W + 1)'(dispatch_engine_topup_nodes) ==
+      (((POOL_W + 1)'(topup_need_served) < free_credited) ? (POOL_W + 1)'(topup_need_served) :
+       free_credited))
+  else fail("a_topup_amount");
+
+  a_topup_waits_on_empty :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) (|engine_dispatch_topup_req) && !reload |-> topup_served == (free_credited != '0))
+  else fail("a_topup_waits_on_empty");
 
 endmodule
 
 bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .rotate_dispatch_valid     (rotate_dispatch_valid),
-    .dispatch_rotate_ready     (dispatch_rotate_ready),
-    .rotate_dispatch_re        (rotate_dispatch_re),
-    .engine_dispatch_ready     (engine_dispatch_ready),
-    .dispatch_engine_load_valid(dispatch_engine_load_valid),
-    .dispatch_engine_load      (dispatch_engine_load),
-    .dispatch_llr_erase_valid  (dispatch_llr_erase_valid),
-    .llr_dispatch_erase_ready  (llr_dispatch_erase_ready),
-    .dispatch_llr_erase_tag    (dispatch_llr_erase_tag),
-    .egress_dispatch_free      (egress_dispatch_free),
-    .ctrl_dispatch_pool_max    (ctrl_dispatch_pool_max),
-    .ctrl_dispatch_pool_load   (ctrl_dispatch_pool_load),
-    .dispatch_ctrl_pool_free   (dispatch_ctrl_pool_free),
-    .dispatch_ctrl_pool_lent   (dispatch_ctrl_pool_lent),
-    .ingest_cap_valid          (ingest_cap_valid),
-    .ingest_cap                (ingest_cap),
-    .llr_dispatch_credit_valid (llr_dispatch_credit_valid),
-    .llr_dispatch_credit       (llr_dispatch_credit),
-    .s1_move                   (s1_move),
-    .s1_erased                 (s1_re_q.tag.erased),
-    .s1_cfg                    (s1_re_q.tag.cfg),
-    .s1_limit_q                (s1_limit_q),
-    .grant                     (grant),
-    .s2_valid_q                (s2_valid_q),
-    .s2_erased                 (s2_erased),
-    .s2_cfg                    (s2_load_q.rot.tag.cfg),
-    .s2_grant                  (s2_load_q.grant)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .rotate_dispatch_valid      (rotate_dispatch_valid),
+    .dispatch_rotate_ready      (dispatch_rotate_ready),
+    .rotate_dispatch_re         (rotate_dispatch_re),
+    .engine_dispatch_ready      (engine_dispatch_ready),
+    .dispatch_engine_load_valid (dispatch_engine_load_valid),
+    .dispatch_engine_load       (dispatch_engine_load),
+    .engine_dispatch_topup_req  (engine_dispatch_topup_req),
+    .engine_dispatch_topup_need (engine_dispatch_topup_need),
+    .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
+    .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
+    .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
+    .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
+    .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
+    .egress_dispatch_free       (egress_dispatch_free),
+    .ctrl_dispatch_pool_max     (ctrl_dispatch_pool_max),
+    .ctrl_dispatch_pool_load    (ctrl_dispatch_pool_load),
+    .dispatch_ctrl_pool_free    (dispatch_ctrl_pool_free),
+    .dispatch_ctrl_pool_lent    (dispatch_ctrl_pool_lent),
+    .ingest_cap_valid           (ingest_cap_valid),
+    .ingest_cap                 (ingest_cap),
+    .llr_dispatch_credit_valid  (llr_dispatch_credit_valid),
+    .llr_dispatch_credit        (llr_dispatch_credit),
+    .s1_move                    (s1_move),
+    .s1_erased                  (s1_re_q.tag.erased),
+    .s1_cfg                     (s1_re_q.tag.cfg),
+    .s1_limit_q                 (s1_limit_q),
+    .grant                      (grant),
+    .s2_valid_q                 (s2_valid_q),
+    .s2_erased                  (s2_erased),
+    .s2_cfg                     (s2_load_q.rot.tag.cfg),
+    .s2_grant                   (s2_load_q.grant)
 );

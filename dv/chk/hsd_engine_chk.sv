@@ -12,15 +12,26 @@ module hsd_engine_chk
     input logic      [NUM_CTX-1:0][1:0] mode_q,
     input nodes_t    [NUM_CTX-1:0]      nodes_q,
     input logic      [NUM_CTX-1:0]      unlimited,
-    input nodes_t    [NUM_CTX-1:0]      grant
+    input nodes_t    [NUM_CTX-1:0]      grant,
+    input budget_t   [NUM_CTX-1:0]      cap,
+    input logic                         engine_dispatch_topup_req,
+    input topup_t                       engine_dispatch_topup_need,
+    input logic                         dispatch_engine_topup_valid,
+    input topup_t                       dispatch_engine_topup_nodes,
+    input logic      [        1:0]      topup_ctx_q
 );
 
   localparam logic [1:0] MODE_FREE = 2'd0;
+  localparam logic [1:0] MODE_INIT = 2'd1;
+  localparam logic [1:0] MODE_RUN = 2'd2;
+  localparam logic [1:0] MODE_FINISH = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
+  default disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1);
 
   // HANDSHAKES
   load_only_while_ready :
@@ -44,6 +55,51 @@ module hsd_engine_chk
     nodes_within_grant :
     assert property (mode_q[c] != MODE_FREE |-> nodes_q[c] <= (unlimited[c] ? NODE_LIMIT : grant[c]));
   end
+
+  // TOP-UPS
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_cap
+    grant_within_cap :
+    assert property (mode_q[c] != MODE_FREE && !unlimited[c] |-> grant[c] <= nodes_t'(cap[c]));
+  end
+
+  nodes_t topup_grant;
+  nodes_t topup_room;
+
+  assign topup_grant = grant[topup_ctx_q];
+  assign topup_room  = nodes_t'(cap[topup_ctx_q]) - topup_grant;
+
+  topup_to_requester :
+  assert property (dispatch_engine_topup_valid |-> engine_dispatch_topup_req);
+
+  topup_within_need :
+  assert property (dispatch_engine_topup_valid |-> dispatch_engine_topup_nodes != '0 &&
+      dispatch_engine_topup_nodes <= engine_dispatch_topup_need);
+
+  topup_request_rule :
+  assert property (engine_dispatch_topup_req |-> mode_q[topup_ctx_q] inside {MODE_INIT, MODE_RUN}
+      && !unlimited[topup_ctx_q] && topup_grant < nodes_t'(cap[topup_ctx_q]) &&
+      topup_grant - nodes_q[topup_ctx_q] <= nodes_t'(TOPUP_AHEAD) && nodes_t'(
+      engine_dispatch_topup_need
+  ) == ((topup_room > nodes_t'(TOPUP_MAX)) ? nodes_t'(TOPUP_MAX) : topup_room));
+
+  // A request left unserved stays up until its RE ends
+  logic [1:0] asked_ctx_q;
+
+  always_ff @(posedge clk) begin
+    if (engine_dispatch_topup_req) begin
+      asked_ctx_q <= topup_ctx_q;
+    end
+  end
+
+  topup_held :
+  assert property (engine_dispatch_topup_req && !dispatch_engine_topup_valid ##1
+      !engine_dispatch_topup_req |-> ##[0:1] mode_q[asked_ctx_q] == MODE_FINISH);
+
+  topup_need_stable :
+  assert property (engine_dispatch_topup_req && !dispatch_engine_topup_valid ##1
+      engine_dispatch_topup_req && topup_ctx_q == asked_ctx_q |-> $stable(
+      engine_dispatch_topup_need
+  ));
 
   // OCCUPANCY
   // Every accepted RE is either in a context or in the completion register
@@ -90,5 +146,11 @@ bind hsd_engine hsd_engine_chk u_chk (
       re_q[1].tag.cfg.unlimited,
       re_q[0].tag.cfg.unlimited
     }),
-    .grant({re_q[3].grant, re_q[2].grant, re_q[1].grant, re_q[0].grant})
+    .grant({re_q[3].grant, re_q[2].grant, re_q[1].grant, re_q[0].grant}),
+    .cap({re_q[3].tag.cfg.cap, re_q[2].tag.cfg.cap, re_q[1].tag.cfg.cap, re_q[0].tag.cfg.cap}),
+    .engine_dispatch_topup_req(engine_dispatch_topup_req),
+    .engine_dispatch_topup_need(engine_dispatch_topup_need),
+    .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
+    .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
+    .topup_ctx_q(topup_ctx_q)
 );

@@ -4,7 +4,6 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-import hsd_model as model
 import hsd_pack as hp
 
 NUM_ENGINES = hp.param("NUM_ENGINES")
@@ -12,6 +11,7 @@ FINISH_MARGIN = hp.param("FINISH_MARGIN")
 NODE_LIMIT = (1 << 18) - 1
 TIME_MASK = (1 << 24) - 1
 ROB_SLOTS = 512
+TOPUP_MAX = hp.param("TOPUP_MAX")
 
 
 def random_value(rng, type_name):
@@ -47,6 +47,12 @@ class Bench:
         self.last_arrival = None
         self.credit_cycles = []
         self.move_cycles = []
+        self.topup_req = {}  # engine: need
+        self.topup_cycles = []  # (cycle, engine, nodes)
+        self.credit_driven = {}
+        self.load_engine = None
+        self.before_drive = None
+        self.after_sample = None
 
     async def reset(self):
         dut = self.dut
@@ -63,6 +69,8 @@ class Bench:
         dut.ingest_cap.value = 0
         dut.ctrl_dispatch_pool_max.value = self.pool_max
         dut.ctrl_dispatch_pool_load.value = 0
+        dut.engine_dispatch_topup_req.value = 0
+        dut.engine_dispatch_topup_need.value = 0
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
@@ -127,9 +135,14 @@ class Bench:
                 1 << e for e in range(NUM_ENGINES) if self.rng.random() < self.engine_ready_prob
             )
             dut.llr_dispatch_erase_ready.value = int(self.rng.random() < self.erase_ready_prob)
+            if self.before_drive:
+                self.before_drive()
+            dut.engine_dispatch_topup_req.value = sum(1 << e for e in self.topup_req)
+            dut.engine_dispatch_topup_need.value = sum(need << (6 * e) for e, need in self.topup_req.items())
             due = [c for c in self.credits if c[0] <= self.cycle]
             if due:
                 self.credits.remove(due[0])
+                self.credit_driven[self.cycle] = due[0][1]
                 dut.llr_dispatch_credit_valid.value = 1
                 dut.llr_dispatch_credit.value = hp.pack("pool_credit_t", due[0][1])
             else:
@@ -155,6 +168,7 @@ class Bench:
             rd_grp = int(dut.dispatch_rstore_rd_grp.value) if int(dut.dispatch_rstore_rd_en.value) else None
             load_valid = int(dut.dispatch_engine_load_valid.value)
             if load_valid:
+                self.load_engine = load_valid.bit_length() - 1
                 load = hp.unpack("eng_load_t", dut.dispatch_engine_load.value)
                 self.on_leave("load", load["rot"]["tag"], load)
             if int(dut.dispatch_llr_erase_valid.value) and int(dut.llr_dispatch_erase_ready.value):
@@ -162,6 +176,12 @@ class Bench:
             if int(dut.dispatch_rstore_release.value):
                 self.releases.append(int(dut.dispatch_rstore_release_grp.value))
             self.pool_now = (int(dut.dispatch_ctrl_pool_free.value), int(dut.dispatch_ctrl_pool_lent.value))
+            topup_valid = int(dut.dispatch_engine_topup_valid.value)
+            topup_nodes = int(dut.dispatch_engine_topup_nodes.value)
+            if topup_valid:
+                self.topup_cycles.append((self.cycle, topup_valid.bit_length() - 1, topup_nodes))
+            if self.after_sample:
+                self.after_sample(topup_valid, topup_nodes)
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.now = (self.now + 1) & TIME_MASK
@@ -290,77 +310,250 @@ async def random_flow(dut):
     dut._log.info(f"{len(sent)} REs, {trimmed} budgeted grants below the cap")
 
 
+class RefPool:
+    """Budget pool with on-demand top-ups, written from the algorithm note."""
+
+    def __init__(self, pool_max):
+        self.pool_max = pool_max
+        self.P = pool_max
+        self.B = 0
+
+    @staticmethod
+    def dispatch(avg, layers, trim=None):
+        return avg if trim is None else max(layers, min(avg, trim))
+
+    def topup(self, cap, grant):
+        d = min(TOPUP_MAX, cap - grant, self.P)
+        self.P -= d
+        self.B += d
+        self.check()
+        return d
+
+    def complete(self, avg, grant, nodes):
+        assert nodes <= grant
+        self.B -= max(0, grant - avg)
+        self.P = min(self.P + grant - nodes, self.pool_max - self.B)
+        self.check()
+
+    def check(self):
+        assert self.P >= 0 and self.B >= 0 and self.P + self.B <= self.pool_max, (self.P, self.B)
+
+
+class Engines:
+    """Engines seen from the dispatcher: live REs, one top-up request per engine, completions.
+
+    Every cycle the pool registers, the top-up choice and its amount are compared with RefPool,
+    with the completion, the dispatch and the top-up of a cycle applied in that order.
+    """
+
+    def __init__(self, bench, pool_max, end_prob=0.01, req_prob=0.2):
+        self.bench = bench
+        self.rng = bench.rng
+        self.ref = RefPool(pool_max)
+        self.live = {e: [] for e in range(NUM_ENGINES)}
+        self.req = {}  # engine: RE record
+        self.last = NUM_ENGINES - 1
+        self.end_prob = end_prob
+        self.req_prob = req_prob
+        self.checking = False
+        self.served = self.waited = self.short = self.withdrawn = 0
+        self.errors = bench.errors
+        bench.auto_credit = False
+        bench.before_drive = self.before_drive
+        bench.after_sample = self.after_sample
+
+    def add(self, engine, load):
+        cfg = load["rot"]["tag"]["cfg"]
+        if cfg["unlimited"]:
+            self.bench.credits.append((self.bench.cycle + 20, dict(unlimited=1, avg=cfg["avg"],
+                                                                   grant=load["grant"], nodes=1000)))
+            return
+        exp = RefPool.dispatch(cfg["avg"], cfg["layers"])
+        if load["grant"] != exp:
+            self.errors.append(f"seq {load['rot']['tag']['seq']}: grant {load['grant']} expected {exp}")
+        self.live[engine].append(dict(avg=cfg["avg"], cap=cfg["cap"], layers=cfg["layers"],
+                                      grant=load["grant"]))
+
+    def before_drive(self):
+        rng = self.rng
+        for engine, res in self.live.items():
+            for re in list(res):
+                if rng.random() < self.end_prob:
+                    res.remove(re)
+                    if self.req.get(engine) is re:
+                        del self.req[engine]
+                        self.withdrawn += 1
+                    nodes = rng.randint(re["layers"] - 1, re["grant"])
+                    self.bench.credits.append((self.bench.cycle, dict(unlimited=0, avg=re["avg"],
+                                                                      grant=re["grant"], nodes=nodes)))
+            if engine not in self.req and rng.random() < self.req_prob:
+                asking = [re for re in res if re["avg"] <= re["grant"] < re["cap"]]
+                if asking:
+                    self.req[engine] = rng.choice(asking)
+        self.bench.topup_req = {e: min(TOPUP_MAX, re["cap"] - re["grant"]) for e, re in self.req.items()}
+
+    def after_sample(self, valid, nodes):
+        bench = self.bench
+        cycle = bench.cycle
+        if bench.load_engine is not None and bench.left and bench.left[-1][0] == cycle:
+            self.add(bench.load_engine, bench.left[-1][3])
+        bench.load_engine = None
+        if not self.checking:
+            return
+        if bench.pool_now != (self.ref.P, self.ref.B):
+            self.errors.append(f"cycle {cycle}: pool {bench.pool_now} expected {(self.ref.P, self.ref.B)}")
+            self.ref.P, self.ref.B = bench.pool_now
+        credit = bench.credit_driven.get(cycle - 1)
+        if credit and not credit["unlimited"]:
+            self.ref.complete(credit["avg"], credit["grant"], credit["nodes"])
+        asking = [e for e in range(NUM_ENGINES) if e in self.req]
+        if not asking:
+            if valid:
+                self.errors.append(f"cycle {cycle}: top-up {valid:#x} with no request")
+            return
+        if self.ref.P == 0:
+            self.waited += 1
+            if valid:
+                self.errors.append(f"cycle {cycle}: top-up {valid:#x} from an empty pool")
+            return
+        engine = next(e for e in asking if e > self.last) if any(e > self.last for e in asking) else asking[0]
+        re = self.req[engine]
+        need = min(TOPUP_MAX, re["cap"] - re["grant"])
+        d = self.ref.topup(re["cap"], re["grant"])
+        if valid != 1 << engine or nodes != d:
+            self.errors.append(f"cycle {cycle}: top-up {valid:#x} of {nodes}, expected engine {engine} with {d}")
+        self.last = engine
+        self.served += 1
+        self.short += d < need
+        re["grant"] += d
+        del self.req[engine]
+
+    async def drain(self):
+        """Ends every live RE and waits for the pool to settle."""
+        self.end_prob = 1.0
+        await ClockCycles(self.bench.dut.clk, 8)
+        while self.bench.credits:
+            await ClockCycles(self.bench.dut.clk, 1)
+        await ClockCycles(self.bench.dut.clk, 4)
+
+
+async def start_engines(bench, pool_max, **kwargs):
+    engines = Engines(bench, pool_max, **kwargs)
+    await ClockCycles(bench.dut.clk, 4)
+    assert bench.pool_now == (pool_max, 0), f"pool {bench.pool_now} after reset"
+    engines.checking = True
+    return engines
+
+
 @cocotb.test()
 async def pool_lockstep(dut):
-    """Grants and pool registers against the model pool, one event at a time."""
+    """Grants, top-ups and pool registers against the reference pool, cycle by cycle."""
     bench = await start(dut, 7)
-    bench.auto_credit = False
-    bench.engine_ready_prob = 1.0
+    bench.pool_max = 512
+    bench.pool_load_at = bench.cycle + 1
+    await ClockCycles(dut.clk, 2)
+    engines = await start_engines(bench, 512)
     rng = bench.rng
-    pool = model.Pool(1024)
-    live = []
     sent = []
-    for step in range(400):
-        if live and (rng.random() < 0.45 or len(live) > 12):
-            re, grant = live.pop(rng.randrange(len(live)))
-            cfg = re["tag"]["cfg"]
-            nodes = rng.randint(cfg["layers"] - 1, grant)
-            pool.complete(cfg["avg"], grant, nodes)
-            bench.credits.append((bench.cycle, dict(unlimited=0, avg=cfg["avg"], grant=grant, nodes=nodes)))
-        else:
-            layers = rng.randint(1, 4)
-            avg = rng.choice([layers, rng.randint(layers, 64), rng.randint(layers, 512)])
-            re = bench.make_re(layers=layers, avg=avg, cap=rng.randint(avg, 512))
-            bench.source.append(re)
-            sent.append(re)
-            await bench.wait_left(len(sent))
-            load = bench.left[-1][3]
-            exp = pool.dispatch(avg, re["tag"]["cfg"]["cap"], layers)
-            assert load["grant"] == exp, f"step {step}: grant {load['grant']} expected {exp}"
-            live.append((re, exp))
-        await ClockCycles(dut.clk, 4)
-        assert bench.pool_now == (pool.P, pool.B), f"step {step}: pool {bench.pool_now} expected {(pool.P, pool.B)}"
+    for step in range(300):
+        layers = rng.randint(1, 4)
+        avg = rng.choice([layers, rng.randint(layers, 64)])
+        cap = rng.choice([avg, rng.randint(avg, 128), 512])
+        re = bench.make_re(layers=layers, avg=avg, cap=cap, unlimited=rng.random() < 0.05)
+        bench.source.append(re)
+        sent.append(re)
+        await ClockCycles(dut.clk, rng.randint(0, 6))
+    await bench.wait_left(len(sent))
+    await engines.drain()
     bench.check_left(sent)
     bench.finish()
+    assert bench.pool_now == (engines.ref.P, 0), f"pool {bench.pool_now} after every completion"
+    dut._log.info(f"{engines.served} top-ups, {engines.short} cut by the pool, {engines.waited} cycles "
+                  f"waiting on an empty pool, {engines.withdrawn} requests withdrawn")
+    assert engines.served > 100 and engines.short and engines.waited and engines.withdrawn
+
+
+class Asker:
+    """Top-up requests of chosen engines from a given cycle on, up to a cap or a single service."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.asks = {}
+        bench.before_drive = self.drive
+        bench.after_sample = self.sample
+
+    def ask(self, engine, grant, cap, start, once=False):
+        self.asks[engine] = dict(grant=grant, cap=cap, start=start, once=once, served=[])
+        return self.asks[engine]
+
+    def drive(self):
+        self.bench.topup_req = {e: min(TOPUP_MAX, a["cap"] - a["grant"]) for e, a in self.asks.items()
+                                if self.bench.cycle >= a["start"] and a["grant"] < a["cap"]
+                                and not (a["once"] and a["served"])}
+
+    def sample(self, valid, nodes):
+        if valid:
+            ask = self.asks[valid.bit_length() - 1]
+            ask["grant"] += nodes
+            ask["served"].append((self.bench.cycle, nodes))
 
 
 @cocotb.test()
 async def same_cycle_credit(dut):
-    """A completion and a dispatch in one cycle: the completion is applied first."""
+    """A completion, a dispatch and a top-up in one cycle apply in that order."""
     bench = await start(dut, 19)
     bench.auto_credit = False
     bench.engine_ready_prob = 1.0
     bench.pool_max = 512
+    asker = Asker(bench)
     sent = []
     met = 0
-    for offset in range(8):
-        bench.pool_load_at = bench.cycle + 1
-        await ClockCycles(dut.clk, 4)
-        assert bench.pool_now == (512, 0)
-        # The first RE borrows the whole pool
-        first = bench.make_re(layers=4, avg=4, cap=512)
-        bench.source.append(first)
-        sent.append(first)
-        await bench.wait_left(len(sent))
-        assert bench.left[-1][3]["grant"] == 512
-        await ClockCycles(dut.clk, 3)
-        assert bench.pool_now == (4, 508)
-        # Its credit returns 500 nodes near the dispatch of the second RE
-        second = bench.make_re(layers=4, avg=4, cap=512)
-        bench.credits.append((bench.cycle + offset, dict(unlimited=0, avg=4, grant=512, nodes=12)))
-        bench.source.append(second)
-        sent.append(second)
-        await bench.wait_left(len(sent))
-        await ClockCycles(dut.clk, 10)
-        credit_cycle = bench.credit_cycles[-1]
-        move_cycle = bench.move_cycles[-1]
-        met += credit_cycle == move_cycle
-        grant = bench.left[-1][3]["grant"]
-        expected = 508 if credit_cycle <= move_cycle else 8
-        assert grant == expected, f"offset {offset}: grant {grant} expected {expected}"
-        bench.credits.append((bench.cycle, dict(unlimited=0, avg=4, grant=grant, nodes=grant)))
-        await ClockCycles(dut.clk, 4)
-    assert met, "no credit met a dispatch in one cycle"
+    for offset in (-2, -1, 0, 1, 2):
+        for delay in range(7):
+            bench.pool_load_at = bench.cycle + 1
+            await ClockCycles(dut.clk, 4)
+            assert bench.pool_now == (512, 0)
+            # One RE tops itself up to its cap of 512, which leaves 4 free nodes, and another waits
+            first = bench.make_re(layers=4, avg=4, cap=512)
+            waiting = bench.make_re(layers=4, avg=4, cap=36)
+            bench.source.extend([first, waiting])
+            sent.extend([first, waiting])
+            await bench.wait_left(len(sent))
+            assert bench.left[-2][3]["grant"] == 4 and bench.left[-1][3]["grant"] == 4
+            fill = asker.ask(0, 4, 512, bench.cycle)
+            while fill["grant"] < 512:
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, 3)
+            assert bench.pool_now == (4, 508), f"pool {bench.pool_now}"
+            # The completion returns 500 nodes, applied the cycle after it is driven, while a third RE
+            # is dispatched and the waiting RE asks for a top-up near the same cycle
+            credit_at = bench.cycle + 8
+            bench.credits.append((credit_at, dict(unlimited=0, avg=4, grant=512, nodes=12)))
+            ask = asker.ask(1, 4, 36, credit_at + 1 + offset, once=True)
+            third = bench.make_re(layers=4, avg=4, cap=512)
+            await ClockCycles(dut.clk, 2 + delay)
+            bench.source.append(third)
+            sent.append(third)
+            await bench.wait_left(len(sent))
+            while not ask["served"]:
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, 4)
+            served_at, nodes = ask["served"][0]
+            applied = bench.credit_cycles[-1]
+            met += applied == served_at == bench.move_cycles[-1]
+            early = served_at < applied
+            expected = 4 if early else 32
+            assert nodes == expected, f"offset {offset}: top-up {nodes} expected {expected}"
+            free = 500 if early else 504 - 32
+            assert bench.pool_now == (free, expected), f"pool {bench.pool_now} expected {(free, expected)}"
+            bench.credits.append((bench.cycle, dict(unlimited=0, avg=4, grant=4 + expected, nodes=4)))
+            bench.credits.append((bench.cycle + 1, dict(unlimited=0, avg=4, grant=4, nodes=4)))
+            await ClockCycles(dut.clk, 6)
+            # Both grants were spent down to 4 nodes, so the top-up stays spent
+            assert bench.pool_now == (504, 0), f"pool {bench.pool_now} after every completion"
+            asker.asks.clear()
+    dut._log.info(f"{met} of 35 runs met a completion, a dispatch and a top-up in one cycle")
+    assert met, "no completion met a dispatch and a top-up in one cycle"
     bench.check_left(sent)
     bench.finish()
 

@@ -23,6 +23,7 @@ class Case:
     seq: int
     arrival: int = 0
     finish_by: int = 0
+    avg: int = 0  # 0 takes min(cap, 64)
 
 
 def make_case(rng, seq, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=512,
@@ -56,7 +57,7 @@ def load_bits(case):
     cfg["radius_mode"] = case.radius_mode
     cfg["unlimited"] = int(case.unlimited)
     cfg["frac"] = 1
-    cfg["avg"] = min(case.cap, 64)
+    cfg["avg"] = case.avg or min(case.cap, 64)
     cfg["cap"] = case.cap
     cfg["clip"] = 64
 
@@ -87,8 +88,8 @@ def load_bits(case):
     return pack("eng_load_t", load)
 
 
-def expected(case, nodes=None):
-    limit = nodes if nodes is not None else (None if case.unlimited else case.grant)
+def expected(case, nodes=None, grant=None):
+    limit = nodes if nodes is not None else (None if case.unlimited else grant or case.grant)
     return hm.search(case.qr, case.rot, case.qm, case.radius_mode, limit)
 
 

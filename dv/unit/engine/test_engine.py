@@ -26,6 +26,9 @@ class Bench:
         self.done_time = {}
         self.ready_prob = 1.0
         self.cap_events = []
+        self.ctx_seq = {}
+        self.load_time = {}
+        self.topup = {}  # seq: nodes served
 
     async def start(self):
         dut = self.dut
@@ -37,6 +40,8 @@ class Bench:
         dut.ingest_cap.value = 0
         dut.ingest_now.value = 0
         dut.llr_engine_ready.value = 0
+        dut.dispatch_engine_topup_valid.value = 0
+        dut.dispatch_engine_topup_nodes.value = 0
         await ClockCycles(dut.clk, 3)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -76,6 +81,8 @@ class Bench:
                 case.arrival = self.now
                 case.finish_by = (self.now + (1 << 22)) & TIME_MASK
             self.sent[case.seq] = case
+            self.ctx_seq[int(dut.load_ctx.value)] = case.seq
+            self.load_time[case.seq] = self.now
             dut.dispatch_engine_load.value = load_bits(case)
             dut.dispatch_engine_load_valid.value = 1
         await FallingEdge(dut.clk)
@@ -89,28 +96,29 @@ class Bench:
         raise AssertionError(f"only {len(self.done)} of {count} completions")
 
 
-def check(rec, case, allow_cut=False):
-    tag = f"{case.name} seq {case.seq} L{case.layers} Qm{case.qm} mode{case.radius_mode} g{case.grant}"
+def check(rec, case, allow_cut=False, topup=0):
+    grant = case.grant + topup
+    tag = f"{case.name} seq {case.seq} L{case.layers} Qm{case.qm} mode{case.radius_mode} g{grant}"
     nodes = rec["nodes"]
     if rec["cut"]:
         assert allow_cut, f"{tag}: unexpected cut"
         res = expected(case, nodes)
     else:
-        res = expected(case)
+        res = expected(case, grant=grant)
         assert nodes == res.nodes, f"{tag}: nodes {nodes}, model {res.nodes}"
         want = {"done": res.ending == "done", "exh": res.ending == "grant",
                 "nlim": res.ending == "nlim",
-                "capl": res.ending == "grant" and case.grant == case.cap}
+                "capl": res.ending == "grant" and grant == case.cap}
         for flag, value in want.items():
             assert rec[flag] == int(value), f"{tag}: {flag} {rec[flag]}, model ending {res.ending}"
-    assert nodes <= case.grant, f"{tag}: nodes {nodes} above grant"
+    assert nodes <= grant, f"{tag}: nodes {nodes} above grant"
     assert rec["d_ml"] == res.d_ml, f"{tag}: d_ml {rec['d_ml']}, model {res.d_ml}"
     bits = sum(b << i for i, b in enumerate(res.ml_bits))
     assert rec["ml_bits"] == bits, f"{tag}: ml_bits {rec['ml_bits']:#x}, model {bits:#x}"
     lam = list(res.lam) + [hm.DMAX] * (32 - len(res.lam))
     assert rec["lam"] == lam, f"{tag}: lam {rec['lam']}, model {lam}"
     assert rec["tag"]["seq"] == case.seq & 0xFFFF
-    assert rec["grant"] == case.grant
+    assert rec["grant"] == grant, f"{tag}: grant {rec['grant']}, {case.grant} with {topup} topped up"
     assert rec["rclip"] == case.rot.rclip and rec["invn"] == case.rot.invn
     assert rec["lsh"] == case.rot.lsh
     assert rec["order"][:case.layers] == case.qr.order
@@ -126,7 +134,7 @@ def score(bench, allow_cut=False):
         assert seq in bench.sent, f"completion for unknown seq {seq}"
         assert seq not in seen, f"seq {seq} completed twice"
         seen.add(seq)
-        check(rec, bench.sent[seq], allow_cut)
+        check(rec, bench.sent[seq], allow_cut, bench.topup.get(seq, 0))
     assert seen == set(bench.sent), f"missing {set(bench.sent) - seen}"
 
 
@@ -305,3 +313,93 @@ async def cap_broadcast(dut):
         ended = bench.done_time[rec["tag"]["seq"]]
         assert rec["nodes"] < 500
         assert limit <= ended <= limit + 24, (limit, ended)
+
+
+class Responder:
+    """Serves top-up requests after a random delay with a random amount from a small pool."""
+
+    def __init__(self, bench, delay=(0, 40), refill=0.01):
+        self.bench = bench
+        self.rnd = bench.rnd
+        self.delay = delay
+        self.refill = refill
+        self.pool = 32
+        self.wait = None
+        self.asked = set()
+        self.asking = {}  # time: seq asking
+        self.served = self.empty_waits = 0
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        bench = self.bench
+        dut = bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.dispatch_engine_topup_valid.value = 0
+            if self.rnd.random() < self.refill:
+                self.pool = min(200, self.pool + self.rnd.randint(0, 64))
+            if not int(dut.engine_dispatch_topup_req.value):
+                self.wait = None
+                continue
+            need = int(dut.engine_dispatch_topup_need.value)
+            seq = bench.ctx_seq[int(dut.topup_ctx_q.value)]
+            self.asked.add(seq)
+            self.asking[bench.now] = seq
+            if self.wait is None:
+                self.wait = self.rnd.randint(*self.delay)
+            if self.wait > 0:
+                self.wait -= 1
+                continue
+            if self.pool == 0:
+                self.empty_waits += 1
+                continue
+            nodes = min(self.pool, self.rnd.randint(1, need))
+            self.pool -= nodes
+            bench.topup[seq] = bench.topup.get(seq, 0) + nodes
+            self.served += 1
+            self.wait = None
+            dut.dispatch_engine_topup_valid.value = 1
+            dut.dispatch_engine_topup_nodes.value = nodes
+
+
+@cocotb.test()
+async def topups(dut):
+    """Top-ups served late, short or never, each RE replayed by the model with its final grant."""
+    bench = Bench(dut, 81)
+    await bench.start()
+    responder = Responder(bench)
+    rng = np.random.default_rng(81)
+    rnd = random.Random(81)
+    cases = []
+    for seq in range(60):
+        layers = rnd.choice([2, 3, 4, 4])
+        qm = rnd.choice([4, 6, 8])
+        avg = rnd.randint(layers, 40)
+        cap = rnd.choice([avg, avg + rnd.randint(1, 40), 300])
+        snr = rnd.choice([5.0, 10.0, 15.0, 30.0])
+        case = make_case(rng, seq, layers, qm, rnd.choice([0, 1]), snr, grant=avg, cap=cap, name="topup")
+        case.avg = avg
+        cases.append(case)
+    await bench.drive(cases, max_gap=20)
+    await bench.wait_all(len(cases))
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+    done = {rec["tag"]["seq"]: rec for rec in bench.done}
+    topped = [seq for seq in bench.topup if done[seq]["grant"] > bench.sent[seq].grant]
+    unserved = [seq for seq in responder.asked if seq not in bench.topup and done[seq]["exh"]]
+    at_cap = [seq for seq in topped if done[seq]["capl"]]
+    dut._log.info(f"{responder.served} top-ups to {len(topped)} REs, {len(at_cap)} of them reached the cap, "
+                  f"{len(unserved)} REs ended before a top-up, {responder.empty_waits} cycles on an empty pool")
+    assert topped and at_cap and unserved and responder.empty_waits
+    assert sum(bench.topup.values()) == sum(rec["grant"] - bench.sent[seq].grant for seq, rec in done.items())
+    # An RE that spent its grant below the cap without asking found the one request of its engine
+    # held by other REs over its last turns, apart from the single idle cycle after a service
+    for seq, case in bench.sent.items():
+        rec = done[seq]
+        if seq in responder.asked or rec["grant"] == case.cap or not rec["exh"]:
+            continue
+        end = bench.done_time[seq] - 6
+        begin = max(bench.load_time[seq] + 4, end - 22)
+        idle = [t for t in range(begin, end) if t not in responder.asking]
+        pairs = [t for t in idle if t + 1 in idle]
+        assert not pairs, f"seq {seq}: request idle at {pairs[0]} while its grant ran out"
