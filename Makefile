@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review
 
-.PHONY: all lint test elab measure model-test clean
+.PHONY: all lint test elab measure model-test formal synth synth-unit clean
 
 all: lint test elab
 
@@ -27,7 +27,7 @@ lint:
 	  || (cat $(BUILD)/lint/slang.log; exit 1)
 	slang -DHSD_ASAP7_MACROS syn/asap7_macros.sv -F $(RTL_F) --top hsd_top \
 	  > $(BUILD)/lint/slang_macros.log 2>&1 || (cat $(BUILD)/lint/slang_macros.log; exit 1)
-	! grep -iE 'warning' $(BUILD)/lint/slang.log $(BUILD)/lint/slang_macros.log
+	! grep -E 'warning:|error:' $(BUILD)/lint/slang.log $(BUILD)/lint/slang_macros.log
 
 # ELABORATION BY SYNTHESIS
 elab:
@@ -63,3 +63,19 @@ measure: run-top-measure
 
 clean:
 	rm -rf $(BUILD)
+
+# FORMAL
+formal:
+	$(PYTHON) formal/run.py --build $(BUILD)/formal
+
+# SYNTHESIS
+include tools/synth.mk
+UNIT ?= hsd_engine
+
+synth:
+	$(call synth_run,$(RTL_F),hsd_top,$(BUILD)/synth/hsd_top,syn/hsd.sdc,hsd_engine)
+	$(call synth_check,$(BUILD)/synth/hsd_top)
+
+synth-unit:
+	$(call synth_run,$(RTL_F),$(UNIT),$(BUILD)/synth/$(UNIT),syn/hsd.sdc,)
+	$(call synth_check,$(BUILD)/synth/$(UNIT))

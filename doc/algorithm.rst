@@ -63,7 +63,7 @@ Cholesky rows, for k = 0 to L-1 in order ``pi``
    With ``Ap[i][j] = G[pi[i]][pi[j]]`` and the already rounded rows of R:
 
    * ``D_k = Ap[k][k] - sum_{i<k} (R[i][k].re^2 + R[i][k].im^2)``.
-   * If ``D_k < 4096`` the diagonal is zero: ``R[k][k] = 0``, row k of R and
+   * If ``D_k < 2^20`` the diagonal is zero: ``R[k][k] = 0``, row k of R and
      of W is zero, and the layer's zero-diagonal flag is set. The layer is
      still searched, and its bits are still detected through the other rows.
    * Otherwise ``R[k][k] = isqrt(D_k)`` (at most 18 bits), ``b_k`` is its bit
@@ -207,7 +207,7 @@ Leaf
    level 1. The leaf's siblings are never visited.
 
 The first turn of every RE is the leaf of the first descent, which always
-passes because ``D = DMAX``.
+passes, even when its partial distance has saturated at DMAX.
 
 Leaf update
 -----------
@@ -278,13 +278,13 @@ so the pool goes to the REs that need it.
 
 * Dispatch of a budgeted RE: the grant is ``g = A``, trimmed to the turns
   that fit before the finish-by time and never below L.
-* Top-up: a searching context whose grant is below its cap and that has at
-  most 8 nodes of it left asks its engine for a top-up, and keeps asking
+* Top-up: a searching context whose grant is at least A and below its cap,
+  and that has at most 8 nodes of it left, asks its engine for a top-up, and keeps asking
   until it is served or the RE ends. The dispatcher serves one request per
   cycle, engines in turn, with ``d = min(32, C - g, P)`` nodes. A request
   with ``P = 0`` waits. The d nodes move from P to B and the grant becomes
   ``g + d``. The lent part of an RE is ``g - A`` for its final grant, or 0 when a trimmed
-  grant is below A.
+  grant is below A. A trimmed RE never asks, so no node it lends is lost.
 * Completion after n nodes: the lent part leaves B, and P becomes
   ``min(P + g - n, POOL_MAX - B)`` with the new B.
 * A completion, a dispatch and a top-up in the same cycle are all applied,

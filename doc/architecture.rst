@@ -117,7 +117,10 @@ Budget and time
 ---------------
 
 The pool lends nodes from REs that finish early to REs that need more, within
-``P + B <= POOL_MAX``. Each budgeted RE also has a finish-by time,
+``P + B <= POOL_MAX``. An RE starts with its own average budget. A context
+that has nearly spent its grant asks for a top-up of up to 32 nodes, and the
+dispatcher serves one such request per cycle, engines in turn, so the pool
+goes to the REs that run short rather than to the first ones dispatched. Each budgeted RE also has a finish-by time,
 ``arrival + 4 C' + 128``. Ingest broadcasts the cap of every budgeted
 allocation that starts, and every RE already accepted takes the smaller cap,
 so an RE ahead ends in time for the REs behind it. The time base stops while

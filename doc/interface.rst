@@ -146,7 +146,7 @@ without status sends nothing on this port.
 bits   name  meaning
 ====== ===== ===============================================================
 17:0   NODES nodes counted, first descent included
-35:18  GRANT node limit after trimming (unlimited mode: 2^18-1)
+35:18  GRANT final node limit, after trimming and top-ups (unlimited: 2^18-1)
 39:36  TAG   allocation tag
 40     EXH   ended by the grant
 41     CAPL  ended by the grant, and the grant equals the cap

@@ -62,13 +62,16 @@ def fault(path, number):
 
 
 def apply(path, number, old, new):
+    """Applies the fault where the drawn line now stands, the nearest copy of its text."""
     with open(path) as handle:
         content = handle.read().split("\n")
-    if content[number - 1].strip() != old:
-        print(f"line {number} of {path} no longer reads as drawn", file=sys.stderr)
+    places = [index for index, text in enumerate(content) if text.strip() == old]
+    if not places:
+        print(f"the drawn line of {path} is gone", file=sys.stderr)
         return 3
-    indent = content[number - 1][: len(content[number - 1]) - len(content[number - 1].lstrip())]
-    content[number - 1] = indent + new
+    index = min(places, key=lambda place: abs(place - (number - 1)))
+    text = content[index]
+    content[index] = text[: len(text) - len(text.lstrip())] + new
     with open(path, "w") as handle:
         handle.write("\n".join(content))
     return 0
