@@ -6,7 +6,7 @@ SIM_GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpython 2>/dev/nul
 # $(call sim_cocotb,FILELIST,TOPLEVEL,TEST_MODULES,BUILD_DIR,SEED,EXTRA,TEST_DIR)
 # The simulator exits 0 when a test fails, so the caller checks results.xml.
 define sim_cocotb
-	mkdir -p $(4) && sed -E 's#^(-[fF] )?(rtl|dv)/#\1$(CURDIR)/\2/#' $(1) > $(4)/files.f && \
+	@mkdir -p $(4) && echo "simulating $(3) on $(2)" && sed -E 's#^(-[fF] )?(rtl|dv)/#\1$(CURDIR)/\2/#' $(1) > $(4)/files.f && \
 	cd $(4) && rm -f results.xml && \
 	COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(5) \
 	COCOTB_RESULTS_FILE=$(abspath $(4))/results.xml \
