@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review
 
-.PHONY: all lint test elab measure model-test formal synth synth-unit clean
+.PHONY: all lint test elab measure model-test formal synth synth-unit mutants clean
 
 all: lint test elab
 
@@ -79,3 +79,7 @@ synth:
 synth-unit:
 	$(call synth_run,$(RTL_F),$(UNIT),$(BUILD)/synth/$(UNIT),syn/hsd.sdc,)
 	$(call synth_check,$(BUILD)/synth/$(UNIT))
+
+# MUTANTS
+mutants:
+	$(PYTHON) dv/mutants/run.py --python $(PYTHON) --work $(abspath $(BUILD))/mutants
