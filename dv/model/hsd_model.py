@@ -6,7 +6,7 @@ import numpy as np
 # CONSTANTS
 DMAX = (1 << 32) - 1
 NODE_LIMIT = (1 << 18) - 1
-ZERO_DIAG_MIN = 4096
+ZERO_DIAG_MIN = 1 << 20
 W_FRAC = 17
 NUM_ANT = 4
 LLR_MAX = 127
@@ -449,9 +449,12 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
 
     while True:
         nodes += 1
+        first_turn = nodes == size
 
         # Radius over the relevant bits
-        if pending is None:
+        if first_turn:
+            passes = True
+        elif pending is None:
             passes = False
         else:
             rad = 0
@@ -491,7 +494,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
         else:
             trace.append((0, "leaf", pending, pending_ped))
             d_ml = _leaf_update(levels[0], pending, pending_ped, peds[1] if size > 1 else 0, path_bits,
-                                d_ml, ml, lam, qm, bits_of, bit_sets)
+                                d_ml, ml, lam, qm, bits_of, bit_sets, first_turn)
             if size == 1:
                 exhausted = True
             else:
@@ -510,7 +513,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
     return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant)
 
 
-def _leaf_update(state, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, bits_of, bit_sets):
+def _leaf_update(state, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, bits_of, bit_sets, first=False):
     size = len(path_bits)
     leaf_bits = list(bits_of[sym])
     for j in range(1, size):
@@ -533,7 +536,8 @@ def _leaf_update(state, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, bits_o
             best = min(dist1(e[1], r, a) for a in flipped)
             counter.append(min(DMAX, parent_ped + a_x + best))
 
-    if d < d_ml:
+    # The first leaf becomes the ML point even at d = DMAX, so the bits of a saturated RE are the Babai point
+    if d < d_ml or first:
         for b, bit in enumerate(leaf_bits):
             if bit != ml[b]:
                 lam[b] = d_ml
@@ -627,6 +631,14 @@ def detect(H, y, nv, cfg, node_limit=None, qr=None):
 # BUDGET POOL
 
 
+TOPUP_MAX = 32
+TOPUP_ASK = 8  # nodes left at which a context asks
+
+
+def asks_topup(avg, cap, grant, nodes):
+    return avg <= grant < cap and grant - nodes <= TOPUP_ASK
+
+
 class Pool:
     def __init__(self, pool_max=1024):
         self.pool_max = pool_max
@@ -637,14 +649,18 @@ class Pool:
         if unlimited:
             return NODE_LIMIT
         assert layers <= avg <= cap <= 512
-        grant = min(cap, avg + self.P)
+        grant = avg
         if trim is not None:
             grant = max(layers, min(grant, trim))
-        borrowed = max(0, grant - avg)
-        self.P -= borrowed
-        self.B += borrowed
-        self.check()
         return grant
+
+    def topup(self, cap, grant):
+        assert grant <= cap
+        amount = min(TOPUP_MAX, cap - grant, self.P)
+        self.P -= amount
+        self.B += amount
+        self.check()
+        return amount
 
     def complete(self, avg, grant, nodes, unlimited=False):
         if unlimited:
@@ -653,6 +669,14 @@ class Pool:
         self.B -= max(0, grant - avg)
         self.P = min(self.P + grant - nodes, self.pool_max - self.B)
         self.check()
+
+    def cycle(self, completion=None, dispatch=None, request=None):
+        # Argument tuples as for complete, dispatch and topup, applied in that order
+        if completion is not None:
+            self.complete(*completion)
+        grant = None if dispatch is None else self.dispatch(*dispatch)
+        amount = None if request is None else self.topup(*request)
+        return grant, amount
 
     def check(self):
         assert self.P >= 0 and self.B >= 0 and self.P + self.B <= self.pool_max, (self.P, self.B)

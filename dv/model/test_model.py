@@ -1,6 +1,7 @@
 import itertools
 import os
 import sys
+from math import isqrt
 
 import numpy as np
 import pytest
@@ -146,19 +147,50 @@ def test_qr_zero_diagonal():
         assert all(qr.R[k][2] == (0, 0) for k in range(2))
         sorted_qr = m.qr_group(H, 4, m.ORDER_SORTED)
         assert sorted_qr.order[0] == 2 and sorted_qr.zdiag == [True, False, False, False]
-        assert all(flag == (d < m.ZERO_DIAG_MIN) for flag, d in zip(sorted_qr.zdiag, sorted_qr.D))
+        assert all(flag == (d < 1 << 20) for flag, d in zip(sorted_qr.zdiag, sorted_qr.D))
 
 
 def test_duplicate_column_is_flagged():
     rng = np.random.default_rng(6)
-    for trial in range(40):
+    trials = 40
+    flagged = {m.ORDER_NATURAL: 0, m.ORDER_SORTED: 0}
+    for trial in range(trials):
         H = random_channel(rng, 4, 4, float(2.0 ** rng.uniform(5, 13.3)))
         source, target = (int(v) for v in rng.choice(4, 2, replace=False))
         for a in range(4):
             H[a][target] = H[a][source]
-        for order_mode in (m.ORDER_NATURAL, m.ORDER_SORTED):
+        for order_mode in flagged:
             qr = m.qr_group(H, 4, order_mode)
-            assert sum(qr.zdiag) == 1, (trial, order_mode, qr.D)
+            assert sum(qr.zdiag) <= 1, (trial, order_mode, qr.D)
+            if sum(qr.zdiag) == 1:
+                layer = qr.order[qr.zdiag.index(True)]
+                assert layer in (source, target)
+                if order_mode == m.ORDER_NATURAL:
+                    assert layer == max(source, target)
+                flagged[order_mode] += 1
+
+    # Rounding of the rows above leaves a duplicate column a residual below 2^18, under the threshold
+    assert flagged == {m.ORDER_NATURAL: trials, m.ORDER_SORTED: trials}, flagged
+
+
+def test_zero_diagonal_threshold():
+    rng = np.random.default_rng(7)
+    below = above = 0
+    for trial in range(60):
+        H = random_channel(rng, 2, 4, 2000.0)
+        step = int(rng.integers(1, 16))
+        for a in range(4):
+            H[a][1] = (H[a][0][0] + int(rng.integers(-step, step + 1)), H[a][0][1] + int(rng.integers(-step, step + 1)))
+        qr = m.qr_group(H, 2, m.ORDER_NATURAL)
+        assert qr.zdiag[0] is False
+        assert qr.zdiag[1] == (qr.D[1] < 1 << 20), qr.D
+        if qr.zdiag[1]:
+            assert qr.R[1] == [(0, 0)] * 2 and qr.W[1] == [(0, 0)] * 4
+            below += 1
+        else:
+            assert qr.R[1][1][0] == isqrt(qr.D[1])
+            above += 1
+    assert below >= 5 and above >= 5, (below, above)
 
 
 def test_qr_normalization():
@@ -213,6 +245,46 @@ def test_search_matches_ml_and_maxlog(layers, qm, snr):
     assert ties <= count // 10
 
 
+def _near_tie_gap(H, y, qm, layers, det, found, ml):
+    # A swapped ML point is accepted only when the search holds it as the better point by its own metric
+    # and the float gap is within the resolution of that metric. Each point carries 2L floors of one unit
+    # (2^(16 - 2 sh) squared input LSBs), and the 17-bit rounding of R and W adds a relative error that
+    # grows as cond(H)^2 and stays below 2^-11 cond^2 on random channels, so 2^-10 cond^2 is allowed.
+    def level_symbols(bits):
+        return [m.amp_of_bits(qm, bits[layer * qm:(layer + 1) * qm]) for layer in det.qr.order]
+
+    distance_found = m.point_distance(det.qr, det.rot, level_symbols(found))
+    assert distance_found <= m.point_distance(det.qr, det.rot, level_symbols(ml))
+    metric_found = m.float_metric(H, y, qm, layers, found)
+    metric_ml = m.float_metric(H, y, qm, layers, ml)
+    h = np.array([[complex(*H[a][layer]) for layer in range(layers)] for a in range(4)])
+    unit = 2.0 ** (16 - 2 * det.qr.sh)
+    bound = 4 * layers * unit + 2.0 ** -10 * np.linalg.cond(h) ** 2 * (metric_found + metric_ml)
+    gap = metric_found - metric_ml
+    assert 0 <= gap <= bound, (gap, bound)
+    return gap
+
+
+def test_near_tie_within_metric_resolution():
+    # The two best points are 1,184 squared LSBs apart (6e-5 sigma^2), close enough for the rounding of R
+    # and yh to reverse them in one of the orders
+    H = [[(-1051, 1003), (143, -149), (1128, 306), (-424, -196)],
+         [(1156, -103), (-1083, -67), (-1962, -620), (856, -916)],
+         [(-532, 187), (-1797, 264), (-7, -1777), (798, -2475)],
+         [(945, -1979), (338, 33), (-3001, 802), (-887, 559)]]
+    y = [(3724, 3671), (-282, -2327), (7721, 194), (-9993, -10025)]
+    nv = 55697
+    ml = m.ml_exhaustive(H, y, 4, 4)
+    near_ties = {}
+    for order_mode in (m.ORDER_NATURAL, m.ORDER_SORTED):
+        det = m.detect(H, y, nv, _cfg(4, 4, order_mode))
+        assert det.res.ending == "done"
+        found = m.output_bits(det.qr, det.res.ml_bits, 4)
+        if found != ml:
+            near_ties[order_mode] = _near_tie_gap(H, y, 4, 4, det, found, ml) / m.nv_sigma2(nv)
+    print(f"near-ties in sigma^2 by order: {near_ties}")
+
+
 # GRANT, ENDING AND SIGNS
 
 
@@ -244,6 +316,41 @@ def test_first_turn_is_babai_leaf():
         assert det.res.d_ml == det.rot.ped[0]
         babai_bits = [b for k in range(layers) for b in m.symbol_bits(6, *det.rot.babai[k])]
         assert det.res.ml_bits == babai_bits
+
+
+def test_saturated_first_leaf_is_taken():
+    # Equal columns of 1 LSB leave one nonzero row, and y near full scale saturates its center at 2^25
+    H = [[(1, 0)] * 4 for _ in range(4)]
+    y = [(32700, -32700), (32767, -32768), (32000, -32500), (32767, -32000)]
+    for layers, qm in ((1, 2), (2, 4), (3, 6), (4, 8)):
+        side = 1 << (qm // 2)
+        clip = 90
+        det = m.detect(H, y, m.nv_field(1000.0), _cfg(layers, qm, clip=clip), node_limit=layers)
+        assert det.qr.zdiag == [False] + [True] * (layers - 1)
+        assert det.rot.ped[0] == m.DMAX
+
+        # Level 0 slices to the corner nearest the center, zero rows to the lowest amplitudes
+        babai = [(side - 1, -(side - 1))] + [(-(side - 1), -(side - 1))] * (layers - 1)
+        assert det.rot.babai == babai
+        assert det.res.trace == [(0, "leaf", babai[0], m.DMAX)]
+        assert det.res.d_ml == m.DMAX
+        babai_bits = [b for sym in babai for b in m.symbol_bits(qm, *sym)]
+        assert det.res.ml_bits == babai_bits
+        assert det.res.lam == [m.DMAX] * (layers * qm)
+        assert det.llr == [-clip if bit else clip for bit in m.output_bits(det.qr, babai_bits, qm)]
+
+
+def test_saturated_leaves_after_the_first_fail():
+    # QPSK on two layers: three more children of level 1 each descend to a saturated leaf and fail there,
+    # then the exhausted level fails at the root
+    H = [[(1, 0)] * 4 for _ in range(4)]
+    y = [(32767, 32767)] * 4
+    det = m.detect(H, y, m.nv_field(1000.0), _cfg(2, 2, clip=50))
+    assert det.res.ending == "done"
+    assert det.res.nodes == 1 + 1 + 3 * 2 + 1
+    assert [step for _, step, _, _ in det.res.trace] == ["leaf"] + ["descend", "fail"] * 3 + ["fail"]
+    assert det.res.ml_bits == m.symbol_bits(2, 1, 1) + m.symbol_bits(2, -1, -1)
+    assert det.llr == [50, 50, -50, -50]
 
 
 def _check_signs(det):
@@ -334,34 +441,129 @@ def test_exhaustive_limit():
 
 def test_pool_directed():
     pool = m.Pool(1024)
-    assert pool.dispatch(64, 512, 4) == 512
-    assert (pool.P, pool.B) == (576, 448)
-    assert pool.dispatch(64, 100, 4, trim=80) == 80
-    assert (pool.P, pool.B) == (560, 464)
-    pool.complete(64, 512, 20)
-    assert (pool.P, pool.B) == (1008, 16)
-    pool.complete(64, 80, 80)
-    assert (pool.P, pool.B) == (1008, 0)
+    assert pool.dispatch(64, 512, 4) == 64
+    assert pool.dispatch(64, 100, 4) == 64
+    assert (pool.P, pool.B) == (1024, 0)
+    assert pool.dispatch(64, 100, 4, trim=40) == 40
+    assert pool.dispatch(64, 100, 4, trim=2) == 4
     assert pool.dispatch(8, 8, 4, unlimited=True) == m.NODE_LIMIT
 
+    # Who asks
+    assert m.asks_topup(64, 512, 64, 56)
+    assert not m.asks_topup(64, 512, 64, 55)
+    assert not m.asks_topup(64, 64, 64, 60)
+    assert not m.asks_topup(64, 512, 40, 39)
+    assert not m.asks_topup(64, 512, m.NODE_LIMIT, m.NODE_LIMIT - 1)
 
-def test_pool_random_invariants():
-    rng = np.random.default_rng(30)
-    for pool_max in (512, 1024, 4095):
-        pool = m.Pool(pool_max)
-        live = []
-        for _ in range(3000):
-            if live and (len(live) > 60 or rng.random() < 0.5):
-                avg, grant, layers = live.pop(int(rng.integers(len(live))))
-                pool.complete(avg, grant, int(rng.integers(layers, grant + 1)))
-            else:
-                layers = int(rng.integers(1, 5))
-                avg = int(rng.integers(layers, 129))
-                cap = int(rng.integers(avg, 513))
-                trim = int(rng.integers(1, 600)) if rng.random() < 0.2 else None
-                p_before = pool.P
-                grant = pool.dispatch(avg, cap, layers, trim)
-                assert layers <= grant <= cap
-                assert grant <= avg + p_before
-                live.append((avg, grant, layers))
-            assert pool.P >= 0 and pool.P + pool.B <= pool_max
+    # Two REs of average 64 run short, one with cap 512 and one with cap 100
+    assert pool.topup(512, 64) == 32
+    assert pool.topup(512, 96) == 32
+    assert (pool.P, pool.B) == (960, 64)
+    assert pool.topup(100, 64) == 32
+    assert pool.topup(100, 96) == 4
+    assert pool.topup(100, 100) == 0
+    assert (pool.P, pool.B) == (924, 100)
+    pool.complete(64, 128, 100)
+    assert (pool.P, pool.B) == (952, 36)
+    pool.complete(64, 100, 100)
+    assert (pool.P, pool.B) == (952, 0)
+
+    # Early finishers refill the pool up to the ceiling
+    pool.complete(64, 64, 4)
+    assert (pool.P, pool.B) == (1012, 0)
+    pool.complete(64, 40, 10)
+    assert (pool.P, pool.B) == (1024, 0)
+
+
+def test_pool_empty_and_same_cycle():
+    pool = m.Pool(512)
+    grant = 16
+    while True:
+        amount = pool.topup(512, grant)
+        if amount == 0:
+            break
+        grant += amount
+    assert grant == 512 and (pool.P, pool.B) == (16, 496)
+    assert pool.topup(512, 16) == 16
+    assert pool.topup(512, 32) == 0
+    assert (pool.P, pool.B) == (0, 512)
+
+    # The completion frees 12 nodes before the dispatch and the waiting request in the same cycle
+    assert pool.cycle(completion=(16, 512, 500), dispatch=(16, 64, 2), request=(512, 32)) == (16, 12)
+    assert (pool.P, pool.B) == (0, 28)
+    pool.complete(16, 44, 30)
+    assert (pool.P, pool.B) == (14, 0)
+
+
+def _pool_ceiling(pool_max, credits):
+    # Closed form of P <- min(P + c, ceiling) from a full pool, free and lent nodes counted together
+    total = pool_max + sum(credits)
+    rest = 0
+    for credit in reversed(credits):
+        total = min(total, pool_max + rest)
+        rest += credit
+    return total
+
+
+@pytest.mark.parametrize("pool_max", [512, 1024, 4095])
+def test_pool_random_contexts(pool_max):
+    rng = np.random.default_rng(30 + pool_max)
+    pool = m.Pool(pool_max)
+    live = []
+    credits = []
+    turn = 0
+    lent = waits = clamps = 0
+    for cycle in range(20000):
+        draining = cycle >= 18000
+
+        # Completion of one ended RE
+        completion = None
+        ended = [i for i, c in enumerate(live) if c["nodes"] in (c["grant"], c["need"])]
+        if ended:
+            ctx = live.pop(ended[0])
+            completion = (ctx["avg"], ctx["grant"], ctx["nodes"])
+            credits.append(min(ctx["grant"], ctx["avg"]) - ctx["nodes"])
+            if pool.P + pool.B + credits[-1] > pool_max:
+                clamps += 1
+
+        # Dispatch
+        dispatch = None
+        if not draining and len(live) < 16 and rng.random() < 0.3:
+            layers = int(rng.integers(1, 5))
+            avg = int(rng.integers(layers, 129))
+            cap = int(rng.integers(avg, 513))
+            trim = int(rng.integers(1, 600)) if rng.random() < 0.2 else None
+            dispatch = (avg, cap, layers, trim)
+            expected = avg if trim is None else max(layers, min(avg, trim))
+            need = int(rng.integers(layers, avg + 1 if rng.random() < 0.5 else 700))
+            live.append(dict(avg=avg, cap=cap, grant=expected, nodes=layers - 1, need=need))
+
+        # One top-up request, contexts in turn
+        request = None
+        asking = [c for c in live if c["nodes"] < min(c["grant"], c["need"])
+                  and m.asks_topup(c["avg"], c["cap"], c["grant"], c["nodes"])]
+        if asking:
+            turn += 1
+            ctx = asking[turn % len(asking)]
+            request = (ctx["cap"], ctx["grant"])
+
+        grant, amount = pool.cycle(completion, dispatch, request)
+        if dispatch is not None:
+            assert grant == live[-1]["grant"]
+        if request is not None:
+            assert amount == min(32, ctx["cap"] - ctx["grant"], pool.P + amount)
+            waits += amount == 0
+            lent += amount
+            ctx["grant"] += amount
+
+        # Searching contexts spend nodes
+        for c in live:
+            if c["nodes"] < min(c["grant"], c["need"]) and rng.random() < 0.6:
+                c["nodes"] += 1
+
+        assert pool.P >= 0 and pool.P + pool.B <= pool_max
+        assert pool.B == sum(max(0, c["grant"] - c["avg"]) for c in live)
+
+    assert not live and pool.B == 0
+    assert pool.P == _pool_ceiling(pool_max, credits)
+    assert lent > 0 and waits > 0 and clamps > 0, (lent, waits, clamps)
