@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 prove: depth 10
-cover: depth 16
+cover: depth 30
 
 [engines]
 smtbmc yices

@@ -7,6 +7,8 @@ module hsd_dispatch_formal
     input rot_out_t                       rotate_dispatch_re,
     input rentry_t                        rstore_dispatch_rd_data,
     input logic         [NUM_ENGINES-1:0] engine_dispatch_ready,
+    input logic         [NUM_ENGINES-1:0] engine_dispatch_topup_req,
+    input topup_t       [NUM_ENGINES-1:0] engine_dispatch_topup_need,
     input logic                           llr_dispatch_erase_ready,
     input logic                           llr_dispatch_credit_valid,
     input pool_credit_t                   llr_dispatch_credit,
@@ -38,6 +40,8 @@ module hsd_dispatch_formal
   logic      [      GRP_W-1:0] dispatch_rstore_release_grp;
   logic      [NUM_ENGINES-1:0] dispatch_engine_load_valid;
   eng_load_t                   dispatch_engine_load;
+  logic      [NUM_ENGINES-1:0] dispatch_engine_topup_valid;
+  topup_t                      dispatch_engine_topup_nodes;
   logic                        dispatch_llr_erase_valid;
   re_tag_t                     dispatch_llr_erase_tag;
   logic                        dispatch_ingest_taken;
@@ -58,6 +62,10 @@ module hsd_dispatch_formal
       .engine_dispatch_ready      (engine_dispatch_ready),
       .dispatch_engine_load_valid (dispatch_engine_load_valid),
       .dispatch_engine_load       (dispatch_engine_load),
+      .engine_dispatch_topup_req  (engine_dispatch_topup_req),
+      .engine_dispatch_topup_need (engine_dispatch_topup_need),
+      .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
+      .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
       .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
       .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
@@ -85,7 +93,7 @@ module hsd_dispatch_formal
 
   // OUTSTANDING WORK
   // REs inside the dispatcher, and budgeted REs loaded but not yet credited
-  // with the sum of their borrowed nodes.
+  // with the sum of their lent parts.
   re_cfg_t              load_cfg;
   logic                 taking;
   logic                 loading;
@@ -93,6 +101,7 @@ module hsd_dispatch_formal
   logic                 load_budgeted;
   logic                 credit_budgeted;
   logic    [POOL_W-1:0] credit_over;
+  logic    [POOL_W-1:0] topup_lent;
   logic    [       1:0] inside_q;
   logic    [       6:0] loaded_q;
   logic    [  POOL_W:0] loaded_over_q;
@@ -104,6 +113,7 @@ module hsd_dispatch_formal
   assign load_budgeted = loading && !load_cfg.unlimited;
   assign credit_budgeted = llr_dispatch_credit_valid && !llr_dispatch_credit.unlimited;
   assign credit_over = over_avg(llr_dispatch_credit.grant, llr_dispatch_credit.avg);
+  assign topup_lent = (|dispatch_engine_topup_valid) ? POOL_W'(dispatch_engine_topup_nodes) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,7 +125,7 @@ module hsd_dispatch_formal
       loaded_q <= loaded_q + 7'(load_budgeted) - 7'(credit_budgeted);
       loaded_over_q <= loaded_over_q + (load_budgeted ? (POOL_W + 1)'(over_avg(
           dispatch_engine_load.grant, load_cfg.avg
-      )) : '0) - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
+      )) : '0) + (POOL_W + 1)'(topup_lent) - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
     end
   end
 
@@ -147,9 +157,15 @@ module hsd_dispatch_formal
 
   // ENVIRONMENT
   // Descriptors keep L <= AVG <= CAP <= 512. A credit names a budgeted RE
-  // still out, through the count and the sum of borrowed nodes only, which
-  // admits more orders than the LLR unit can give. POOL_MAX changes only with
-  // its reload pulse, and both only while nothing is in flight.
+  // still out, through the count and the sum of lent parts only, which admits
+  // more orders than the LLR unit can give. POOL_MAX changes only with its
+  // reload pulse, and both only while nothing is in flight.
+  //
+  // Top-up requests and their needs are free in every cycle, so a request may
+  // be held, changed or withdrawn at will. A need is 1 to 32, and an asking
+  // engine holds a budgeted RE that is not credited in the same cycle. The
+  // need is not tied to the cap of its RE, because REs are counted, not kept.
+  // That rule enters only through the credit, whose grant is at most 512.
   logic idle;
 
   assign idle = inside_q == '0 && loaded_q == '0 && !credit_q;
@@ -160,6 +176,12 @@ module hsd_dispatch_formal
     end
     if (ingest_cap_valid) begin
       assume (ingest_cap >= budget_t'(1) && ingest_cap <= budget_t'(CAP_MAX));
+    end
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (engine_dispatch_topup_req[engine]) begin
+        assume (engine_dispatch_topup_need[engine] >= topup_t'(1)
+                && engine_dispatch_topup_need[engine] <= topup_t'(TOPUP_MAX));
+      end
     end
     assume (ctrl_dispatch_pool_max >= POOL_W'(POOL_MAX_MIN));
     if (rst_n) begin
@@ -172,6 +194,9 @@ module hsd_dispatch_formal
         assume (llr_dispatch_credit.grant <= nodes_t'(CAP_MAX));
         assume (llr_dispatch_credit.nodes <= llr_dispatch_credit.grant);
       end
+      if (engine_dispatch_topup_req != '0) begin
+        assume (loaded_q > 7'(credit_budgeted));
+      end
       if (loaded_q == 7'(CONTEXTS)) begin
         assume (engine_dispatch_ready == '0);
       end
@@ -179,17 +204,21 @@ module hsd_dispatch_formal
   end
 
   // POOL MODEL
-  // Completion first, then the dispatch takes the smaller of its trimmed
-  // grant and the average plus what is free.
-  logic    [  POOL_W:0] lent_credited;
-  logic    [  POOL_W:0] free_credited;
-  logic    [  POOL_W:0] free_room;
-  logic                 reload;
-  logic                 dispatching;
-  re_cfg_t              s1_cfg;
-  nodes_t               avg_and_free;
-  nodes_t               grant_expect;
-  logic    [POOL_W-1:0] grant_over;
+  // A completion first, then the dispatch, which leaves the pool alone, then
+  // a top-up of d = min(32, need, P) from what the completion left free.
+  logic    [POOL_W:0] lent_credited;
+  logic    [POOL_W:0] free_credited;
+  logic    [POOL_W:0] free_room;
+  logic               reload;
+  logic               dispatching;
+  re_cfg_t            s1_cfg;
+  nodes_t             grant_expect;
+  logic               topup_asked;
+  logic               topup_served;
+  logic               topup_due;
+  topup_t             need_served;
+  logic    [POOL_W:0] topup_expect;
+  logic    [POOL_W:0] topup_moved;
 
   assign lent_credited = credit_q ? {1'b0, pool_lent} - {1'b0, credit_over_q} : {1'b0, pool_lent};
   assign free_room = {1'b0, ctrl_dispatch_pool_max} - lent_credited;
@@ -199,10 +228,27 @@ module hsd_dispatch_formal
   assign reload = first_q || ctrl_dispatch_pool_load;
   assign s1_cfg = u_dut.s1_re_q.tag.cfg;
   assign dispatching = u_dut.s1_move && !u_dut.s1_re_q.tag.erased && !s1_cfg.unlimited;
-  assign avg_and_free = nodes_t'(s1_cfg.avg) + nodes_t'(free_credited);
-  assign grant_expect = (nodes_t'(u_dut.s1_limit_q) < avg_and_free) ? nodes_t'(u_dut.s1_limit_q)
-                                                                    : avg_and_free;
-  assign grant_over = dispatching ? over_avg(u_dut.grant, s1_cfg.avg) : '0;
+  assign grant_expect = (u_dut.s1_limit_q < s1_cfg.avg) ? nodes_t'(u_dut.s1_limit_q)
+                                                        : nodes_t'(s1_cfg.avg);
+
+  always_comb begin
+    need_served = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (dispatch_engine_topup_valid[engine]) begin
+        need_served = engine_dispatch_topup_need[engine];
+      end
+    end
+  end
+
+  assign topup_asked = engine_dispatch_topup_req != '0;
+  assign topup_served = dispatch_engine_topup_valid != '0;
+  assign topup_due = topup_asked && !reload && free_credited != '0;
+  always_comb begin
+    topup_expect = (POOL_W + 1)'(TOPUP_MAX);
+    if ((POOL_W + 1)'(need_served) < topup_expect) topup_expect = (POOL_W + 1)'(need_served);
+    if (free_credited < topup_expect) topup_expect = free_credited;
+  end
+  assign topup_moved = topup_due ? topup_expect : '0;
 
   logic            step_q = 1'b0;
   logic [POOL_W:0] free_expect_q;
@@ -214,34 +260,34 @@ module hsd_dispatch_formal
       free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
       lent_expect_q <= lent_credited;
     end else begin
-      free_expect_q <= free_credited - (POOL_W + 1)'(grant_over);
-      lent_expect_q <= lent_credited + (POOL_W + 1)'(grant_over);
+      free_expect_q <= free_credited - topup_moved;
+      lent_expect_q <= lent_credited + topup_moved;
     end
   end
-
-  // Borrowed nodes of the RE waiting in the load register
-  re_cfg_t              s2_cfg;
-  logic    [POOL_W-1:0] s2_over;
-
-  assign s2_cfg = u_dut.s2_load_q.rot.tag.cfg;
-  assign s2_over = (u_dut.s2_valid_q && !u_dut.s2_erased && !s2_cfg.unlimited) ? over_avg(
-      u_dut.s2_load_q.grant, s2_cfg.avg
-  ) : '0;
 
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
       a_pool_ceiling : assert ({1'b0, pool_free} + {1'b0, pool_lent} <= {1'b0, ceiling_q});
-      a_lent_no_wrap : assert (!credit_q || credit_over_q <= pool_lent);
-      a_free_no_wrap : assert (reload || (POOL_W + 1)'(grant_over) <= free_credited);
+      a_lent_no_wrap :
+      assert ((!credit_q || credit_over_q <= pool_lent)
+              && lent_credited + (POOL_W + 1)'(topup_lent) <= {1'b0, ceiling_q});
+      a_free_no_wrap :
+      assert (lent_credited <= {1'b0, ctrl_dispatch_pool_max}
+              && (reload || (POOL_W + 1)'(topup_lent) <= free_credited));
       a_lent_sum :
-      assert ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q) + (POOL_W + 2)'(s2_over)
+      assert ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q)
               + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0));
       a_grant_first : assert (!dispatching || u_dut.grant == grant_expect);
-      a_grant_cap :
-      assert (!(loading && !load_cfg.unlimited)
-              || dispatch_engine_load.grant <= nodes_t'(load_cfg.cap));
+      a_grant_cap : assert (!load_budgeted || dispatch_engine_load.grant <= nodes_t'(load_cfg.cap));
       a_grant_layers : assert (!loading || dispatch_engine_load.grant >= nodes_t'(load_cfg.layers));
+      a_topup_one_hot :
+      assert ((dispatch_engine_topup_valid & (dispatch_engine_topup_valid - 1'b1)) == '0);
+      a_topup_to_requester :
+      assert ((dispatch_engine_topup_valid & ~engine_dispatch_topup_req) == '0);
+      a_topup_waits_on_empty : assert (topup_served == topup_due);
+      a_topup_amount :
+      assert (!topup_served || (POOL_W + 1)'(dispatch_engine_topup_nodes) == topup_expect);
     end
     if (step_q) begin
       a_pool_step :
@@ -252,20 +298,26 @@ module hsd_dispatch_formal
   // REACHABILITY
   always_comb begin
     if (rst_n) begin
-      c_borrow : cover (dispatching && grant_over != '0);
-      c_pool_short : cover (dispatching && grant_over != '0 && grant_over == free_credited);
-      c_credit_and_borrow : cover (dispatching && credit_q && grant_over > pool_free);
+      c_topup : cover (topup_served);
+      c_topup_full : cover (topup_served && topup_lent == POOL_W'(TOPUP_MAX));
+      c_topup_short :
+      cover (topup_served && topup_lent < POOL_W'(need_served) && topup_lent == free_credited);
+      c_topup_wait : cover (topup_asked && !reload && free_credited == '0);
+      c_topup_turn :
+      cover (topup_served && (engine_dispatch_topup_req & ~dispatch_engine_topup_valid) != '0);
+      c_credit_and_topup : cover (credit_q && topup_served && topup_lent > pool_free);
+      c_credit_dispatch_topup : cover (credit_q && dispatching && topup_served);
       c_credit_clamp : cover (credit_q && {1'b0, pool_free} + {1'b0, credit_return_q} > free_room);
       c_trimmed : cover (dispatching && u_dut.s1_short_q);
-      c_grant_cap :
-      cover (load_budgeted
-             && dispatch_engine_load.grant == nodes_t'(load_cfg.cap)
-             && load_cfg.cap > load_cfg.avg);
       c_reload : cover (ctrl_dispatch_pool_load && ctrl_dispatch_pool_max != pool_max_q);
     end
   end
 
   // Invariants that the induction needs
+  re_cfg_t s2_cfg;
+
+  assign s2_cfg = u_dut.s2_load_q.rot.tag.cfg;
+
   always_comb begin
     if (rst_n) begin
       h_init : assert (first_q == u_dut.pool_init_q);
@@ -275,7 +327,7 @@ module hsd_dispatch_formal
       h_s2_cfg : assert (!u_dut.s2_valid_q || cfg_ok(s2_cfg));
       h_s2_grant :
       assert (!u_dut.s2_valid_q || u_dut.s2_erased || s2_cfg.unlimited
-              || (u_dut.s2_load_q.grant <= nodes_t'(s2_cfg.cap)
+              || (u_dut.s2_load_q.grant <= nodes_t'(s2_cfg.avg)
                   && u_dut.s2_load_q.grant >= nodes_t'(s2_cfg.layers)));
       h_s2_unlimited :
       assert (!u_dut.s2_valid_q || u_dut.s2_erased || !s2_cfg.unlimited

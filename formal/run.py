@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import os
+import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 JOBS = ["rob", "dispatch"]
@@ -17,12 +20,31 @@ MUTANTS = [
      "end else if (egress_rob_free && (egress_rob_free_slot == SLOT_W'(slot))) begin",
      "end else if (egress_rob_free) begin"),
     ("dispatch", "rtl/hsd_dispatch.sv",
-     "borrowed = (POOL_W'(s1_excess_q) < free_after_credit) ? POOL_W'(s1_excess_q)",
-     "borrowed = (POOL_W'(s1_excess_q) < pool_free_q) ? POOL_W'(s1_excess_q)"),
+     "pool_free_q <= free_after_credit - POOL_W'(topup_nodes);",
+     "pool_free_q <= free_after_credit;"),
     ("dispatch", "rtl/hsd_dispatch.sv",
-     "pool_lent_q <= lent_after_credit + borrowed;",
-     "pool_lent_q <= lent_after_credit;"),
+     "assign topup_nodes = (POOL_W'(topup_need) < free_after_credit)",
+     "assign topup_nodes = (POOL_W'(topup_need) < pool_free_q)"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     "&& !pool_reload && free_after_credit != '0;",
+     "&& !pool_reload;"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     ": (engine_dispatch_topup_req & (~engine_dispatch_topup_req + NUM_ENGINES'(1)));",
+     ": engine_dispatch_topup_req;"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     "grant = nodes_t'(s1_re_q.tag.cfg.avg);",
+     "grant = nodes_t'(s1_re_q.tag.cfg.cap);"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     "lent_after_credit = (pool_lent_q > credit_borrowed_q) ? pool_lent_q - credit_borrowed_q : '0;",
+     "lent_after_credit = pool_lent_q;"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     "free_room = ctrl_dispatch_pool_max - lent_after_credit;",
+     "free_room = ctrl_dispatch_pool_max;"),
 ]
+
+# A pool of 512 empties only after 16 top-ups, so faults that show on a nearly
+# empty pool need a deeper base case than the induction does.
+MUTANT_DEPTH = {"dispatch": 26}
 
 
 def run_sby(sby_file, workdir, task):
@@ -51,6 +73,8 @@ def make_mutant(build, label, job, rtl, old, new):
     if sby.count(f"\n{rtl}\n") != 1:
         return None
     sby = sby.replace(f"\n{rtl}\n", f"\n{mutant.resolve()}\n")
+    if job in MUTANT_DEPTH:
+        sby = re.sub(r"\nprove: depth \d+\n", f"\nprove: depth {MUTANT_DEPTH[job]}\n", sby)
     sby_file = folder / f"{job}.sby"
     sby_file.write_text(sby)
     return sby_file
@@ -63,20 +87,22 @@ def main():
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
 
-    results = []
+    runs = []
     for job in JOBS:
         for task, want in TASKS.items():
-            workdir = build / f"{job}_{task}"
-            got = run_sby(Path(f"formal/{job}.sby"), workdir, task)
-            results.append((f"{job} {task}", want, got))
-
+            runs.append((f"{job} {task}", want, (Path(f"formal/{job}.sby"), build / f"{job}_{task}", task)))
     for number, (job, rtl, old, new) in enumerate(MUTANTS, 1):
         sby_file = make_mutant(build, f"{job}_{number}", job, rtl, old, new)
-        name = f"{job} mutant {number}"
-        if sby_file is None:
-            results.append((name, "FAIL", "NOT APPLIED"))
-            continue
-        results.append((name, "FAIL", run_sby(sby_file, sby_file.parent / "prove", "prove")))
+        run = None if sby_file is None else (sby_file, sby_file.parent / "prove", "prove")
+        runs.append((f"{job} mutant {number}", "FAIL", run))
+
+    # Mutants that no longer match the RTL text count as failures of the flow
+    def status(run):
+        return "NOT APPLIED" if run is None else run_sby(*run)
+
+    with ThreadPoolExecutor(max_workers=os.cpu_count() or 1) as pool:
+        statuses = list(pool.map(status, [run for _, _, run in runs]))
+    results = [(name, want, got) for (name, want, _), got in zip(runs, statuses)]
 
     failed = 0
     lines = []

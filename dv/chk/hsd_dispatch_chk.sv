@@ -30,11 +30,7 @@ module hsd_dispatch_chk
     input logic                           s1_erased,
     input re_cfg_t                        s1_cfg,
     input budget_t                        s1_limit_q,
-    input nodes_t                         grant,
-    input logic                           s2_valid_q,
-    input logic                           s2_erased,
-    input re_cfg_t                        s2_cfg,
-    input nodes_t                         s2_grant
+    input nodes_t                         grant
 );
 
   // Failed assertions, read by the unit testbench
@@ -180,7 +176,7 @@ module hsd_dispatch_chk
   else fail("a_input_held");
 
   // POOL ACCOUNTING
-  // Budgeted REs loaded but not yet credited, and the nodes they borrowed
+  // Budgeted REs loaded but not yet credited, and the sum of their lent parts
   localparam int unsigned CAP_MAX = 512;
 
   function automatic logic [POOL_W-1:0] over_avg(input nodes_t value, input budget_t avg);
@@ -230,7 +226,20 @@ module hsd_dispatch_chk
   end
 
   // Descriptors keep L <= AVG <= CAP <= 512, credits come only for budgeted
-  // REs still out, and POOL_MAX moves only while nothing is in flight.
+  // REs still out, and POOL_MAX moves only while nothing is in flight. An
+  // engine asks for 1 to 32 nodes, and only for an RE not yet credited.
+  logic topup_need_ok;
+
+  always_comb begin
+    topup_need_ok = 1'b1;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (engine_dispatch_topup_req[engine] && !(engine_dispatch_topup_need[engine]
+                                                 inside {[topup_t'(1) : topup_t'(TOPUP_MAX)]})) begin
+        topup_need_ok = 1'b0;
+      end
+    end
+  end
+
   a_input_cfg :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
@@ -260,6 +269,18 @@ module hsd_dispatch_chk
   ) !== 1'b1) ctrl_dispatch_pool_load |-> idle)
   else fail("a_reload_idle");
 
+  a_topup_need :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) topup_need_ok)
+  else fail("a_topup_need");
+
+  a_topup_live :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) engine_dispatch_topup_req != '0 |-> loaded_q > 7'(credit_budgeted))
+  else fail("a_topup_live");
+
   a_max_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
@@ -268,18 +289,21 @@ module hsd_dispatch_chk
   ) |-> idle)
   else fail("a_max_idle");
 
-  // Pool step: the completion first, then the dispatch
-  logic                reload;
-  logic                dispatching;
-  logic   [  POOL_W:0] lent_credited;
-  logic   [  POOL_W:0] free_credited;
-  logic   [  POOL_W:0] free_room;
-  logic   [POOL_W-1:0] grant_over;
-  nodes_t              grant_expect;
-  logic                step_q;
-  logic   [  POOL_W:0] free_expect_q;
-  logic   [  POOL_W:0] lent_expect_q;
-  logic   [POOL_W-1:0] s2_over;
+  // Pool step: the completion, then the dispatch, which lends nothing, then
+  // a top-up of min(32, need, P) from what the completion left free
+  logic              reload;
+  logic              dispatching;
+  logic   [POOL_W:0] lent_credited;
+  logic   [POOL_W:0] free_credited;
+  logic   [POOL_W:0] free_room;
+  nodes_t            grant_expect;
+  logic              topup_due;
+  topup_t            need_served;
+  logic   [POOL_W:0] topup_expect;
+  logic   [POOL_W:0] topup_moved;
+  logic              step_q;
+  logic   [POOL_W:0] free_expect_q;
+  logic   [POOL_W:0] lent_expect_q;
 
   assign reload = ceiling_init_q || ctrl_dispatch_pool_load;
   assign dispatching = s1_move && !s1_erased && !s1_cfg.unlimited;
@@ -289,11 +313,26 @@ module hsd_dispatch_chk
   assign free_credited = !credit_q ? {1'b0, dispatch_ctrl_pool_free}
       : ({1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} < free_room)
       ? {1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} : free_room;
-  assign grant_over = dispatching ? over_avg(grant, s1_cfg.avg) : '0;
   assign grant_expect = (s1_limit_q < s1_cfg.avg) ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg);
-  assign s2_over = (s2_valid_q && !s2_erased && !s2_cfg.unlimited) ? over_avg(
-      s2_grant, s2_cfg.avg
-  ) : '0;
+
+  always_comb begin
+    need_served = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (dispatch_engine_topup_valid[engine]) begin
+        need_served = engine_dispatch_topup_need[engine];
+      end
+    end
+  end
+
+  assign topup_due = engine_dispatch_topup_req != '0 && !reload && free_credited != '0;
+
+  always_comb begin
+    topup_expect = (POOL_W + 1)'(TOPUP_MAX);
+    if ((POOL_W + 1)'(need_served) < topup_expect) topup_expect = (POOL_W + 1)'(need_served);
+    if (free_credited < topup_expect) topup_expect = free_credited;
+  end
+
+  assign topup_moved = topup_due ? topup_expect : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,8 +347,8 @@ module hsd_dispatch_chk
       free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
       lent_expect_q <= lent_credited;
     end else begin
-      free_expect_q <= free_credited - (POOL_W + 1)'(grant_over) - (POOL_W + 1)'(topup_lent);
-      lent_expect_q <= lent_credited + (POOL_W + 1)'(grant_over) + (POOL_W + 1)'(topup_lent);
+      free_expect_q <= free_credited - topup_moved;
+      lent_expect_q <= lent_credited + topup_moved;
     end
   end
 
@@ -329,37 +368,26 @@ module hsd_dispatch_chk
   a_lent_no_wrap :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) credit_q |-> credit_over_q <= dispatch_ctrl_pool_lent)
+  ) !== 1'b1) (!credit_q || credit_over_q <= dispatch_ctrl_pool_lent) &&
+      lent_credited + (POOL_W + 1)'(topup_lent) <= {1'b0, ceiling_q})
   else fail("a_lent_no_wrap");
 
   a_free_no_wrap :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) !reload |-> (POOL_W + 1)'(grant_over) <= free_credited)
+  ) !== 1'b1) lent_credited <= {1'b0, ctrl_dispatch_pool_max} &&
+      (reload || (POOL_W + 1)'(topup_lent) <= free_credited))
   else fail("a_free_no_wrap");
 
   a_lent_sum :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) (POOL_W + 2)'(dispatch_ctrl_pool_lent) == (POOL_W + 2)'(loaded_over_q) +
-      (POOL_W + 2)'(s2_over) + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0))
+  ) !== 1'b1) (POOL_W + 2)'(dispatch_ctrl_pool_lent) ==
+      (POOL_W + 2)'(loaded_over_q) + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0))
   else fail("a_lent_sum");
 
 
   // TOP-UPS
-  // The amount is the need of the engine served, cut to the free nodes left
-  // after the completion and dispatch of the same cycle.
-  topup_t topup_need_served;
-
-  always_comb begin
-    topup_need_served = '0;
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (dispatch_engine_topup_valid[engine]) begin
-        topup_need_served = engine_dispatch_topup_need[engine];
-      end
-    end
-  end
-
   a_topup_one_hot :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
@@ -374,26 +402,17 @@ module hsd_dispatch_chk
   ) !== 1'b1) (dispatch_engine_topup_valid & ~engine_dispatch_topup_req) == '0)
   else fail("a_topup_to_requester");
 
-  a_topup_need :
+  a_topup_waits_on_empty :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) topup_served |-> topup_need_served inside {[topup_t'(1) : topup_t'(TOPUP_MAX)]})
-  else fail("a_topup_need");
+  ) !== 1'b1) topup_served == topup_due)
+  else fail("a_topup_waits_on_empty");
 
   a_topup_amount :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) topup_served |-> dispatch_engine_topup_nodes <= topup_t'(TOPUP_MAX) &&
-      dispatch_engine_topup_nodes != '0 && (POOL_W + 1)'(dispatch_engine_topup_nodes) ==
-      (((POOL_W + 1)'(topup_need_served) < free_credited) ? (POOL_W + 1)'(topup_need_served) :
-       free_credited))
+  ) !== 1'b1) topup_served |-> (POOL_W + 1)'(dispatch_engine_topup_nodes) == topup_expect)
   else fail("a_topup_amount");
-
-  a_topup_waits_on_empty :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
-      rst_n
-  ) !== 1'b1) (|engine_dispatch_topup_req) && !reload |-> topup_served == (free_credited != '0))
-  else fail("a_topup_waits_on_empty");
 
 endmodule
 
@@ -426,9 +445,5 @@ bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
     .s1_erased                  (s1_re_q.tag.erased),
     .s1_cfg                     (s1_re_q.tag.cfg),
     .s1_limit_q                 (s1_limit_q),
-    .grant                      (grant),
-    .s2_valid_q                 (s2_valid_q),
-    .s2_erased                  (s2_erased),
-    .s2_cfg                     (s2_load_q.rot.tag.cfg),
-    .s2_grant                   (s2_load_q.grant)
+    .grant                      (grant)
 );
