@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review
 
-.PHONY: all lint test elab measure model-test formal synth synth-unit mutants clean
+.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean
 
 all: lint test elab
 
@@ -83,3 +83,7 @@ synth-unit:
 # MUTANTS
 mutants:
 	$(PYTHON) dv/mutants/run.py --python $(PYTHON) --work $(abspath $(BUILD))/mutants
+
+# LINE AND BRANCH COVERAGE
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --known $(KNOWN)
