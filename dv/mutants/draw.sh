@@ -21,7 +21,7 @@ for unit in $units; do
 done
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' > "$table"
-next=$(($(wc -l < "$table")))
+next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^0*//;s/^$/0/") + 1))
 
 test_of() {
   case $1 in

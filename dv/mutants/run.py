@@ -17,6 +17,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 
 
 def read_rows():
@@ -24,15 +25,26 @@ def read_rows():
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def read_waived():
-    waived = set()
-    if os.path.exists(WAIVED):
-        with open(WAIVED) as handle:
+def read_listed(path):
+    listed = set()
+    if os.path.exists(path):
+        with open(path) as handle:
             for line in handle:
                 line = line.split("#", 1)[0].strip()
                 if line:
-                    waived.add(line)
-    return waived
+                    listed.add(line.split()[0])
+    return listed
+
+
+def prove_one(row, work, timeout):
+    folder = os.path.join(work, row["id"] + "-equivalence")
+    try:
+        result = subprocess.run(
+            [os.path.join(ROOT, "dv", "mutants", "prove_equivalent.sh"), row["id"], folder],
+            capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    return row, "equivalent" if result.returncode == 0 else "not-proved"
 
 
 def run_one(row, work, python, timeout):
@@ -66,6 +78,7 @@ def run_one(row, work, python, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma list of units whose share runs")
+    parser.add_argument("--ids", default="", help="comma list of mutant ids")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
@@ -76,19 +89,27 @@ def main():
     units = set(filter(None, args.units.split(",")))
     if units:
         rows = [row for row in rows if row["unit"] in units]
+    ids = set(filter(None, args.ids.split(",")))
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
     if not rows:
         print("no mutant selected")
         return 1
-    waived = read_waived()
+    waived = read_listed(WAIVED)
+    equivalent = read_listed(EQUIVALENT)
     os.makedirs(args.work, exist_ok=True)
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.work, args.python, args.timeout) for row in rows]
+        futures = [
+            pool.submit(prove_one, row, args.work, args.timeout) if row["id"] in equivalent
+            else pool.submit(run_one, row, args.work, args.python, args.timeout)
+            for row in rows
+        ]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             note = ""
-            if outcome != "killed":
+            if outcome not in ("killed", "equivalent"):
                 if row["id"] in waived:
                     note = " (waived)"
                 else:
