@@ -75,10 +75,15 @@ tuser bits meaning
 The first beat of an allocation is column 0 of the first group of symbol 0
 and carries the flag and the allocation number. Ingest starts the oldest
 pending descriptor only on a flagged beat whose allocation number matches
-the descriptor's. Beats before such a beat are dropped, and a flagged beat
-with another number sets the misordered-beat error and is dropped with what
-follows it until a matching flagged beat. This keeps a lost or surplus beat
-from pairing later data with the wrong descriptor.
+the descriptor's. Beats before such a beat are dropped. A flagged beat with
+another number is compared with the numbers of the other pending
+descriptors, oldest first. When one matches, every descriptor ahead of it is
+skipped: each of their REs leaves erased, in order, MISORDER is set once for
+each skipped allocation, and the flagged beat starts the matching
+allocation. When none matches, the beat sets MISORDER and is dropped with
+what follows it until the next flagged beat. This keeps a lost or surplus
+beat from pairing later data with the wrong descriptor, and lost data never
+holds up the allocations behind it.
 
 ``s_axis_tready`` is low in reset, while CTRL.ENABLE is 0, while no
 descriptor is pending, and while a received vector cannot be admitted. A
