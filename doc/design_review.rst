@@ -125,17 +125,18 @@ Second review
        the first REs take the pool whether they need it or not, and most hard
        REs that follow get only 64 nodes.
      - medium
-     - Still open and listed in the README known issues. Drawing credit in
-       blocks when a context's own nodes run low would fix it.
-     - ``test_pool_borrowing_hard_res`` (checks only that REs borrow)
+     - An RE is dispatched with its own average budget. A context that has
+       nearly spent its grant draws top-ups of up to 32 nodes, one per cycle
+       over all engines, so the pool goes to the REs that run short.
+     - ``test_pool_borrowing_hard_res``, formal pool proof
    * - SR2
      - One lost or surplus beat paired every later allocation with the wrong
        descriptor.
      - high
      - The flagged first beat carries the allocation number, which must
-       match the descriptor's. The erasure of the REs of a broken allocation
-       is not built yet, so that allocation never completes.
-     - ``test_lost_and_surplus_beat`` (fails, listed)
+       match the descriptor's. A broken allocation ends with erased REs, and
+       a flagged beat that matches a later descriptor skips the ones ahead.
+     - ``test_lost_and_surplus_beat``, ingest unit tests
    * - SR3
      - A long sink stall used up the search time of the REs waiting before
        dispatch.

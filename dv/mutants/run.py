@@ -84,6 +84,7 @@ def main():
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--python", default=sys.executable)
     args = parser.parse_args()
+    args.work = os.path.abspath(args.work)
 
     rows = read_rows()
     units = set(filter(None, args.units.split(",")))

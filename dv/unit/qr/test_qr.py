@@ -68,6 +68,15 @@ def channel(rng, kind, layers):
             cols[0] = [(0, 0)] * NUM_ANT if rng.random() < 0.5 else cols[0]
         if rng.random() < 0.1:
             cols = [[(0, 0)] * NUM_ANT for _ in range(layers)]
+    elif kind == "exact":
+        # Power-of-two columns along the antenna axes make every square root and
+        # reciprocal exact, the boundary of their correction steps
+        cols = []
+        for l in range(layers):
+            col = [(0, 0)] * NUM_ANT
+            amp = 1 << rng.randint(0, 14)
+            col[(l + rng.randint(0, 1)) % NUM_ANT] = rng.choice([(amp, 0), (0, amp), (-amp, 0), (0, -amp)])
+            cols.append(col)
     elif kind == "tiny":
         amp = rng.choice([1, 1, 2, 3, 7])
         cols = [column(rng, amp) for _ in range(layers)]
@@ -78,7 +87,7 @@ def channel(rng, kind, layers):
     return [[cols[l][a] for l in range(MAX_LAYERS)] for a in range(NUM_ANT)]
 
 
-KINDS = ("random", "full", "collinear", "deficient", "tiny")
+KINDS = ("random", "full", "collinear", "deficient", "tiny", "exact")
 
 
 @dataclass
