@@ -118,6 +118,17 @@ Tests
    * - ``flow.test_partial_flush_inside_symbol``
      - the same pause after the first group
      - flush inside a symbol
+   * - ``flow.test_small_re_one_sided_stall``
+     - 20 one-layer QPSK allocations with status, back to back, with
+       source pauses of 17 to 200 cycles. The LLR sink is held for 150
+       to 450 cycles at a time while the status sink is ready, then the
+       other way round. The counters are compared at the end.
+     - small REs packed 8 to a beat under a long stall on one output,
+       partial-beat flush, nothing lost, duplicated or reordered
+   * - ``flow.test_small_re_random_stalls``
+     - 12 such allocations with independent stalls of 1 to 300 cycles
+       on both outputs and random input gaps
+     - the same under independent stalls on both outputs
    * - ``reset.test_reset_mid_traffic``
      - reset during a 256-QAM allocation, reset values, then a new
        allocation
