@@ -3,45 +3,47 @@
 module hsd_alloc_ctrl
   import hsd_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // APB
-    input  logic       [      11:0] paddr,
-    input  logic                    psel,
-    input  logic                    penable,
-    input  logic                    pwrite,
+    input  logic       [           11:0]      paddr,
+    input  logic                              psel,
+    input  logic                              penable,
+    input  logic                              pwrite,
     /* verilator lint_off UNUSEDSIGNAL */
     // No register uses the top data bits, strobes must be all ones and protection is ignored.
-    input  logic       [      31:0] pwdata,
-    input  logic       [       3:0] pstrb,
-    input  logic       [       2:0] pprot,
+    input  logic       [           31:0]      pwdata,
+    input  logic       [            3:0]      pstrb,
+    input  logic       [            2:0]      pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    pready,
-    output logic       [      31:0] prdata,
-    output logic                    pslverr,
-    output logic                    irq,
+    output logic                              pready,
+    output logic       [           31:0]      prdata,
+    output logic                              pslverr,
+    output logic                              irq,
     // Ingest
-    output logic                    ctrl_ingest_enable,
-    output logic                    ctrl_ingest_pend_valid,
-    output desc_t                   ctrl_ingest_pend_desc,
-    output logic       [ TAG_W-1:0] ctrl_ingest_pend_tag,
-    input  logic                    ingest_ctrl_take,
-    input  logic                    ingest_ctrl_err_misorder,
-    input  logic                    ingest_ctrl_err_short,
-    input  logic                    ingest_ctrl_err_notlast,
+    output logic                              ctrl_ingest_enable,
+    output logic                              ctrl_ingest_pend_valid,
+    output desc_t                             ctrl_ingest_pend_desc,
+    output logic       [      TAG_W-1:0]      ctrl_ingest_pend_tag,
+    output logic       [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
+    output logic       [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    input  logic                              ingest_ctrl_take,
+    input  logic                              ingest_ctrl_err_misorder,
+    input  logic                              ingest_ctrl_err_short,
+    input  logic                              ingest_ctrl_err_notlast,
     // Egress
-    input  logic                    egress_ctrl_re_valid,
+    input  logic                              egress_ctrl_re_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the counted status flags are read, and allocations complete in order, so the tag is unused.
-    input  stat_beat_t              egress_ctrl_re_stat,
-    input  logic                    egress_ctrl_alloc_done,
-    input  logic       [ TAG_W-1:0] egress_ctrl_alloc_tag,
+    input  stat_beat_t                        egress_ctrl_re_stat,
+    input  logic                              egress_ctrl_alloc_done,
+    input  logic       [      TAG_W-1:0]      egress_ctrl_alloc_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     // Pool
-    output logic       [POOL_W-1:0] ctrl_dispatch_pool_max,
-    output logic                    ctrl_dispatch_pool_load,
-    input  logic       [POOL_W-1:0] dispatch_ctrl_pool_free,
-    input  logic       [POOL_W-1:0] dispatch_ctrl_pool_lent
+    output logic       [     POOL_W-1:0]      ctrl_dispatch_pool_max,
+    output logic                              ctrl_dispatch_pool_load,
+    input  logic       [     POOL_W-1:0]      dispatch_ctrl_pool_free,
+    input  logic       [     POOL_W-1:0]      dispatch_ctrl_pool_lent
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -213,9 +215,17 @@ module hsd_alloc_ctrl
   assign ctrl_ingest_pend_desc  = queue_desc_q[pend_head_q];
   assign ctrl_ingest_pend_tag   = pend_head_q;
 
+  // PENDING NUMBERS BY AGE
+  always_comb begin
+    for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
+      ctrl_ingest_pend_numbers[age] = queue_desc_q[pend_head_q+TAG_W'(age)].alloc_num;
+      ctrl_ingest_pend_mask[age] = COUNT_W'(age) < pend_count_q;
+    end
+  end
+
   // POOL CEILING
-  assign pool_write             = apb_write && paddr == REG_POOL_MAX;
-  assign pool_refused           = held_count_q != '0 || pwdata[POOL_W-1:0] < POOL_MAX_MIN;
+  assign pool_write   = apb_write && paddr == REG_POOL_MAX;
+  assign pool_refused = held_count_q != '0 || pwdata[POOL_W-1:0] < POOL_MAX_MIN;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,42 +2,44 @@
 module hsd_ingest
   import hsd_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Input stream
-    input  logic                s_axis_tvalid,
-    output logic                s_axis_tready,
-    input  logic    [    127:0] s_axis_tdata,
-    input  logic    [     23:0] s_axis_tuser,
-    input  logic                s_axis_tlast,
+    input  logic                           s_axis_tvalid,
+    output logic                           s_axis_tready,
+    input  logic    [          127:0]      s_axis_tdata,
+    input  logic    [           23:0]      s_axis_tuser,
+    input  logic                           s_axis_tlast,
     // Allocation control
-    input  logic                ctrl_ingest_enable,
-    input  logic                ctrl_ingest_pend_valid,
+    input  logic                           ctrl_ingest_enable,
+    input  logic                           ctrl_ingest_pend_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The first PRB does not change the stream's layout.
-    input  desc_t               ctrl_ingest_pend_desc,
+    input  desc_t                          ctrl_ingest_pend_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [TAG_W-1:0] ctrl_ingest_pend_tag,
-    output logic                ingest_ctrl_take,
-    output logic                ingest_ctrl_err_misorder,
-    output logic                ingest_ctrl_err_short,
-    output logic                ingest_ctrl_err_notlast,
+    input  logic    [      TAG_W-1:0]      ctrl_ingest_pend_tag,
+    input  logic    [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
+    input  logic    [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    output logic                           ingest_ctrl_take,
+    output logic                           ingest_ctrl_err_misorder,
+    output logic                           ingest_ctrl_err_short,
+    output logic                           ingest_ctrl_err_notlast,
     // QR
-    output logic                ingest_qr_valid,
-    input  logic                qr_ingest_ready,
-    output qr_in_t              ingest_qr_group,
+    output logic                           ingest_qr_valid,
+    input  logic                           qr_ingest_ready,
+    output qr_in_t                         ingest_qr_group,
     // Rotation
-    output logic                ingest_rotate_valid,
-    input  logic                rotate_ingest_ready,
-    output rx_re_t              ingest_rotate_re,
+    output logic                           ingest_rotate_valid,
+    input  logic                           rotate_ingest_ready,
+    output rx_re_t                         ingest_rotate_re,
     // Flow control
-    input  logic                dispatch_ingest_taken,
-    input  logic    [      4:0] egress_ingest_bytes,
-    input  logic                egress_ingest_stall,
+    input  logic                           dispatch_ingest_taken,
+    input  logic    [            4:0]      egress_ingest_bytes,
+    input  logic                           egress_ingest_stall,
     // Time base and cap broadcast
-    output time_t               ingest_now,
-    output logic                ingest_cap_valid,
-    output budget_t             ingest_cap
+    output time_t                          ingest_now,
+    output logic                           ingest_cap_valid,
+    output budget_t                        ingest_cap
 );
 
   localparam int unsigned COL_SLOTS = 4;
@@ -68,9 +70,9 @@ module hsd_ingest
   } state_e;
 
   // HELD BEAT
-  // A flagged beat that closes an allocation, or the column 0 that ends a
-  // drop, is taken off the stream and replayed once the erasure before it is
-  // done, so tready never has to look at tuser.
+  // A flagged beat that closes or skips an allocation, or the column 0 that
+  // ends a drop, is taken off the stream and replayed once the erasure before
+  // it is done, so tready never has to look at tuser.
   logic         held_valid_q;
   logic [127:0] held_data_q;
   logic [ 23:0] held_user_q;
@@ -101,9 +103,9 @@ module hsd_ingest
 
   always_ff @(posedge clk) begin
     if (hold_capture) begin
-      held_data_q <= s_axis_tdata;
-      held_user_q <= s_axis_tuser;
-      held_last_q <= s_axis_tlast;
+      held_data_q <= in_data;
+      held_user_q <= in_user;
+      held_last_q <= in_last;
     end
   end
 
@@ -133,8 +135,10 @@ module hsd_ingest
   logic    [        5:0] re_bytes_q;
   logic    [BYTES_W-1:0] byte_limit_q;
   logic                  arm;
+  logic                  armed;
 
-  assign arm = state_q == ST_IDLE && ctrl_ingest_pend_valid;
+  assign arm   = state_q == ST_IDLE && ctrl_ingest_pend_valid;
+  assign armed = state_q == ST_ARMED;
 
   always_ff @(posedge clk) begin
     if (arm) begin
@@ -161,35 +165,39 @@ module hsd_ingest
   end
 
   // POSITION IN THE ALLOCATION
-  logic               col_phase_q;  // expecting channel columns
-  logic [        1:0] col_q;
-  logic [        3:0] sub_q;  // RE within the group
-  logic               grp_ok_q;  // every column of this group went to QR
-  logic [  SYM_W-1:0] sym_q;
-  logic [   SC_W-1:0] sc_q;
-  logic [INDEX_W-1:0] index_q;
-  logic [  SEQ_W-1:0] seq_q;
-  logic [  GRP_W-1:0] grp_q;
-  logic [  SYM_W-1:0] stop_sym_q;  // first symbol not to erase
+  logic                   col_phase_q;  // expecting channel columns
+  logic [            1:0] col_q;
+  logic [            3:0] sub_q;  // RE within the group
+  logic                   grp_ok_q;  // every column of this group went to QR
+  logic [      SYM_W-1:0] sym_q;
+  logic [       SC_W-1:0] sc_q;
+  logic [    INDEX_W-1:0] index_q;
+  logic [      SEQ_W-1:0] seq_q;
+  logic [      GRP_W-1:0] grp_q;
+  logic [      SYM_W-1:0] stop_sym_q;  // first symbol not to erase
 
   // BEAT CHECKS
-  logic               start;
-  logic [        2:0] expected_kind;
-  logic               beat_expected;
-  logic               take_beat;
-  logic               col_fire;
-  logic               rx_fire;
-  logic               col_last;
-  logic               sym_last_beat;
-  logic               flag_close;
-  logic               misorder;
-  logic               resync;
-  logic               drop_fire;
-  logic               short_symbol;
-  logic               no_tlast;
+  logic                   first_beat;
+  logic                   start;
+  logic [            2:0] expected_kind;
+  logic                   beat_expected;
+  logic                   take_beat;
+  logic                   col_fire;
+  logic                   rx_fire;
+  logic                   col_last;
+  logic                   sym_last_beat;
+  logic                   flag_close;
+  logic                   misorder;
+  logic                   resync;
+  logic                   drop_fire;
+  logic                   short_symbol;
+  logic                   no_tlast;
+  logic [QUEUE_DEPTH-1:0] pend_match;
+  logic                   skip_match;
+  logic                   skip_fire;
 
-  assign start = state_q == ST_ARMED && beat_first && beat_alloc_num == alloc_num_q
-      && beat_kind == 3'd0 && beat_sym == '0;
+  assign first_beat = beat_first && beat_kind == 3'd0 && beat_sym == '0;
+  assign start = armed && first_beat && beat_alloc_num == alloc_num_q;
   assign expected_kind = col_phase_q ? {1'b0, col_q} : KIND_RX;
   assign beat_expected = !beat_first && beat_kind == expected_kind && beat_sym == sym_q;
   assign take_beat = in_fire && (start || (state_q == ST_ACTIVE && beat_expected));
@@ -203,12 +211,27 @@ module hsd_ingest
   assign misorder = in_fire && state_q == ST_ACTIVE && !beat_first && !beat_expected;
   assign resync = in_fire && state_q == ST_DROP && !beat_first && beat_kind == 3'd0
       && beat_sym >= stop_sym_q && beat_sym <= sym_last_q;
-  assign drop_fire = in_fire && ((state_q == ST_ARMED && !start)
+  assign drop_fire = in_fire && ((armed && !start && !skip_match)
       || (state_q == ST_DROP && !beat_first && !resync) || misorder);
   assign short_symbol = take_beat && in_last && !sym_last_beat;
   assign no_tlast = take_beat && !in_last && sym_last_beat;
 
-  assign hold_capture = flag_close || resync;
+  assign hold_capture = flag_close || resync || skip_fire;
+
+  // SKIP
+  // A first beat for a younger pending descriptor skips the armed one, whose
+  // REs are all erased. The beat is held and compared again with each new
+  // oldest descriptor, so the skips run oldest first and stop at the first
+  // match. Entry 0 is the armed descriptor and cannot match here.
+  always_comb begin
+    for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
+      pend_match[age] = ctrl_ingest_pend_mask[age]
+          && ctrl_ingest_pend_numbers[age] == beat_alloc_num;
+    end
+  end
+
+  assign skip_match = armed && first_beat && beat_alloc_num != alloc_num_q && |pend_match;
+  assign skip_fire  = in_fire && skip_match;
 
   // ERASURE
   logic re_fire;
@@ -241,6 +264,8 @@ module hsd_ingest
         ST_ARMED: begin
           if (take_beat) begin
             state_q <= short_symbol ? ST_ERASE : ST_ACTIVE;
+          end else if (skip_fire) begin
+            state_q <= ST_ERASE;
           end
         end
         ST_ACTIVE: begin
@@ -273,11 +298,11 @@ module hsd_ingest
 
   // A short symbol and a misordered beat erase the rest of the current
   // symbol, a resync beat the symbols before its own, a flagged beat the
-  // rest of the allocation.
+  // rest of the allocation or all of a skipped one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_sym_q <= '0;
-    end else if (flag_close) begin
+    end else if (flag_close || skip_fire) begin
       stop_sym_q <= sym_last_q + 1'b1;
     end else if (resync) begin
       stop_sym_q <= beat_sym;
@@ -330,7 +355,9 @@ module hsd_ingest
   end
 
   // Take, error and cap pulses leave from flops. A flagged beat that ends a
-  // drop is not counted again, because the drop has already set MISORDER.
+  // drop is not counted again, because the drop has already set MISORDER. A
+  // skipped descriptor is taken with one MISORDER and no cap broadcast,
+  // because none of its REs is searched.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingest_ctrl_take         <= 1'b0;
@@ -339,8 +366,8 @@ module hsd_ingest
       ingest_ctrl_err_notlast  <= 1'b0;
       ingest_cap_valid         <= 1'b0;
     end else begin
-      ingest_ctrl_take         <= take_beat && start;
-      ingest_ctrl_err_misorder <= drop_fire || (flag_close && state_q == ST_ACTIVE);
+      ingest_ctrl_take         <= (take_beat && start) || skip_fire;
+      ingest_ctrl_err_misorder <= drop_fire || skip_fire || (flag_close && state_q == ST_ACTIVE);
       ingest_ctrl_err_short    <= short_symbol;
       ingest_ctrl_err_notlast  <= no_tlast;
       ingest_cap_valid         <= take_beat && start && !cfg_q.unlimited;

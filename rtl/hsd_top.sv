@@ -45,11 +45,16 @@ module hsd_top
       .rst_sync_n(rst_sync_n)
   );
 
+  // Allocation numbers of the pending descriptors, oldest first
+  typedef logic [QUEUE_DEPTH-1:0][7:0] numbers_t;
+
   // INTERCONNECT
   logic                           ctrl_ingest_enable;
   logic                           ctrl_ingest_pend_valid;
   desc_t                          ctrl_ingest_pend_desc;
   logic         [      TAG_W-1:0] ctrl_ingest_pend_tag;
+  numbers_t                       ctrl_ingest_pend_numbers;
+  logic         [QUEUE_DEPTH-1:0] ctrl_ingest_pend_mask;
   logic                           ingest_ctrl_take;
   logic                           ingest_ctrl_err_misorder;
   logic                           ingest_ctrl_err_short;
@@ -140,6 +145,8 @@ module hsd_top
       .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
       .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
+      .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
+      .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
       .ingest_ctrl_err_short   (ingest_ctrl_err_short),
@@ -167,6 +174,8 @@ module hsd_top
       .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
       .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
+      .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
+      .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
       .ingest_ctrl_err_short   (ingest_ctrl_err_short),

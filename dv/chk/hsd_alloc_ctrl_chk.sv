@@ -4,25 +4,28 @@ module hsd_alloc_ctrl_chk
 #(
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [        11:0] paddr,
-    input logic                psel,
-    input logic                penable,
-    input logic                pwrite,
-    input logic [        31:0] pwdata,
-    input logic                pready,
-    input logic                pslverr,
-    input logic                irq,
-    input logic [ERR_BITS-1:0] err_q,
-    input logic [ERR_BITS-1:0] err_en_q,
-    input logic [ COUNT_W-1:0] held_count_q,
-    input logic [ COUNT_W-1:0] pend_count_q,
-    input logic [   TAG_W-1:0] held_head_q,
-    input logic                ctrl_ingest_pend_valid,
-    input logic                ingest_ctrl_take,
-    input logic                egress_ctrl_alloc_done,
-    input logic [   TAG_W-1:0] egress_ctrl_alloc_tag
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic  [           11:0]      paddr,
+    input logic                         psel,
+    input logic                         penable,
+    input logic                         pwrite,
+    input logic  [           31:0]      pwdata,
+    input logic                         pready,
+    input logic                         pslverr,
+    input logic                         irq,
+    input logic  [   ERR_BITS-1:0]      err_q,
+    input logic  [   ERR_BITS-1:0]      err_en_q,
+    input logic  [    COUNT_W-1:0]      held_count_q,
+    input logic  [    COUNT_W-1:0]      pend_count_q,
+    input logic  [      TAG_W-1:0]      held_head_q,
+    input logic                         ctrl_ingest_pend_valid,
+    input desc_t                        ctrl_ingest_pend_desc,
+    input logic  [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
+    input logic  [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    input logic                         ingest_ctrl_take,
+    input logic                         egress_ctrl_alloc_done,
+    input logic  [      TAG_W-1:0]      egress_ctrl_alloc_tag
 );
 
   default clocking cb @(posedge clk);
@@ -46,7 +49,7 @@ module hsd_alloc_ctrl_chk
 
   // Checked outside the disable so that reset itself is covered.
   apb_not_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !pready);
 
   // QUEUE
   queue_held_bound :
@@ -67,6 +70,28 @@ module hsd_alloc_ctrl_chk
   queue_done_in_order :
   assert property (egress_ctrl_alloc_done |-> egress_ctrl_alloc_tag == held_head_q);
 
+  // PENDING NUMBERS
+  pend_mask_is_count :
+  assert property (ctrl_ingest_pend_mask == QUEUE_DEPTH'((17'd1 << pend_count_q) - 17'd1));
+
+  pend_oldest_is_head :
+  assert property (ctrl_ingest_pend_valid |-> ctrl_ingest_pend_numbers[0]
+                   == ctrl_ingest_pend_desc.alloc_num);
+
+  // A take moves every pending number one place toward the oldest, and
+  // nothing else moves a pending number.
+  for (genvar age = 0; age < QUEUE_DEPTH - 1; age++) begin : g_age
+    pend_numbers_shift_on_take :
+    assert property (ingest_ctrl_take && ctrl_ingest_pend_mask[age+1] |=> $past(
+        ctrl_ingest_pend_numbers[age+1]
+    ) == ctrl_ingest_pend_numbers[age]);
+
+    pend_numbers_stay :
+    assert property (!ingest_ctrl_take && ctrl_ingest_pend_mask[age] |=> $stable(
+        ctrl_ingest_pend_numbers[age]
+    ));
+  end
+
   // INTERRUPT
   irq_follows_enabled_errors :
   assert property (irq == |(err_q & err_en_q));
@@ -77,23 +102,26 @@ module hsd_alloc_ctrl_chk
 endmodule
 
 bind hsd_alloc_ctrl hsd_alloc_ctrl_chk u_alloc_ctrl_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .paddr                 (paddr),
-    .psel                  (psel),
-    .penable               (penable),
-    .pwrite                (pwrite),
-    .pwdata                (pwdata),
-    .pready                (pready),
-    .pslverr               (pslverr),
-    .irq                   (irq),
-    .err_q                 (err_q),
-    .err_en_q              (err_en_q),
-    .held_count_q          (held_count_q),
-    .pend_count_q          (pend_count_q),
-    .held_head_q           (held_head_q),
-    .ctrl_ingest_pend_valid(ctrl_ingest_pend_valid),
-    .ingest_ctrl_take      (ingest_ctrl_take),
-    .egress_ctrl_alloc_done(egress_ctrl_alloc_done),
-    .egress_ctrl_alloc_tag (egress_ctrl_alloc_tag)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .paddr                   (paddr),
+    .psel                    (psel),
+    .penable                 (penable),
+    .pwrite                  (pwrite),
+    .pwdata                  (pwdata),
+    .pready                  (pready),
+    .pslverr                 (pslverr),
+    .irq                     (irq),
+    .err_q                   (err_q),
+    .err_en_q                (err_en_q),
+    .held_count_q            (held_count_q),
+    .pend_count_q            (pend_count_q),
+    .held_head_q             (held_head_q),
+    .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
+    .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
+    .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
+    .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+    .ingest_ctrl_take        (ingest_ctrl_take),
+    .egress_ctrl_alloc_done  (egress_ctrl_alloc_done),
+    .egress_ctrl_alloc_tag   (egress_ctrl_alloc_tag)
 );

@@ -2,39 +2,46 @@
 module hsd_ingest_chk
   import hsd_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           s_axis_tvalid,
-    input logic           s_axis_tready,
-    input logic   [127:0] s_axis_tdata,
-    input logic   [ 23:0] s_axis_tuser,
-    input logic           s_axis_tlast,
-    input logic           ctrl_ingest_pend_valid,
-    input logic           ingest_ctrl_take,
-    input logic           ingest_qr_valid,
-    input logic           qr_ingest_ready,
-    input qr_in_t         ingest_qr_group,
-    input logic           ingest_rotate_valid,
-    input logic           rotate_ingest_ready,
-    input rx_re_t         ingest_rotate_re,
-    input logic           dispatch_ingest_taken,
-    input logic   [  4:0] egress_ingest_bytes,
-    input logic           rx_fire,
-    input logic           erase_fire,
-    input logic           re_fire,
-    input logic           grp_ok_q,
-    input logic           held_valid_q,
-    input logic           ingest_ctrl_err_short,
-    input logic           ingest_ctrl_err_notlast,
-    input logic   [  5:0] pend_count_q,
-    input logic   [  8:0] bucket_q,
-    input logic   [ 16:0] outstanding_q,
-    input logic   [ 16:0] byte_limit_q,
-    input logic   [ 16:0] re_bytes_taken,
-    input logic   [  5:0] re_bytes_q,
-    input logic   [  2:0] col_count_q,
-    input logic   [  6:0] stage_level,
-    input logic   [  1:0] out_count_q
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          s_axis_tvalid,
+    input logic                          s_axis_tready,
+    input logic   [          127:0]      s_axis_tdata,
+    input logic   [           23:0]      s_axis_tuser,
+    input logic                          s_axis_tlast,
+    input logic                          ctrl_ingest_pend_valid,
+    input logic   [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
+    input logic   [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    input logic                          ingest_ctrl_take,
+    input logic                          ingest_ctrl_err_misorder,
+    input logic                          ingest_qr_valid,
+    input logic                          qr_ingest_ready,
+    input qr_in_t                        ingest_qr_group,
+    input logic                          ingest_rotate_valid,
+    input logic                          rotate_ingest_ready,
+    input rx_re_t                        ingest_rotate_re,
+    input logic                          dispatch_ingest_taken,
+    input logic   [            4:0]      egress_ingest_bytes,
+    input logic                          rx_fire,
+    input logic                          erase_fire,
+    input logic                          re_fire,
+    input logic                          grp_ok_q,
+    input logic                          held_valid_q,
+    input logic                          armed,
+    input logic   [            7:0]      alloc_num_q,
+    input logic                          skip_fire,
+    input logic                          erase_run,
+    input logic                          ingest_ctrl_err_short,
+    input logic                          ingest_ctrl_err_notlast,
+    input logic   [            5:0]      pend_count_q,
+    input logic   [            8:0]      bucket_q,
+    input logic   [           16:0]      outstanding_q,
+    input logic   [           16:0]      byte_limit_q,
+    input logic   [           16:0]      re_bytes_taken,
+    input logic   [            5:0]      re_bytes_q,
+    input logic   [            2:0]      col_count_q,
+    input logic   [            6:0]      stage_level,
+    input logic   [            1:0]      out_count_q
 );
 
   default clocking cb @(posedge clk);
@@ -69,7 +76,7 @@ module hsd_ingest_chk
 
   // Checked outside the disable so that reset itself is covered.
   input_not_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axis_tready);
 
   // ADMISSION
   pending_bound :
@@ -115,6 +122,26 @@ module hsd_ingest_chk
   missing_tlast_cover :
   cover property (ingest_ctrl_err_notlast);
 
+  // SKIP
+  // The armed descriptor must be the oldest pending one, or a skip could
+  // match it. This holds because a take reaches allocation control well
+  // before the next descriptor is armed.
+  armed_is_oldest :
+  assert property (armed |-> ctrl_ingest_pend_mask[0]
+                   && ctrl_ingest_pend_numbers[0] == alloc_num_q);
+
+  skip_takes_with_misorder :
+  assert property (skip_fire |=> ingest_ctrl_take && ingest_ctrl_err_misorder);
+
+  skip_holds_beat :
+  assert property (skip_fire |=> held_valid_q && erase_run && !armed);
+
+  skip_cover :
+  cover property (skip_fire);
+
+  skip_again_cover :
+  cover property (skip_fire && held_valid_q);
+
   // STAGING
   columns_bound :
   assert property (col_count_q <= 3'd4);
@@ -134,37 +161,44 @@ module hsd_ingest_chk
 endmodule
 
 bind hsd_ingest hsd_ingest_chk u_ingest_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .s_axis_tvalid          (s_axis_tvalid),
-    .s_axis_tready          (s_axis_tready),
-    .s_axis_tdata           (s_axis_tdata),
-    .s_axis_tuser           (s_axis_tuser),
-    .s_axis_tlast           (s_axis_tlast),
-    .ctrl_ingest_pend_valid (ctrl_ingest_pend_valid),
-    .ingest_ctrl_take       (ingest_ctrl_take),
-    .ingest_qr_valid        (ingest_qr_valid),
-    .qr_ingest_ready        (qr_ingest_ready),
-    .ingest_qr_group        (ingest_qr_group),
-    .ingest_rotate_valid    (ingest_rotate_valid),
-    .rotate_ingest_ready    (rotate_ingest_ready),
-    .ingest_rotate_re       (ingest_rotate_re),
-    .dispatch_ingest_taken  (dispatch_ingest_taken),
-    .egress_ingest_bytes    (egress_ingest_bytes),
-    .rx_fire                (rx_fire),
-    .erase_fire             (erase_fire),
-    .re_fire                (re_fire),
-    .grp_ok_q               (grp_ok_q),
-    .held_valid_q           (held_valid_q),
-    .ingest_ctrl_err_short  (ingest_ctrl_err_short),
-    .ingest_ctrl_err_notlast(ingest_ctrl_err_notlast),
-    .pend_count_q           (pend_count_q),
-    .bucket_q               (bucket_q),
-    .outstanding_q          (outstanding_q),
-    .byte_limit_q           (byte_limit_q),
-    .re_bytes_taken         (re_bytes_taken),
-    .re_bytes_q             (re_bytes_q),
-    .col_count_q            (col_count_q),
-    .stage_level            (stage_level),
-    .out_count_q            (out_count_q)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .s_axis_tvalid           (s_axis_tvalid),
+    .s_axis_tready           (s_axis_tready),
+    .s_axis_tdata            (s_axis_tdata),
+    .s_axis_tuser            (s_axis_tuser),
+    .s_axis_tlast            (s_axis_tlast),
+    .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
+    .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
+    .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+    .ingest_ctrl_take        (ingest_ctrl_take),
+    .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
+    .ingest_qr_valid         (ingest_qr_valid),
+    .qr_ingest_ready         (qr_ingest_ready),
+    .ingest_qr_group         (ingest_qr_group),
+    .ingest_rotate_valid     (ingest_rotate_valid),
+    .rotate_ingest_ready     (rotate_ingest_ready),
+    .ingest_rotate_re        (ingest_rotate_re),
+    .dispatch_ingest_taken   (dispatch_ingest_taken),
+    .egress_ingest_bytes     (egress_ingest_bytes),
+    .rx_fire                 (rx_fire),
+    .erase_fire              (erase_fire),
+    .re_fire                 (re_fire),
+    .grp_ok_q                (grp_ok_q),
+    .held_valid_q            (held_valid_q),
+    .armed                   (armed),
+    .alloc_num_q             (alloc_num_q),
+    .skip_fire               (skip_fire),
+    .erase_run               (erase_run),
+    .ingest_ctrl_err_short   (ingest_ctrl_err_short),
+    .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
+    .pend_count_q            (pend_count_q),
+    .bucket_q                (bucket_q),
+    .outstanding_q           (outstanding_q),
+    .byte_limit_q            (byte_limit_q),
+    .re_bytes_taken          (re_bytes_taken),
+    .re_bytes_q              (re_bytes_q),
+    .col_count_q             (col_count_q),
+    .stage_level             (stage_level),
+    .out_count_q             (out_count_q)
 );

@@ -539,3 +539,65 @@ async def reset_mid_traffic(dut):
     assert await apb.push(GOOD) == 0
     assert await apb.read(STATUS) == status(1, 1)
     assert int(dut.ctrl_ingest_pend_tag.value) == 0
+
+
+def pending_numbers(dut):
+    """Allocation numbers offered to ingest, oldest first, as far as the mask marks them."""
+    mask = int(dut.ctrl_ingest_pend_mask.value)
+    bits = str(dut.ctrl_ingest_pend_numbers.value)
+    assert len(bits) == 16 * 8
+    count = 0
+    while mask >> count & 1:
+        count += 1
+    assert mask == (1 << count) - 1, f"mask {mask:#x} is not a run from the oldest entry"
+    return [int(bits[len(bits) - 8 * (age + 1):len(bits) - 8 * age], 2) for age in range(count)]
+
+
+@cocotb.test()
+async def pending_numbers_by_age(dut):
+    apb = await start(dut)
+    random.seed(6)
+    assert pending_numbers(dut) == []
+    pending = []
+    held = 0
+    started = 0
+    # Pushes, takes and completions in random order walk the ring more than once
+    for _ in range(120):
+        action = random.choice(["push", "push", "take", "done"])
+        if action == "push" and held < 16:
+            number = random.getrandbits(8)
+            assert await apb.push(dict(GOOD, alloc_num=number)) == 0
+            pending.append(number)
+            held += 1
+        elif action == "take" and pending:
+            await pulse(dut, dut.ingest_ctrl_take)
+            pending.pop(0)
+        elif action == "done" and held > len(pending):
+            await pulse(dut, dut.egress_ctrl_alloc_done, tag=started % 16)
+            started += 1
+            held -= 1
+        await FallingEdge(dut.clk)
+        assert pending_numbers(dut) == pending, f"after {action}"
+        assert int(dut.ctrl_ingest_pend_valid.value) == int(bool(pending))
+    assert started > 16
+
+    # A full queue offers all sixteen numbers
+    while held < 16:
+        number = random.getrandbits(8)
+        assert await apb.push(dict(GOOD, alloc_num=number)) == 0
+        pending.append(number)
+        held += 1
+    while pending and len(pending) < 16 and held > len(pending):
+        await pulse(dut, dut.egress_ctrl_alloc_done, tag=started % 16)
+        started += 1
+        held -= 1
+        number = random.getrandbits(8)
+        assert await apb.push(dict(GOOD, alloc_num=number)) == 0
+        pending.append(number)
+        held += 1
+    await FallingEdge(dut.clk)
+    assert len(pending) == 16 and pending_numbers(dut) == pending
+
+    # Reset empties the list
+    await reset(dut)
+    assert pending_numbers(dut) == []

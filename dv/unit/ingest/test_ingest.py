@@ -12,6 +12,7 @@ import hsd_pack
 CLK_NS = 2.604
 KIND_RX = 4
 PENDING_MAX = 32
+QUEUE_DEPTH = 16
 PACE_BYTES = 256
 PACE_STEP = 16
 TIME_MASK = (1 << 24) - 1
@@ -62,6 +63,7 @@ class Model:
         self.shorts = 0
         self.notlasts = 0
         self.erased = 0
+        self.skips = 0
         self.caps = []
         self.bucket = PACE_BYTES
         self.pending = 0
@@ -138,8 +140,19 @@ class Model:
                 self.drops += 1
             self.erase_until(state["desc"]["num_sym"])
         if self.active is None:
-            if (first and pend and (user >> 8) & 0xFF == pend[0][1]["alloc_num"]
-                    and kind == 0 and sym == 0):
+            number = (user >> 8) & 0xFF
+            first_beat = first and kind == 0 and sym == 0
+            numbers = [desc["alloc_num"] for _, desc in pend]
+            if first_beat and number in numbers[1:] and numbers[0] != number:
+                # Every descriptor ahead of the oldest match is skipped, all REs erased
+                for _ in range(numbers.index(number)):
+                    tag, desc = pend.popleft()
+                    self.drops += 1
+                    self.skips += 1
+                    self.active = dict(tag=tag, desc=desc, mode="run", sym=0, sc=0, col=0, sub=0,
+                                       index=0, grp_ok=False, h=[0, 0, 0, 0])
+                    self.erase_until(desc["num_sym"])
+            if first_beat and pend and number == pend[0][1]["alloc_num"]:
                 tag, desc = pend.popleft()
                 self.active = dict(tag=tag, desc=desc, mode="run", sym=0, sc=0, col=0, sub=0,
                                    index=0, grp_ok=False, h=[0, 0, 0, 0])
@@ -203,6 +216,8 @@ class Bench:
         dut.ctrl_ingest_pend_valid.value = 0
         dut.ctrl_ingest_pend_desc.value = 0
         dut.ctrl_ingest_pend_tag.value = 0
+        dut.ctrl_ingest_pend_numbers.value = 0
+        dut.ctrl_ingest_pend_mask.value = 0
         dut.qr_ingest_ready.value = 0
         dut.rotate_ingest_ready.value = 0
         dut.dispatch_ingest_taken.value = 0
@@ -266,6 +281,10 @@ class Bench:
             if pend:
                 dut.ctrl_ingest_pend_tag.value = pend[0][0]
                 dut.ctrl_ingest_pend_desc.value = hsd_pack.pack("desc_t", pend[0][1])
+            assert len(pend) <= QUEUE_DEPTH
+            dut.ctrl_ingest_pend_numbers.value = sum(
+                desc["alloc_num"] << 8 * age for age, (_, desc) in enumerate(pend))
+            dut.ctrl_ingest_pend_mask.value = (1 << len(pend)) - 1
             qr_ready = random.random() < knobs["qr_ready"]
             rot_ready = random.random() < knobs["rot_ready"]
             dut.qr_ingest_ready.value = int(qr_ready)
@@ -808,3 +827,117 @@ async def reset_mid_allocation(dut):
     third = make_desc(layers=1, qm=2, group=12, num_prb=1, num_sym=1, alloc_num=3)
     await tb.run([third], alloc_stream(third))
     assert len(tb.res) == 12
+
+
+def check_skipped(tb, alloc, desc):
+    """A skipped allocation left every RE erased, in order, with none closing a group."""
+    tags = [record["tag"] for record in tb.res if record["tag"]["alloc"] == alloc]
+    count = 12 * desc["num_prb"] * desc["num_sym"]
+    assert len(tags) == count and all(tag["erased"] for tag in tags), f"allocation {alloc}"
+    assert not any(tag["last_in_group"] for tag in tags)
+    assert [tag["last_in_alloc"] for tag in tags] == [0] * (count - 1) + [1]
+
+
+@cocotb.test()
+async def skip_one(dut):
+    tb = await bench(dut, 22)
+    tb.knobs.update(valid=0.7, rot_ready=0.6, dispatch_delay=(1, 20))
+    lost = make_desc(layers=3, qm=4, group=6, num_prb=1, num_sym=2, cap=200, alloc_num=60)
+    kept = make_desc(layers=2, qm=6, group=4, num_prb=1, num_sym=2, cap=100, alloc_num=61)
+    after = make_desc(layers=1, qm=2, group=12, num_prb=1, num_sym=1, cap=50, alloc_num=62)
+    await tb.run([lost, kept, after], alloc_stream(kept) + alloc_stream(after))
+    tb.check_complete([lost, kept, after])
+    check_skipped(tb, 0, lost)
+    assert not erased_indices(tb, 1) and not erased_indices(tb, 2)
+    assert tb.drops == 1 and tb.model.skips == 1 and tb.takes == 3
+    # Only allocations that start broadcast their cap
+    assert tb.caps == [100, 50]
+    # The skipped REs leave first, then the matching allocation from its own first RE
+    assert [record["tag"]["alloc"] for record in tb.res] == [0] * 24 + [1] * 24 + [2] * 12
+    assert [record["tag"]["seq"] for record in tb.res] == list(range(60))
+
+
+@cocotb.test()
+async def skip_several(dut):
+    tb = await bench(dut, 23)
+    tb.knobs.update(valid=0.8, rot_ready=0.7, stall=0.1, dispatch_delay=(1, 30))
+    cut = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=70)
+    gone = [make_desc(layers=4, qm=8, group=12, num_prb=2, num_sym=1, cap=300, alloc_num=71),
+            make_desc(layers=1, qm=2, group=6, num_prb=1, num_sym=3, unlimited=1, alloc_num=72)]
+    kept = make_desc(layers=3, qm=6, group=6, num_prb=1, num_sym=1, alloc_num=73)
+    # The first allocation is cut inside symbol 0, and its flagged successor is lost with
+    # the one after it, so the next flagged beat closes one allocation and skips two
+    first = alloc_stream(cut)
+    del first[find(first, KIND_RX, 0, 7):]
+    descs = [cut] + gone + [kept]
+    await tb.run(descs, first + alloc_stream(kept))
+    tb.check_complete(descs)
+    assert erased_indices(tb, 0) == list(range(7, 24))
+    check_skipped(tb, 1, gone[0])
+    check_skipped(tb, 2, gone[1])
+    assert not erased_indices(tb, 3)
+    assert tb.drops == 3 and tb.model.skips == 2 and tb.takes == 4
+    assert tb.caps == [cut["cap"], kept["cap"]]
+
+    # With two pending descriptors of one number, the older one is matched
+    twins = [make_desc(num_prb=1, num_sym=1, alloc_num=80),
+             make_desc(layers=2, num_prb=1, num_sym=1, alloc_num=81),
+             make_desc(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=82),
+             make_desc(layers=3, num_prb=1, num_sym=1, alloc_num=81)]
+    start = len(tb.res)
+    await tb.run(twins, alloc_stream(twins[1]) + alloc_stream(twins[2])
+                 + alloc_stream(twins[3]), first_tag=4)
+    tags = [record["tag"] for record in tb.res[start:]]
+    assert [tag["alloc"] for tag in tags] == [4] * 12 + [5] * 12 + [6] * 12 + [7] * 12
+    assert [tag["erased"] for tag in tags] == [1] * 12 + [0] * 36
+    assert tb.model.skips == 3
+
+
+@cocotb.test()
+async def skip_no_match(dut):
+    tb = await bench(dut, 24)
+    descs = [make_desc(num_prb=1, num_sym=1, alloc_num=number) for number in (90, 91, 92)]
+    stray = alloc_stream(make_desc(layers=2, num_prb=1, num_sym=1, alloc_num=93))
+    # The stray allocation is dropped beat by beat, the pending ones run in order
+    await tb.run(descs, stray + [item for desc in descs for item in alloc_stream(desc)])
+    tb.check_complete(descs)
+    assert not tb.model.erased and tb.model.skips == 0
+    assert tb.drops == len(stray) and tb.takes == 3
+
+
+@cocotb.test()
+async def skip_not_needed(dut):
+    tb = await bench(dut, 25)
+    tb.knobs.update(valid=0.7, qr_ready=0.5)
+    # The oldest descriptor matches even though a younger one has its number too
+    descs = [make_desc(layers=2, num_prb=1, num_sym=2, alloc_num=100),
+             make_desc(layers=4, num_prb=1, num_sym=1, alloc_num=101),
+             make_desc(layers=1, num_prb=2, num_sym=1, alloc_num=100)]
+    await tb.run(descs, [item for desc in descs for item in alloc_stream(desc)])
+    tb.check_complete(descs)
+    assert not tb.model.erased and tb.drops == 0 and tb.takes == 3
+    assert [record["tag"]["alloc"] for record in tb.res] == [0] * 24 + [1] * 12 + [2] * 24
+
+
+@cocotb.test()
+async def reset_while_skipping(dut):
+    tb = await bench(dut, 26)
+    # One skip of 432 REs paced at 2 bytes each, so the reset lands inside its erasure
+    lost = make_desc(layers=1, qm=2, group=12, num_prb=12, num_sym=3, alloc_num=110)
+    kept = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=1, alloc_num=111)
+    rest = await tb.run([lost, kept], alloc_stream(kept), stop_after=tb.cycle + 80)
+    assert tb.res, "no erased RE left before the reset"
+    assert len(tb.model.res) == 12 * 12 * 3 and tb.model.skips == 1
+    assert len(tb.res) < len(tb.model.res)
+    for index, record in enumerate(tb.res):
+        assert record["tag"]["erased"] and record["tag"]["alloc"] == 0
+        assert record["tag"]["index"] == index and record["tag"]["seq"] == index
+    assert tb.drops == 1 and tb.takes == 1
+    await tb.reset(cycles=2)
+    # The held beat and the erasure are gone; the rest of the stream is dropped until
+    # a new descriptor's first beat
+    fresh = make_desc(layers=3, qm=6, group=6, num_prb=1, num_sym=1, alloc_num=111)
+    await tb.run([fresh], list(rest) + alloc_stream(fresh))
+    tb.check_complete([fresh])
+    assert tb.drops == len(rest) and not tb.model.erased
+    assert tb.res[0]["tag"]["seq"] == 0 and tb.res[0]["tag"]["cfg"]["layers"] == 3
