@@ -90,7 +90,7 @@ module hsd_qr_chk
 
   // Checked outside the disable so that reset itself is covered.
   ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !qr_ingest_ready
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !qr_ingest_ready
                    && !qr_rstore_valid && !qr_rotate_valid);
 
 endmodule

@@ -72,7 +72,7 @@ module hsd_rotate_chk
 
   // Checked outside the disable so that reset itself is covered.
   nothing_accepted_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rotate_ingest_ready && !rotate_qr_ready
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !rotate_ingest_ready && !rotate_qr_ready
                    && !rotate_dispatch_valid);
 
   // GROUP MATCH

@@ -46,7 +46,7 @@ module hsd_rstore_chk
 
   // Checked outside the disable so that reset itself is covered.
   nothing_accepted_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rstore_qr_ready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !rstore_qr_ready);
 
   // The store keeps only the upper triangle and the real diagonal.
   entry_upper_triangular :

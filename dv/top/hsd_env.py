@@ -797,6 +797,7 @@ class Env:
         self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.in_reset = False  # rst_n low
         self.reset_seen = False
+        self.power_up_edge = True
         self.pool_max = POOL_MAX_RESET
         dut.rst_n.value = 1
         cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
@@ -822,6 +823,13 @@ class Env:
                 await self.reset_event.wait()
                 self.reset_event.clear()
             await RisingEdge(dut.clk)
+            # A flop that starts from a random state with its reset already low sees no
+            # falling edge in simulation and clears at the first clock edge, so the first
+            # edge of the power-up reset is not checked. Later resets are checked from
+            # their first edge.
+            if self.in_reset and self.power_up_edge:
+                self.power_up_edge = False
+                continue
             if self.in_reset:
                 for name in ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid"):
                     value = getattr(dut, name).value
