@@ -15,6 +15,7 @@ hsd_rotate.sv
 hsd_rstore.sv
 hsd_dispatch.sv
 hsd_engine_dim.sv
+hsd_engine_square.sv
 hsd_engine_enum.sv
 hsd_leaf.sv
 hsd_engine.sv

@@ -10,7 +10,8 @@ module hsd_engine
     localparam int unsigned CTX_W = 2,
     localparam int unsigned LEVEL_W = 2,
     localparam int unsigned LEVEL_BITS = 8,
-    localparam int unsigned ODD_MULTS = 7  // r times 3, 5, ..., 15
+    localparam int unsigned ODD_MULTS = 7,  // r times 3, 5, ..., 15
+    localparam int unsigned TERMS = MAX_LAYERS - 1  // interference terms of one row
 ) (
     input  logic      clk,
     input  logic      rst_n,
@@ -199,6 +200,8 @@ module hsd_engine
   /* verilator lint_on UNUSEDSIGNAL */
   budget_t load_cap;
   time_t load_finish_by;
+  logic [MAX_LAYERS-1:0][AMP_INDEX_W-1:0] load_path_i, load_path_q;
+  logic [MAX_LAYERS-1:0][ODD_MULTS-1:0][MULT_W-1:0] load_odd_mult;
 
   always_comb begin
     load_ctx = '0;
@@ -211,6 +214,18 @@ module hsd_engine
   assign engine_dispatch_ready = |free;
   assign load_take = dispatch_engine_load_valid && engine_dispatch_ready;
   assign load_cfg = dispatch_engine_load.rot.tag.cfg;
+
+  always_comb begin
+    for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+      logic [MULT_W-1:0] r;
+      r = MULT_W'(dispatch_engine_load.rent.r[k][k].re);
+      for (int m = 1; m <= int'(ODD_MULTS); m++) begin
+        load_odd_mult[k][m-1] = r * MULT_W'(2 * m + 1);
+      end
+      load_path_i[k] = index_of_amp(dispatch_engine_load.rot.babai[k].i, load_cfg.qm);
+      load_path_q[k] = index_of_amp(dispatch_engine_load.rot.babai[k].q, load_cfg.qm);
+    end
+  end
 
   // A broadcast in the load cycle applies to the new RE too
   always_comb begin
@@ -229,8 +244,14 @@ module hsd_engine
   ctx_re_t re1;
   re_cfg_t cfg1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0] level1;
+  logic [LEVEL_W-1:0] level1, row1;
   logic run1, init1, finish1, cut1, turn1, flush1, job1, pass1;
+  yh_cplx_t row_yh1;
+  r_cplx_t [TERMS-1:0] term_r1;
+  amp_t [TERMS-1:0] term_t1, term_u1;
+  e_cplx_t job_center1;
+  r_part_t job_diag1;
+  logic [ODD_MULTS-1:0][MULT_W-1:0] job_odd_mult1;
   logic late1;
   level_bits_t valid_bits1, relevant1, below1;
   e_cplx_t center1;
@@ -268,35 +289,25 @@ module hsd_engine
   // e of level k-1 with the pending symbol at level k
   always_comb begin
     logic signed [31:0] sum_re, sum_im;
-    logic [LEVEL_W-1:0] row;
-    row = (level1 == '0) ? '0 : level1 - 1'b1;
-    sum_re = 32'(re1.yh[row].re);
-    sum_im = 32'(re1.yh[row].im);
-    for (int j = 1; j < int'(MAX_LAYERS); j++) begin
-      amp_t t, u;
-      r_cplx_t r;
-      if (j == int'(level1)) begin
-        t = amp_of_index(pend_i_q[ctx1], cfg1.qm);
-        u = amp_of_index(pend_q_q[ctx1], cfg1.qm);
-      end else begin
-        t = amp_of_index(path_i_q[ctx1][j], cfg1.qm);
-        u = amp_of_index(path_q_q[ctx1][j], cfg1.qm);
-      end
-      r = re1.r[row][j];
-      if (j >= int'(level1) && j < int'(cfg1.layers)) begin
-        sum_re = sum_re - 32'(r.re) * 32'(t) + 32'(r.im) * 32'(u);
-        sum_im = sum_im - 32'(r.re) * 32'(u) - 32'(r.im) * 32'(t);
-      end
+    sum_re = 32'(row_yh1.re);
+    sum_im = 32'(row_yh1.im);
+    for (int j = 0; j < int'(TERMS); j++) begin
+      sum_re = sum_re - 32'(term_r1[j].re) * 32'(term_t1[j]) + 32'(term_r1[j].im) * 32'(term_u1[j]);
+      sum_im = sum_im - 32'(term_r1[j].re) * 32'(term_u1[j]) - 32'(term_r1[j].im) * 32'(term_t1[j]);
     end
     center1.re = e_part_t'(sum_re);
     center1.im = e_part_t'(sum_im);
   end
+
+  assign row1 = (level1 == '0) ? '0 : level1 - 1'b1;
 
   // Stage 1 to 2
   logic turn2, init2, cut2, pass2;
   logic [CTX_W-1:0] ctx2;
   logic [LEVEL_W-1:0] level2;
   e_cplx_t center2;
+  r_part_t row_diag2;
+  logic [ODD_MULTS-1:0][MULT_W-1:0] row_odd_mult2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,9 +326,11 @@ module hsd_engine
       ctx2 <= ctx1;
     end
     if (turn1) begin
-      level2  <= level1;
-      pass2   <= pass1;
+      level2 <= level1;
+      pass2 <= pass1;
       center2 <= center1;
+      row_diag2 <= re1.r[row1][row1].re;
+      row_odd_mult2 <= odd_mult_q[ctx1][row1];
     end
   end
 
@@ -341,10 +354,8 @@ module hsd_engine
       .engine_enum_level_s1(job_level1),
       .engine_enum_col_s1(job_col_q[ctx1]),
       .engine_enum_qm_s1(cfg1.qm),
-      .engine_enum_center_s1(center_q[ctx1][job_level1]),
-      .engine_enum_mult_s1(mult_list(
-          re1.r[job_level1][job_level1].re, odd_mult_q[ctx1][job_level1]
-      )),
+      .engine_enum_center_s1(job_center1),
+      .engine_enum_mult_s1(mult_list(job_diag1, job_odd_mult1)),
       .enum_leaf_valid_s3(enum_leaf_valid_s3),
       .enum_leaf_dist_i_s3(enum_leaf_dist_i_s3),
       .enum_leaf_dist_q_s3(enum_leaf_dist_q_s3),
@@ -362,7 +373,6 @@ module hsd_engine
   ctx_re_t re2;
   re_cfg_t cfg2;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0] row2;
   logic [SIDE_MAX-1:0][DIFF_W-1:0] amp_diff_i2, amp_diff_q2;
   // The node lane needs only the slice, the job lane also the zigzag signs.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -373,12 +383,11 @@ module hsd_engine
 
   assign re2 = re_q[ctx2];
   assign cfg2 = re2.tag.cfg;
-  assign row2 = (level2 == '0) ? '0 : level2 - 1'b1;
   assign up_level2 = (level2 == LEVEL_W'(MAX_LAYERS - 1)) ? '0 : level2 + 1'b1;
 
   hsd_engine_dim u_dim_i (
       .x           (center2.re),
-      .mult        (mult_list(re2.r[row2][row2].re, odd_mult_q[ctx2][row2])),
+      .mult        (mult_list(row_diag2, row_odd_mult2)),
       .qm          (cfg2.qm),
       .dim_amp_diff(amp_diff_i2),
       .dim_above   (above_i2),
@@ -387,7 +396,7 @@ module hsd_engine
 
   hsd_engine_dim u_dim_q (
       .x           (center2.im),
-      .mult        (mult_list(re2.r[row2][row2].re, odd_mult_q[ctx2][row2])),
+      .mult        (mult_list(row_diag2, row_odd_mult2)),
       .qm          (cfg2.qm),
       .dim_amp_diff(amp_diff_q2),
       .dim_above   (above_q2),
@@ -451,8 +460,16 @@ module hsd_engine
   dist_t dist_i3, dist_q3;
 
   assign re3 = re_q[ctx3];
-  assign dist_i3 = square_dist(diff_i3);
-  assign dist_q3 = square_dist(diff_q3);
+
+  hsd_engine_square u_square_i (
+      .offset(diff_i3),
+      .metric(dist_i3)
+  );
+
+  hsd_engine_square u_square_q (
+      .offset(diff_q3),
+      .metric(dist_q3)
+  );
 
   // Stage 3 to 4
   logic turn4, init4, cut4, pass4;
@@ -558,6 +575,105 @@ module hsd_engine
   assign limit_hit4 = nodes_next4 == limit4;
   assign finish4 = turn4 && (exhausted4 || limit_hit4);
   assign child_ped4 = add3_sat(pend_ped_q[ctx4], dist_i4, dist_q4);
+
+  // NEXT TURN OPERANDS
+  // Stage 4 always holds the context that reaches stage 1 in the next cycle,
+  // so that turn's operands are picked from the state as stage 4 or a load
+  // writes it. This keeps the context select out of the stage-1 products.
+  logic [CTX_W-1:0] ctx0;
+  logic load0, busy0;
+  logic [LEVEL_W-1:0] level0, job_level0, row0;
+  logic [MAX_LAYERS-1:0][AMP_INDEX_W-1:0] path_i0, path_q0;
+  logic [AMP_INDEX_W-1:0] pend_i0, pend_q0;
+  e_cplx_t [MAX_LAYERS-1:0] center_list0;
+  r_mat_t r0;
+  yh_cplx_t [MAX_LAYERS-1:0] yh0;
+  logic [MAX_LAYERS-1:0][ODD_MULTS-1:0][MULT_W-1:0] odd_mult0;
+  logic [3:0] qm0;
+  logic [2:0] layers0;
+  r_cplx_t [TERMS-1:0] term_r0;
+  amp_t [TERMS-1:0] term_t0, term_u0;
+
+  assign ctx0  = slot_q + 1'b1;
+  assign load0 = load_take && load_ctx == ctx0;
+  assign busy0 = load0 || mode_q[ctx0] == CTX_INIT || mode_q[ctx0] == CTX_RUN;
+
+  always_comb begin
+    level0 = level_q[ctx0];
+    job_level0 = job_level_q[ctx0];
+    path_i0 = path_i_q[ctx0];
+    path_q0 = path_q_q[ctx0];
+    pend_i0 = pend_i_q[ctx0];
+    pend_q0 = pend_q_q[ctx0];
+    center_list0 = center_q[ctx0];
+    r0 = re_q[ctx0].r;
+    yh0 = re_q[ctx0].yh;
+    odd_mult0 = odd_mult_q[ctx0];
+    qm0 = re_q[ctx0].tag.cfg.qm;
+    layers0 = re_q[ctx0].tag.cfg.layers;
+    if (load0) begin
+      level0 = '0;
+      job_level0 = LEVEL_W'(load_cfg.layers - 3'd1);
+      path_i0 = load_path_i;
+      path_q0 = load_path_q;
+      pend_i0 = load_path_i[0];
+      pend_q0 = load_path_q[0];
+      center_list0 = dispatch_engine_load.rot.e;
+      r0 = dispatch_engine_load.rent.r;
+      yh0 = dispatch_engine_load.rot.yh;
+      odd_mult0 = load_odd_mult;
+      qm0 = load_cfg.qm;
+      layers0 = load_cfg.layers;
+    end
+    if (init4) begin
+      job_level0 = job_level_q[ctx0] - 1'b1;
+    end
+    if (turn4) begin
+      if (descend4) begin
+        level0 = level4 - 1'b1;
+        job_level0 = level4 - 1'b1;
+        path_i0[level4] = pend_i_q[ctx0];
+        path_q0[level4] = pend_q_q[ctx0];
+        center_list0[level4-1'b1] = center4;
+        pend_i0 = slice_i4;
+        pend_q0 = slice_q4;
+      end else begin
+        level0 = level4 + 1'b1;
+        job_level0 = level4 + 1'b1;
+        pend_i0 = up_i4;
+        pend_q0 = up_q4;
+      end
+    end
+  end
+
+  // Terms outside the row's span get zero amplitudes
+  always_comb begin
+    row0 = (level0 == '0) ? '0 : level0 - 1'b1;
+    for (int j = 1; j < int'(MAX_LAYERS); j++) begin
+      logic [AMP_INDEX_W-1:0] index_i, index_q;
+      index_i = (j == int'(level0)) ? pend_i0 : path_i0[j];
+      index_q = (j == int'(level0)) ? pend_q0 : path_q0[j];
+      term_r0[j-1] = r0[row0][j];
+      term_t0[j-1] = '0;
+      term_u0[j-1] = '0;
+      if (j >= int'(level0) && j < int'(layers0)) begin
+        term_t0[j-1] = amp_of_index(index_i, qm0);
+        term_u0[j-1] = amp_of_index(index_q, qm0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy0) begin
+      row_yh1 <= yh0[row0];
+      term_r1 <= term_r0;
+      term_t1 <= term_t0;
+      term_u1 <= term_u0;
+      job_center1 <= center_list0[job_level0];
+      job_diag1 <= r0[job_level0][job_level0].re;
+      job_odd_mult1 <= odd_mult0[job_level0];
+    end
+  end
 
   // TOP-UP REQUEST
   // A context asks when its own budget is spent down to TOPUP_AHEAD nodes. A
@@ -729,28 +845,16 @@ module hsd_engine
         re_q[c].lsh <= dispatch_engine_load.rot.lsh;
         re_q[c].rclip <= dispatch_engine_load.rot.rclip;
         re_q[c].grant <= dispatch_engine_load.grant;
+        odd_mult_q[c] <= load_odd_mult;
+        path_i_q[c] <= load_path_i;
+        path_q_q[c] <= load_path_q;
         for (int k = 0; k < int'(MAX_LAYERS); k++) begin
-          logic [MULT_W-1:0] r;
-          r = MULT_W'(dispatch_engine_load.rent.r[k][k].re);
-          for (int m = 1; m <= int'(ODD_MULTS); m++) begin
-            odd_mult_q[c][k][m-1] <= r * MULT_W'(2 * m + 1);
-          end
-          path_i_q[c][k] <= index_of_amp(dispatch_engine_load.rot.babai[k].i, load_cfg.qm);
-          path_q_q[c][k] <= index_of_amp(dispatch_engine_load.rot.babai[k].q, load_cfg.qm);
           path_ped_q[c][k] <= dispatch_engine_load.rot.ped[k];
           center_q[c][k] <= dispatch_engine_load.rot.e[k];
-          path_bits_q[c][k] <= symbol_bits(
-              index_of_amp(
-                  dispatch_engine_load.rot.babai[k].i, load_cfg.qm
-              ),
-              index_of_amp(
-                  dispatch_engine_load.rot.babai[k].q, load_cfg.qm
-              ),
-              load_cfg.qm
-          );
+          path_bits_q[c][k] <= symbol_bits(load_path_i[k], load_path_q[k], load_cfg.qm);
         end
-        pend_i_q[c] <= index_of_amp(dispatch_engine_load.rot.babai[0].i, load_cfg.qm);
-        pend_q_q[c] <= index_of_amp(dispatch_engine_load.rot.babai[0].q, load_cfg.qm);
+        pend_i_q[c] <= load_path_i[0];
+        pend_q_q[c] <= load_path_q[0];
         pend_ped_q[c] <= dispatch_engine_load.rot.ped[0];
         ml_dist_q[c] <= DMAX;
         ml_radius_q[c] <= DMAX;

@@ -142,11 +142,30 @@ module hsd_engine_enum
     end
   end
 
+  // Advance operands: the level's lists, read here because the select is wide
+  dist_list_t level_az_s1, level_bz_s1;
+  count_list_t level_count_s1;
+
+  always_comb begin
+    level_az_s1 = '0;
+    level_bz_s1 = '0;
+    level_count_s1 = '0;
+    for (int l = 0; l < int'(ENUM_LEVELS); l++) begin
+      if (level_onehot_s1[l]) begin
+        level_az_s1 |= az_q[engine_enum_ctx_s1][l];
+        level_bz_s1 |= bz_q[engine_enum_ctx_s1][l];
+        level_count_s1 |= count_q[engine_enum_ctx_s1][l];
+      end
+    end
+    level_count_s1[engine_enum_col_s1] = level_count_s1[engine_enum_col_s1] + 1'b1;
+  end
+
   logic valid_s2, setup_s2;
   logic [CTX_W-1:0] ctx_s2;
   logic [LEVEL_W-1:0] level_s2;
   logic [3:0] qm_s2;
-  logic [SIDE_MAX-1:0][DIFF_W-1:0] diff_i_s2, diff_q_s2;
+  dist_list_t word_i_s2, word_q_s2;  // offsets of a setup, level distances of an advance
+  count_list_t count_s2;
   logic [SPAN-1:0] above_i_s2, above_q_s2;
   logic [AMP_INDEX_W-1:0] slice_i_s2, slice_q_s2;
 
@@ -165,9 +184,16 @@ module hsd_engine_enum
       level_s2 <= engine_enum_level_s1;
       qm_s2 <= engine_enum_qm_s1;
     end
+    if (engine_enum_valid_s1) begin
+      for (int a = 0; a < int'(SIDE_MAX); a++) begin
+        word_i_s2[a] <= engine_enum_setup_s1 ? D_W'(diff_i_s1[a]) : level_az_s1[a];
+        word_q_s2[a] <= engine_enum_setup_s1 ? D_W'(diff_q_s1[a]) : level_bz_s1[a];
+      end
+    end
+    if (engine_enum_valid_s1 && !engine_enum_setup_s1) begin
+      count_s2 <= level_count_s1;
+    end
     if (engine_enum_valid_s1 && engine_enum_setup_s1) begin
-      diff_i_s2  <= diff_i_s1;
-      diff_q_s2  <= diff_q_s1;
       above_i_s2 <= above_i_s1;
       above_q_s2 <= above_q_s1;
       slice_i_s2 <= slice_i_s1;
@@ -195,28 +221,22 @@ module hsd_engine_enum
   dist_list_t head_s2;
   logic [SIDE_MAX-1:0] head_valid_s2;
   int unsigned top_s2;
-  dist_list_t level_az_s2, level_bz_s2;
-  count_list_t level_count_s2;
 
   assign top_s2 = side_top(qm_s2);
-  always_comb begin
-    level_az_s2 = '0;
-    level_bz_s2 = '0;
-    level_count_s2 = '0;
-    for (int l = 0; l < int'(ENUM_LEVELS); l++) begin
-      if (level_select(level_s2) [l]) begin
-        level_az_s2 |= az_q[ctx_s2][l];
-        level_bz_s2 |= bz_q[ctx_s2][l];
-        level_count_s2 |= count_q[ctx_s2][l];
-      end
-    end
+
+  for (genvar a = 0; a < SIDE_MAX; a++) begin : g_square
+    hsd_engine_square u_square_i (
+        .offset(word_i_s2[a][DIFF_W-1:0]),
+        .metric(dist_i_s2[a])
+    );
+
+    hsd_engine_square u_square_q (
+        .offset(word_q_s2[a][DIFF_W-1:0]),
+        .metric(dist_q_s2[a])
+    );
   end
 
   always_comb begin
-    for (int a = 0; a < int'(SIDE_MAX); a++) begin
-      dist_i_s2[a] = square_dist(diff_i_s2[a]);
-      dist_q_s2[a] = square_dist(diff_q_s2[a]);
-    end
     pos_i_s2 = zigzag_pos(slice_i_s2, above_i_s2, top_s2);
     pos_q_s2 = zigzag_pos(slice_q_s2, above_q_s2, top_s2);
   end
@@ -225,39 +245,15 @@ module hsd_engine_enum
   always_comb begin
     for (int i = 0; i < int'(SIDE_MAX); i++) begin
       logic [COUNT_W-1:0] row;
-      row = level_count_s2[i];
+      row = count_s2[i];
       head_valid_s2[i] = i <= int'(top_s2) && row <= COUNT_W'(top_s2);
-      head_s2[i] = add_sat(level_az_s2[i], level_bz_s2[row[AMP_INDEX_W-1:0]]);
+      head_s2[i] = add_sat(word_i_s2[i], word_q_s2[row[AMP_INDEX_W-1:0]]);
     end
   end
 
-  // First two rounds of the column minimum, ties to the lower column
-  dist_t [3:0] best_s2;
-  logic [3:0] best_valid_s2;
-  logic [3:0][AMP_INDEX_W-1:0] best_col_s2;
-
-  always_comb begin
-    for (int g = 0; g < 4; g++) begin
-      logic [1:0] low, high, pick;
-      low = (head_valid_s2[4*g] && (!head_valid_s2[4*g+1] || head_s2[4*g] <= head_s2[4*g+1]))
-          ? 2'd0 : 2'd1;
-      high = (head_valid_s2[4*g+2] && (!head_valid_s2[4*g+3] || head_s2[4*g+2] <= head_s2[4*g+3]))
-          ? 2'd2 : 2'd3;
-      pick = (head_valid_s2[4*g+int'(low)] && (!head_valid_s2[4*g+int'(high)]
-          || head_s2[4*g+int'(low)] <= head_s2[4*g+int'(high)])) ? low : high;
-      best_s2[g] = head_s2[4*g+int'(pick)];
-      best_valid_s2[g] = head_valid_s2[4*g+int'(pick)];
-      best_col_s2[g] = AMP_INDEX_W'(4 * g) + AMP_INDEX_W'(pick);
-    end
-  end
-
-  dist_list_t dist_i_s3, dist_q_s3;
-  index_list_t pos_i_s3, pos_q_s3;
-  int unsigned top_s3;
-  logic [3:0] qm_s3;
-  dist_t [3:0] best_s3;
-  logic [3:0] best_valid_s3;
-  logic [3:0][AMP_INDEX_W-1:0] best_col_s3;
+  dist_list_t dist_i_s3, dist_q_s3;  // dist_i_s3 holds the heads of an advance
+  logic [SIDE_MAX-1:0] head_valid_s3;
+  logic [SIDE_MAX-1:0][AMP_INDEX_W:0] place_i_s3, place_q_s3;  // zigzag position, MSB off the grid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,24 +266,44 @@ module hsd_engine_enum
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       setup_s3 <= setup_s2;
-      ctx_s3 <= ctx_s2;
+      ctx_s3   <= ctx_s2;
       level_s3 <= level_s2;
-      qm_s3 <= qm_s2;
+    end
+    if (valid_s2) begin
+      dist_i_s3 <= setup_s2 ? dist_i_s2 : head_s2;
     end
     if (valid_s2 && setup_s2) begin
-      dist_i_s3 <= dist_i_s2;
       dist_q_s3 <= dist_q_s2;
-      pos_i_s3  <= pos_i_s2;
-      pos_q_s3  <= pos_q_s2;
+      for (int a = 0; a < int'(SIDE_MAX); a++) begin
+        place_i_s3[a] <= {a > int'(top_s2), pos_i_s2[a]};
+        place_q_s3[a] <= {a > int'(top_s2), pos_q_s2[a]};
+      end
     end
     if (valid_s2 && !setup_s2) begin
-      best_s3 <= best_s2;
-      best_valid_s3 <= best_valid_s2;
-      best_col_s3 <= best_col_s2;
+      head_valid_s3 <= head_valid_s2;
     end
   end
 
-  assign top_s3 = side_top(qm_s3);
+
+  // First two rounds of the column minimum, ties to the lower column
+  dist_t [3:0] best_s3;
+  logic [3:0] best_valid_s3;
+  logic [3:0][AMP_INDEX_W-1:0] best_col_s3;
+
+  always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      logic [1:0] low, high, pick;
+      low = (head_valid_s3[4*g] && (!head_valid_s3[4*g+1] || dist_i_s3[4*g] <= dist_i_s3[4*g+1]))
+          ? 2'd0 : 2'd1;
+      high = (head_valid_s3[4*g+2]
+          && (!head_valid_s3[4*g+3] || dist_i_s3[4*g+2] <= dist_i_s3[4*g+3])) ? 2'd2 : 2'd3;
+      pick = (head_valid_s3[4*g+int'(low)] && (!head_valid_s3[4*g+int'(high)]
+          || dist_i_s3[4*g+int'(low)] <= dist_i_s3[4*g+int'(high)])) ? low : high;
+      best_s3[g] = dist_i_s3[4*g+int'(pick)];
+      best_valid_s3[g] = head_valid_s3[4*g+int'(pick)];
+      best_col_s3[g] = AMP_INDEX_W'(4 * g) + AMP_INDEX_W'(pick);
+    end
+  end
 
   // STAGE 3
   index_list_t zi_s3, zq_s3;
@@ -302,11 +318,11 @@ module hsd_engine_enum
       az_s3[p] = '0;
       bz_s3[p] = '0;
       for (int a = 0; a < int'(SIDE_MAX); a++) begin
-        if (a <= int'(top_s3) && pos_i_s3[a] == AMP_INDEX_W'(p)) begin
+        if (place_i_s3[a] == (AMP_INDEX_W + 1)'(p)) begin
           zi_s3[p] |= AMP_INDEX_W'(a);
           az_s3[p] |= dist_i_s3[a];
         end
-        if (a <= int'(top_s3) && pos_q_s3[a] == AMP_INDEX_W'(p)) begin
+        if (place_q_s3[a] == (AMP_INDEX_W + 1)'(p)) begin
           zq_s3[p] |= AMP_INDEX_W'(a);
           bz_s3[p] |= dist_q_s3[a];
         end
@@ -335,6 +351,7 @@ module hsd_engine_enum
   logic valid_s4, setup_s4;
   logic [  CTX_W-1:0] ctx_s4;
   logic [LEVEL_W-1:0] level_s4;
+  dist_t first_az_s4, second_az_s4, first_bz_s4, second_bz_s4;
   dist_t first_head_s4, second_head_s4;
   logic [AMP_INDEX_W-1:0] first_i_s4, first_q_s4, second_i_s4, second_q_s4;
   dist_t [3:0] best_s4;
@@ -356,12 +373,14 @@ module hsd_engine_enum
       level_s4 <= level_s3;
     end
     if (setup_write_s3) begin
-      first_head_s4 <= add_sat(az_s3[0], bz_s3[1]);
-      second_head_s4 <= add_sat(az_s3[1], bz_s3[0]);
-      first_i_s4 <= zi_s3[0];
-      first_q_s4 <= zq_s3[1];
-      second_i_s4 <= zi_s3[1];
-      second_q_s4 <= zq_s3[0];
+      first_az_s4  <= az_s3[0];
+      second_az_s4 <= az_s3[1];
+      first_bz_s4  <= bz_s3[0];
+      second_bz_s4 <= bz_s3[1];
+      first_i_s4   <= zi_s3[0];
+      first_q_s4   <= zq_s3[1];
+      second_i_s4  <= zi_s3[1];
+      second_q_s4  <= zq_s3[0];
     end
     if (valid_s3 && !setup_s3) begin
       best_s4 <= best_s3;
@@ -371,6 +390,9 @@ module hsd_engine_enum
   end
 
   // STAGE 4
+  assign first_head_s4  = add_sat(first_az_s4, second_bz_s4);
+  assign second_head_s4 = add_sat(second_az_s4, first_bz_s4);
+
   logic  next_valid_s4;
   dist_t next_inc_s4;
   logic [AMP_INDEX_W-1:0] next_col_s4, next_i_s4, next_q_s4;

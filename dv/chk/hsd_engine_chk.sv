@@ -18,7 +18,16 @@ module hsd_engine_chk
     input topup_t                       engine_dispatch_topup_need,
     input logic                         dispatch_engine_topup_valid,
     input topup_t                       dispatch_engine_topup_nodes,
-    input logic      [        1:0]      topup_ctx_q
+    input logic      [        1:0]      topup_ctx_q,
+    input logic      [        1:0]      slot_q,
+    input logic                         stage4_valid,
+    input logic      [        1:0]      ctx4,
+    input logic                         job1,
+    input e_cplx_t                      job_center1,
+    input e_cplx_t                      job_center_state,
+    input logic                         turn1,
+    input yh_cplx_t                     row_yh1,
+    input yh_cplx_t                     row_yh_state
 );
 
   localparam logic [1:0] MODE_FREE = 2'd0;
@@ -101,6 +110,18 @@ module hsd_engine_chk
       engine_dispatch_topup_need
   ));
 
+  // ROTATION
+  // The operands of a stage-1 turn are picked a cycle early from the
+  // context in stage 4, which is correct only under the strict rotation.
+  stage4_next_in_turn :
+  assert property (stage4_valid |-> ctx4 == slot_q + 2'd1);
+
+  job_center_current :
+  assert property (job1 |-> job_center1 == job_center_state);
+
+  row_yh_current :
+  assert property (turn1 |-> row_yh1 == row_yh_state);
+
   // OCCUPANCY
   // Every accepted RE is either in a context or in the completion register
   // until the LLR unit takes it.
@@ -152,5 +173,14 @@ bind hsd_engine hsd_engine_chk u_chk (
     .engine_dispatch_topup_need(engine_dispatch_topup_need),
     .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
     .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
-    .topup_ctx_q(topup_ctx_q)
+    .topup_ctx_q(topup_ctx_q),
+    .slot_q(slot_q),
+    .stage4_valid(turn4 || init4 || cut4),
+    .ctx4(ctx4),
+    .job1(job1),
+    .job_center1(job_center1),
+    .job_center_state(center_q[slot_q][job_level_q[slot_q]]),
+    .turn1(turn1),
+    .row_yh1(row_yh1),
+    .row_yh_state(re_q[slot_q].yh[row1])
 );
