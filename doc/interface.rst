@@ -80,8 +80,10 @@ another number is compared with the numbers of the other pending
 descriptors, oldest first. When one matches, every descriptor ahead of it is
 skipped: each of their REs leaves erased, in order, MISORDER is set once for
 each skipped allocation, and the flagged beat starts the matching
-allocation. When none matches, the beat sets MISORDER and is dropped with
-what follows it until the next flagged beat. This keeps a lost or surplus
+allocation. Only a flagged beat that is channel column 0 of symbol 0 can
+start or skip. A skipped allocation broadcasts no cap. When none matches,
+the beat sets MISORDER and is dropped with what follows it until the next
+flagged beat. This keeps a lost or surplus
 beat from pairing later data with the wrong descriptor, and lost data never
 holds up the allocations behind it.
 
@@ -248,6 +250,8 @@ Where requests meet
   goes ahead and the read is retried in the next cycle.
 * A cap broadcast and a dispatch in one cycle: the dispatched RE takes the
   broadcast cap too.
+* A push and a flagged beat in one cycle: the beat is compared with the
+  descriptors pending before the push.
 
 Reset
 -----
