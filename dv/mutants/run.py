@@ -10,12 +10,16 @@ import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 
@@ -58,18 +62,33 @@ def run_one(row, work, python, timeout):
     if status.returncode != 0:
         return row, "line-gone"
     build = os.path.join(copy, "build")
-    try:
-        result = subprocess.run(
-            ["make", "-C", copy, row["test"], f"BUILD={build}", f"PYTHON={python}"],
-            capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "timeout"
     test_dir = os.path.join(build, row["test"])
     log = os.path.join(test_dir, "sim.log")
+    # A test that has failed decides the mutant, so the later tests of the module are not awaited.
+    process = subprocess.Popen(
+        ["make", "-C", copy, row["test"], f"BUILD={build}", f"PYTHON={python}"],
+        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
+    deadline = time.monotonic() + timeout
+    failed_early = False
+    while process.poll() is None:
+        if os.path.exists(log):
+            with open(log, errors="replace") as handle:
+                if FAILED_TEST.search(handle.read()):
+                    failed_early = True
+                    break
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return row, "timeout"
+        time.sleep(2)
+    if failed_early:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+    returncode = process.returncode
     started = os.path.exists(log) and "cocotb.regression" in open(log, errors="replace").read()
     if not started:
         return row, "no-build"
-    if result.returncode != 0:
+    if failed_early or returncode != 0:
         shutil.rmtree(copy, ignore_errors=True)
         return row, "killed"
     return row, "survived"
