@@ -127,6 +127,17 @@ so an RE ahead ends in time for the REs behind it. The time base stops while
 an output is stalled, so a sink stall does not eat the search time of REs
 that wait behind it.
 
+Errors on the input stream
+--------------------------
+
+Ingest checks every beat against the descriptor. A broken symbol or
+allocation ends with erased REs, which take the normal path in order and
+leave with zero LLRs and the erasure flag, so the output always carries the
+REs that the descriptor announced. A group that never reached QR sends no
+``last_in_group``, so it holds no R store entry or W. A flagged beat that
+matches a later pending descriptor skips the ones ahead, whose REs all leave
+erased.
+
 Rate and latency budget
 -----------------------
 
@@ -153,5 +164,3 @@ Not built yet
 
 * Tightened pruning, column and row skipping, and adaptive radius scaling.
 * Minimum-residual ordering (descriptors that select it are refused).
-* The error path for short symbols and missing ``tlast``, and erasure of
-  skipped REs. The erasure path from the dispatcher to the LLR unit exists.

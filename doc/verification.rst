@@ -96,7 +96,7 @@ and merges the data.
 * Verilator never counts an arm whose body is a ``return`` inside a
   function. Such arms stay counted as missed.
 
-The last run measured 99.0% of lines and 98.2% of branches.
+The last run measured 98.8% of lines and 98.1% of branches.
 
 Mutants
 -------
