@@ -159,6 +159,23 @@ the sink is ready. The finish-by time leaves 128 cycles for the path behind
 the engine (completion arbiter, LLR unit, reorder and egress, the RE's own
 beats), and the wait before dispatch comes out of the same 200 cycles.
 
+Timing
+------
+
+The engine's loop is the block's critical timing. Each context's next
+operands are picked a cycle ahead, because the rotation of contexts is fixed,
+so no context multiplexer sits in front of the stage-1 products. The
+enumeration selects its level's list in stage 1, looks up and adds the column
+heads in stage 2 and compares them in stage 3.
+
+============================= ========= ============================================= ==================================
+synthesis at the ASAP7 SS     slack     worst path                                    run
+corner, 2.604 ns
+============================= ========= ============================================= ==================================
+one engine                    +75 ps    ``u_enum.word_q_s2`` to ``u_enum.dist_q_s3``  ``make synth-unit UNIT=hsd_engine``
+whole block                   -25 ps    ``u_qr.step_q`` to ``upd_ii_q`` in QR         ``make synth``
+============================= ========= ============================================= ==================================
+
 Not built yet
 -------------
 

@@ -99,7 +99,7 @@ at clip level 127 with 2 fraction bits, sink always ready.
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
 | line and branch coverage of the RTL | at least 90% | 98.8% lines, 98.1% branches | `make coverage` |
 | one engine at the slow corner, 2.604 ns | slack at least 0 | +75 ps, 191,884 cells | `make synth-unit UNIT=hsd_engine` |
-| whole block at the slow corner, 2.604 ns | slack at least 0 | -25 ps | `make synth` |
+| whole block at the slow corner, 2.604 ns | slack at least 0 | -25 ps, 3,546,159 cells, 587,752 flops, 513,995 um2 | `make synth` |
 
 ## Known issues
 
