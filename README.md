@@ -121,8 +121,8 @@ a probe, with its reason.
   model's campaigns found about 2 REs in 15,000 at 10 dB whose two best points
   differ by less than that rounding. The exactness runs of `make measure` met
   the target.
-- Layout (`make pnr`), equivalence of the netlists and the gate-level test
-  from X are not run. The block is about 3.5 million cells.
+- Layout, equivalence of the netlists and the gate-level test from X are not
+  built yet (there is no `make pnr`). The block is about 3.5 million cells.
 - Each engine holds about 33,000 flops, three times the plan's estimate,
   mostly the per-level distance tables of the enumeration.
 - After each load a context spends L - 1 setup turns, which are not counted
