@@ -65,17 +65,21 @@ plan in `doc/design_review.rst` and the verification in
 
 ## Use
 
-The test command, which CI runs, is
+The test command is
 
 ```
 make lint elab test
 ```
 
+and CI (`.ci/run`) runs it, then `make formal`, `make mutants` and
+`make coverage`.
+
 `make test` runs the reference model's self-tests, every unit testbench and
 the top-level tests on the simulator and fails on any failure not listed in
 `dv/known_failures.txt`. Other targets: `make measure` (the requirements'
 figures, reduced sizes, or `HSD_FULL=1` for the full sizes), `make formal`,
-`make coverage`, `make mutants`, `make unit-NAME` and `make top-NAME`. The
+`make coverage`, `make mutants`, `make synth`, `make synth-unit UNIT=name`,
+`make unit-NAME` and `make top-NAME`. The
 tools behind each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
