@@ -415,10 +415,15 @@ module hsd_qr
       end
 
       // OFF-DIAGONAL AND W UPDATE
-      // Four complex products per step: the six pairs in steps 0 and 1,
-      // then one layer's four antennas in each of steps 2 to 5.
+      // Four complex products per step: the six pairs in steps 1 and 2,
+      // then one layer's four antennas in each of steps 3 to 6. The
+      // operands are registered a step ahead to keep the step decode off the
+      // multipliers, which costs no latency because the updates are first
+      // read at the scaling step.
       r_cplx_t upd_x[UPD_MULTS];
       r_cplx_t upd_y[UPD_MULTS];
+      r_cplx_t upd_x_q[UPD_MULTS];
+      r_cplx_t upd_y_q[UPD_MULTS];
       logic signed [PROD_W-1:0] upd_rr_q[UPD_MULTS];
       logic signed [PROD_W-1:0] upd_ii_q[UPD_MULTS];
       logic signed [PROD_W-1:0] upd_ri_q[UPD_MULTS];
@@ -457,20 +462,24 @@ module hsd_qr
 
       always_ff @(posedge clk) begin
         if (adv && (|step_q[Base+5:Base])) begin
+          upd_x_q <= upd_x;
+          upd_y_q <= upd_y;
+        end
+        if (adv && (|step_q[Base+6:Base+1])) begin
           for (int unsigned m = 0; m < UPD_MULTS; m++) begin
-            upd_rr_q[m] <= upd_x[m].re * upd_y[m].re;
-            upd_ii_q[m] <= upd_x[m].im * upd_y[m].im;
-            upd_ri_q[m] <= upd_x[m].re * upd_y[m].im;
-            upd_ir_q[m] <= upd_x[m].im * upd_y[m].re;
+            upd_rr_q[m] <= upd_x_q[m].re * upd_y_q[m].re;
+            upd_ii_q[m] <= upd_x_q[m].im * upd_y_q[m].im;
+            upd_ri_q[m] <= upd_x_q[m].re * upd_y_q[m].im;
+            upd_ir_q[m] <= upd_x_q[m].im * upd_y_q[m].re;
           end
         end
-        if (adv && step_q[Base+1]) begin
+        if (adv && step_q[Base+2]) begin
           for (int unsigned m = 0; m < UPD_MULTS; m++) begin
             a_upd_re_q[m] <= bank_a_re[k][m] - ACC_W'(upd_rr_q[m]) - ACC_W'(upd_ii_q[m]);
             a_upd_im_q[m] <= bank_a_im[k][m] - ACC_W'(upd_ri_q[m]) + ACC_W'(upd_ir_q[m]);
           end
         end
-        if (adv && step_q[Base+2]) begin
+        if (adv && step_q[Base+3]) begin
           for (int unsigned m = 0; m < PAIRS - UPD_MULTS; m++) begin
             a_upd_re_q[UPD_MULTS+m] <= bank_a_re[k][UPD_MULTS+m] - ACC_W'(upd_rr_q[m])
                 - ACC_W'(upd_ii_q[m]);
@@ -479,7 +488,7 @@ module hsd_qr
           end
         end
         for (int unsigned c = 0; c < MAX_LAYERS; c++) begin
-          if (adv && step_q[Base+3+c]) begin
+          if (adv && step_q[Base+4+c]) begin
             for (int unsigned a = 0; a < NUM_ANT; a++) begin
               v_upd_re_q[c][a] <= bank_v_re[k][c][a] - ACC_W'(upd_rr_q[a]) - ACC_W'(upd_ii_q[a]);
               v_upd_im_q[c][a] <= bank_v_im[k][c][a] - ACC_W'(upd_ri_q[a]) + ACC_W'(upd_ir_q[a]);
