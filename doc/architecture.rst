@@ -173,7 +173,7 @@ synthesis at the ASAP7 SS     slack     worst path                              
 corner, 2.604 ns
 ============================= ========= ============================================= ==================================
 one engine                    +75 ps    ``u_enum.word_q_s2`` to ``u_enum.dist_q_s3``  ``make synth-unit UNIT=hsd_engine``
-whole block                   -25 ps    ``u_qr.step_q`` to ``upd_ii_q`` in QR         ``make synth``
+whole block                   -2 ps     ``u_diag.delta_q3`` to ``corr_q4`` in QR      ``make synth``
 ============================= ========= ============================================= ==================================
 
 Not built yet

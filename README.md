@@ -103,7 +103,7 @@ at clip level 127 with 2 fraction bits, sink always ready.
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
 | line and branch coverage of the RTL | at least 90% | 98.8% lines, 98.1% branches | `make coverage` |
 | one engine at the slow corner, 2.604 ns | slack at least 0 | +75 ps, 191,884 cells | `make synth-unit UNIT=hsd_engine` |
-| whole block at the slow corner, 2.604 ns | slack at least 0 | -25 ps, 3,546,159 cells, 587,752 flops, 513,995 um2 | `make synth` |
+| whole block at the slow corner, 2.604 ns | slack at least 0 | -2 ps, 3,545,020 cells, 588,712 flops, 514,061 um2 | `make synth` |
 
 ## Known issues
 
@@ -115,9 +115,11 @@ a probe, with its reason.
   clip level 127. Unlimited search needs several hundred nodes per RE in this
   setting, and the node savings of tightened pruning, skipping, adaptive
   radius and minimum-residual ordering are not built yet.
-- The whole block misses 384 MHz at the slow corner by 25 ps in synthesis
-  (`make synth`, best of two attempts), on a QR update path
-  (`u_qr.step_q` to `upd_ii_q`). One engine alone meets with 75 ps.
+- The whole block misses 384 MHz at the slow corner by 2 ps in synthesis
+  (`make synth`, best of two attempts on the engine and two on QR), on the
+  QR reciprocal correction (`u_diag.delta_q3` to `corr_q4`). One engine alone
+  meets with 75 ps. Synthesis spends spare slack on area, so the margins of
+  every unit stay small.
 - Not built yet: tightened pruning, column and row skipping, adaptive radius
   scaling (radius modes above 1 are refused at push), minimum-residual
   ordering (ORDER 2 is refused at push).
