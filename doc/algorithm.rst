@@ -43,8 +43,8 @@ The search starts at the root, level L-1, and its leaves are at level 0.
 * Sorted QR: level 0 first, then upward, each step takes the remaining layer
   with the smallest Schur diagonal ``D`` (defined below), ties to the lowest
   layer number.
-* Minimum residual: specified in the architecture note, not built yet; a
-  descriptor that selects it is refused.
+* Minimum residual: the order whose Babai solution for the group's pilot has
+  the smallest cumulative residual, defined in its own section below.
 
 QR of one group
 ---------------
@@ -81,6 +81,42 @@ Cholesky rows, for k = 0 to L-1 in order ``pi``
    is computed as above. ``D`` of a candidate layer c is
    ``G[c][c] - sum_{i<k} |R[i][c]|^2`` using that layer's column of the rows
    above.
+
+Minimum-residual order
+----------------------
+
+The order is chosen per group from its pilot, the group's first received
+vector ``yp``. A group whose pilot never arrived (its REs are all erased) is
+scored with ``yp = 0``. Every one of the L! orders is scored, and each score
+uses exactly the R rows that the Cholesky rows above give for that order,
+zero-diagonal rule included.
+
+Order index
+   The orders are numbered 0 to L! - 1 in lexicographic order of the tuple
+   ``(pi[0], ..., pi[L-1])``, so index 0 is the natural order.
+
+Pilot products
+   ``z_l = sum over antennas a of conj(Hn[a][l]) yp[a]``, exact.
+
+Forward substitution, k = 0 to L-1
+   ``v_k = z_{pi[k]} * 2^sh - sum_{i<k} conj(R[i][k]) u_i`` and each part of
+   ``u_k = sat_26((v_k * M_k + 2^(b_k+16)) >> (b_k+17))``, with ``u_k = 0``
+   on a zero diagonal. ``u`` plays the part of ``yh`` for the pilot.
+
+Babai residuals, k = L-1 down to 0
+   ``f_k = u_k - sum_{j>k} R[k][j] t_j`` (exact), ``t_k`` is the slice of
+   ``f_k`` with ``r = R[k][k]`` (section on slicing below) and
+   ``Q_k = Q_{k+1} + DI_k(t_k)`` with ``Q_L = 0``, all as in the first descent.
+
+Score
+   ``S(pi) = Q_0 + Q_1 + ... + Q_{L-1}``, each ``Q_k`` already saturated at
+   DMAX and the sum exact (34 bits). This is the residual of every partial
+   Babai solution from level L-1 down, added up.
+
+The order with the smallest score wins, ties to the lowest order index. QR
+then computes R and W for that order exactly as for a fixed order. Row k of R
+depends only on ``pi[0..k]``, so the 24 orders of four layers need
+4 + 12 + 24 + 24 distinct rows.
 
 Rotation of one RE
 ------------------
@@ -134,17 +170,64 @@ in-phase and quadrature zigzag sequences. Both are non-decreasing.
 Enumeration of one level
 ------------------------
 
-A level's children are enumerated by columns. Column i (0 to P-1) is the
-in-phase amplitude ``ZI[i]``, and holds a count ``c_i`` of the quadrature
-amplitudes it has given out, in ZQ order. Its head is
-``(ZI[i], ZQ[c_i])`` with increment ``AZ[i] + BZ[c_i]`` (saturated).
+A level k of 1 or more enumerates its children by the columns and rows of
+the constellation in zigzag order. Column i (0 to P-1) holds the symbols with
+in-phase amplitude ``ZI[i]``, row j those with quadrature amplitude
+``ZQ[j]``, and symbol (i, j) has the increment ``AZ[i] + BZ[j]`` (saturated)
+and the partial distance ``PED_{k+1}`` plus its increment (saturated,
+``PED_L = 0``).
 
-* The first child is ``(ZI[0], ZQ[0])``, the two slices, and sets
-  ``c_0 = 1``.
-* Each next child is the head with the smallest increment over the columns
-  with ``c_i < P``, ties to the smallest i, and its column's count goes up
-  by one.
-* After ``P^2`` children the level is exhausted.
+The level keeps
+
+* for each column, the first row ``c_i`` that it has not given out (P once
+  the column is used up);
+* a valid flag for each column and each row;
+* its ready candidate ``N_k``, a symbol or none.
+
+When the level starts, every ``c_i`` is 0 and every flag is set. Taking
+symbol (i, j) out of the level sets ``c_i = j + 1``. With the counts as they
+stand, the minimum of column i is symbol (i, c_i) when ``c_i < P``, and the
+minimum of row j is symbol (i, j) for the smallest i with ``c_i <= j``, when
+there is one. ``AZ`` and ``BZ`` are non-decreasing, so these are the
+smallest partial distances left in each column and row.
+
+Thresholds
+   For level k with the path above it, the ML bits m and the clipped counter
+   distances ``lam'`` (section on the radius):
+
+   * ``base_k`` is the largest ``lam'[b]`` over the bits of the levels below
+     k and the bits of the levels above k whose path bit differs from
+     ``m[b]``;
+   * the threshold of column i is the largest ``lam'[b]`` over the in-phase
+     bits b of level k (even q) where the bit of ``ZI[i]`` differs from
+     ``m[b]``, and 0 when there is none;
+   * the threshold of row j is the same over the quadrature bits (odd q) and
+     ``ZQ[j]``.
+
+   A column or row can give an update when its minimum has a partial
+   distance below ``base_k`` or below its own threshold.
+
+Selection
+   1. Each valid column and row keeps its flag only when it has a minimum
+      and that minimum can give an update. A cleared flag stays cleared
+      until the level starts again.
+   2. Of the minima of the valid columns and rows, the one with the smallest
+      increment is chosen, ties to the smaller column i and then to the
+      smaller row j.
+   3. The chosen symbol is taken out of the level and becomes ``N_k``. With
+      no valid column or row left, ``N_k`` is none.
+
+A selection takes out only the chosen symbol. Symbols that it passes over in
+its column lie in cleared rows of a cleared column and are never offered
+again. Skipping costs no turn, whatever the number of columns and rows it
+passes over.
+
+A flag is cleared only when the minimum is at or above ``base_k``, which is
+at least D. Counter distances only fall, and a bit that starts to differ
+from m later takes an ML distance no larger than that D. While the radius is
+none or fixed, a cleared column or row therefore could not have given an
+update later either, and unlimited search with radius none still finds the
+exact ML point and counter distances of the quantized inputs.
 
 Search state
 ------------
@@ -153,61 +236,78 @@ Per RE the engine keeps:
 
 * the path: for each level k above the pending node, the chosen symbol
   ``s_k``, its partial distance ``PED_k`` and the level's enumeration state;
-* the pending node: its level k, and either a child (symbol, partial
-  distance) or "none" when the level is exhausted;
+* the pending node: its level k, and either a symbol with its partial
+  distance or none;
 * ``D`` (ML distance, starts at DMAX), the ML bits ``m`` (one per coded bit
   of the RE, start at 0) and the counter distances ``lam[b]`` (start at
   DMAX), for up to 32 bits;
+* the radius state of the section on the radius;
 * the node count n and the node limit g.
 
 Bits are indexed by level: bit q of the symbol at level k is coded bit
 ``k Qm + q``.
 
-The radius for a pending node at level k is
+The pending node s at level k with partial distance p passes when
+``p < lam'[b]`` for at least one relevant bit b:
 
-   ``rad_k = max over relevant bits b of lam'[b]``, with
-   ``lam'[b] = min(lam[b], D + RCLIP)`` (saturated) in fixed clipping and
-   ``lam'[b] = lam[b]`` in radius mode none.
+* every bit of the levels below k;
+* at level k, every bit when k = 0, and otherwise the bits where s differs
+  from ``m[b]``;
+* the bits of the levels above k whose path bit differs from ``m[b]``.
 
-A bit is relevant when it belongs to a level at or below k, or when it
-belongs to a level above k and the path's bit differs from ``m[b]``. The
+At k = 0 every bit of the leaf level is relevant, because the leaf update
+also lowers counter distances through the leaf's counter-symbols. At
+k >= 1 the test is the selection's test for the column and row of s. The
 engine builds no maximum. It compares the partial distance with every
-relevant ``lam'[b]`` in parallel, and a node passes when it is below any of
-them.
+relevant ``lam'[b]`` in parallel.
 
 Initial state
 -------------
 
-Rotation's first descent gives the path for levels L-1 to 1 (each level with
-its first child taken) and the pending node at level 0, the slice, with
-``PED_0``. The descent counts ``L - 1`` nodes, so the search starts with
-``n = L - 1``.
+Rotation's first descent gives the path for levels L-1 to 1 and the pending
+node at level 0, the slice, with ``PED_0``. At each level k from 1 to L-1 the
+slice (0, 0) has been taken out, and ``N_k`` is the result of one selection
+with every ``lam'[b]`` at DMAX, which is the second child in increment order
+unless every other child saturates. The descent counts ``L - 1`` nodes, so
+the search starts with ``n = L - 1``. The engine sets up these levels in
+cycles of its own, which are not nodes.
 
 Turns
 -----
 
-Every turn handles the pending node, counts one node (``n = n + 1``) and
-applies exactly one of these rules:
-
-Fail
-   The pending node is "none", or its partial distance is not below
-   ``rad_k``. The level is abandoned, because later children of the same
-   parent have no smaller increment and face the same radius. If k = L-1 the
-   tree is exhausted. Otherwise the pending node becomes the next child at
-   level k+1, with partial distance ``PED_{k+2} + DI`` (``PED_L = 0``).
+Every turn handles the pending node at level k and counts one node
+(``n = n + 1``). A turn at level k >= 1 with a pending symbol first runs the
+selection of level k with the thresholds as they stand at the start of the
+turn, which gives the level's new ``N_k``. Then exactly one of these rules
+applies:
 
 Descend
    The node passes and k > 0. It joins the path as ``s_k`` with ``PED_k``.
-   ``e_{k-1} = yh[k-1] - sum_{j>=k} R[k-1][j] s_j`` is formed, level k-1's
-   enumeration starts, and the pending node is its first child.
+   ``e_{k-1} = yh[k-1] - sum_{j>=k} R[k-1][j] s_j`` is formed and level k-1
+   starts. Its slice (0, 0) is taken out and is the pending node, with
+   ``PED_k + AZ[0] + BZ[0]``.
 
 Leaf
-   The node passes and k = 0. The leaf update below runs. If L = 1 the tree
-   is exhausted. Otherwise the pending node becomes the next child at
-   level 1. The leaf's siblings are never visited.
+   The node passes and k = 0. The leaf update and the radius update run.
+
+Skip
+   The node fails and k > 0. When the new ``N_k`` is a symbol it becomes the
+   pending node at level k. Otherwise the level is done, as under Up.
+
+Up
+   The pending node is none (k > 0), or the node fails at k = 0.
+
+After Leaf, after a failed leaf, after Up and after a Skip that finds the
+level done, the search moves up: if k = L-1 the tree is exhausted, and
+otherwise the pending node becomes ``N_{k+1}`` at level k+1 (possibly none)
+with partial distance ``PED_{k+2}`` plus its increment. After Leaf or a
+failed leaf with L = 1 the tree is exhausted.
 
 The first turn of every RE is the leaf of the first descent, which always
-passes, even when its partial distance has saturated at DMAX.
+passes, even when its partial distance has saturated at DMAX. A candidate
+chosen by a selection passes at once if nothing changes before its turn,
+but ``N_{k+1}`` was chosen before the subtree below it was searched, so it
+is tested again when the search comes back to it.
 
 Leaf update
 -----------
@@ -224,7 +324,7 @@ path of the closest level-0 symbol whose bit q is flipped.
 Here ``PED_1`` is the parent's partial distance (0 when L = 1) and all sums
 saturate.
 
-New ML point (``d < D``, strict)
+New ML point (``d < D``, strict, and always for the first leaf of an RE)
    For every bit with ``xb[b] != m[b]``, ``lam[b] = D``. Then ``m = xb`` and
    ``D = d``. Then for every level-0 bit q, ``lam[q] = min(lam[q], dc[q])``.
 
@@ -232,6 +332,53 @@ Otherwise (``d >= D``)
    For every bit with ``xb[b] != m[b]``, ``lam[b] = min(lam[b], d)``. For
    every level-0 bit q with ``xb[q] == m[q]``,
    ``lam[q] = min(lam[q], dc[q])``.
+
+Radius
+------
+
+The descriptor's RADIUS field sets how the counter distances are clipped.
+``lam'[b]`` is the value that the tests, the selection and the LLRs use, and
+all sums saturate at DMAX:
+
+* RADIUS 0, none: ``lam'[b] = lam[b]``.
+* RADIUS 1, fixed: ``lam'[b] = min(lam[b], D + RCLIP)``.
+* RADIUS 2 to 7, adaptive:
+  ``lam'[b] = min(lam[b], D + RCLIP, D + rho[s(b)])``.
+
+The adaptive codes pick the spheres and the schedule of the first reference
+document, Section IV. Bit b is bit q of level k.
+
+==== ======================= ===================== ========
+code spheres                 sphere s(b)           schedule
+==== ======================= ===================== ========
+2    one over all bits       0                     scheme 1
+3    one over all bits       0                     scheme 2
+4    one per level           k                     scheme 1
+5    one per level           k                     scheme 2
+6    two per level           2k for even q,        scheme 1
+                             2k+1 for odd q
+7    two per level           as code 6             scheme 2
+==== ======================= ===================== ========
+
+A sphere covers only the RE's own bits. Each sphere has a radius ``rho``
+and an armed flag. At load every ``rho`` is DMAX and no sphere is armed.
+After the leaf update of every leaf, with ``D_old`` and ``m_old`` the values
+before it:
+
+* The first leaf of the RE arms every sphere. It is the first Babai point
+  and never sets a radius itself.
+* A later leaf that is a new ML point gives every sphere that holds a bit
+  with ``xb[b] != m_old[b]`` the radius ``rho = D_old - d`` and disarms it,
+  because the old ML point is now its counter-Babai point. Under scheme 2
+  every other sphere is armed. Under scheme 1 the others keep their state.
+* Any other leaf gives every armed sphere in which some ``lam[b]`` went down
+  the radius ``rho = x - D``, where x is the smallest new ``lam[b]`` among
+  the sphere's bits that went down, and disarms it. That leaf is the
+  sphere's counter-Babai point.
+
+Under scheme 1 a sphere is therefore armed only from the first leaf until its
+first counter-Babai point. Under scheme 2 every new ML point arms the spheres
+that it did not set.
 
 Ending
 ------
@@ -251,7 +398,7 @@ RE, and predicts the count itself when the RE is complete.
 LLRs
 ----
 
-For every coded bit b, with ``lam'[b]`` as above:
+For every coded bit b, with ``lam'[b]`` as in the section on the radius:
 
 * If ``lam[b] = DMAX`` (never reached), the magnitude is the clip level.
 * Otherwise ``delta = lam'[b] - D`` and
@@ -277,7 +424,9 @@ its own average budget and draws more from the pool only when it runs short,
 so the pool goes to the REs that need it.
 
 * Dispatch of a budgeted RE: the grant is ``g = A``, trimmed to the turns
-  that fit before the finish-by time and never below L.
+  that fit before the finish-by time and never below L. When the trimmed
+  grant is below A, the rest of A goes to the pool as far as the ceiling
+  allows: P becomes ``min(P + A - g, POOL_MAX - B)``.
 * Top-up: a searching context whose grant is at least A and below its cap,
   and that has at most 8 nodes of it left, asks its engine for a top-up, and keeps asking
   until it is served or the RE ends. The dispatcher serves one request per

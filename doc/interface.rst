@@ -189,7 +189,7 @@ ALLOC_COUNT 0x038  RO   allocations completed
 ERR_COUNT   0x03C  RO   error events of every kind
 DESC0       0x040  RW   8:0 FIRST_PRB, 24:16 NPRB
 DESC1       0x044  RW   3:0 NSYM, 6:4 L, 11:8 QM, 15:12 GROUP, 17:16 ORDER,
-                        19:18 RADIUS, 20 UNLIMITED, 21 STAT_EN, 25:24 F
+                        20 UNLIMITED, 21 STAT_EN, 25:24 F, 30:28 RADIUS
 DESC2       0x048  RW   9:0 AVG, 25:16 CAP
 DESC3       0x04C  RW   6:0 CLIP, 15:8 ALLOC_NUM
 PUSH        0x050  WO   any write pushes the staged descriptor
@@ -210,10 +210,29 @@ and ERR.BADDESC when any check fails, and with ``pslverr`` and ERR.QFULL when
 * 1 <= L <= 4, QM in {2, 4, 6, 8}, GROUP in {4, 6, 12};
 * 1 <= NPRB, FIRST_PRB + NPRB <= 273, 1 <= NSYM <= 14;
 * ``12 NPRB`` a multiple of GROUP;
-* ORDER in {0 natural, 1 sorted} (2, minimum residual, is not built);
-* RADIUS in {0 none, 1 fixed} (adaptive modes are not built);
+* ORDER in {0 natural, 1 sorted, 2 minimum residual};
 * L <= AVG <= CAP <= 512;
 * 1 <= CLIP <= 127, F <= 3.
+
+RADIUS takes every value 0 to 7: 0 none, 1 fixed clipping, and 2 to 7 the
+adaptive sphere configurations and schedules of the detection algorithm note.
+
+Software that has no reason to choose otherwise uses these settings, which
+``sw/hsd_regs.h`` also gives. The registers themselves reset to 0.
+
+====== ===== ==================================================================
+field  value reason
+====== ===== ==================================================================
+ORDER  2     minimum-residual order needs the fewest nodes for soft output at
+             low SNR (first reference document, Section V)
+RADIUS 4     one sphere per layer keeps at least one exact LLR per layer, and
+             scheme 1 saves the most nodes, which a budgeted search needs
+F      3     steps of 1/8 keep the LLR quantization far below the noise
+CLIP   127   with F = 3 the LLRs span about +-16, past which a decoder gains
+             nothing
+AVG    64    the node rate that sixteen engines sustain at line rate
+CAP    512   the largest cap, which the reorder buffer is sized for
+====== ===== ==================================================================
 
 A held queue entry is the allocation tag, the slot number 0 to 15. An entry
 is held from its push until the allocation's last RE has left egress. A write

@@ -124,7 +124,7 @@ module hsd_alloc_ctrl
           stage_desc_q.qm          <= pwdata[11:8];
           stage_desc_q.group       <= pwdata[15:12];
           stage_desc_q.order_mode  <= pwdata[17:16];
-          stage_desc_q.radius_mode <= pwdata[19:18];
+          stage_desc_q.radius_mode <= pwdata[30:28];
           stage_desc_q.unlimited   <= pwdata[20];
           stage_desc_q.stat_en     <= pwdata[21];
           stage_desc_q.frac        <= pwdata[25:24];
@@ -159,7 +159,7 @@ module hsd_alloc_ctrl
     prb_ok = stage_desc_q.num_prb != '0
         && 10'(stage_desc_q.first_prb) + 10'(stage_desc_q.num_prb) <= 10'(MAX_PRB_END);
     sym_ok = stage_desc_q.num_sym >= 4'd1 && stage_desc_q.num_sym <= 4'(MAX_SYMBOLS);
-    modes_ok = stage_desc_q.order_mode <= 2'd1 && stage_desc_q.radius_mode <= 2'd1;
+    modes_ok = stage_desc_q.order_mode <= ORDER_SORTED && stage_desc_q.radius_mode <= RADIUS_FIXED;
     budget_ok = 10'(stage_desc_q.layers) <= stage_desc_q.avg
         && stage_desc_q.avg <= stage_desc_q.cap && stage_desc_q.cap <= 10'(MAX_BUDGET);
     clip_ok = stage_desc_q.clip != '0;
@@ -365,7 +365,7 @@ module hsd_alloc_ctrl
           prdata[11:8]  = stage_desc_q.qm;
           prdata[15:12] = stage_desc_q.group;
           prdata[17:16] = stage_desc_q.order_mode;
-          prdata[19:18] = stage_desc_q.radius_mode;
+          prdata[30:28] = stage_desc_q.radius_mode;
           prdata[20]    = stage_desc_q.unlimited;
           prdata[21]    = stage_desc_q.stat_en;
           prdata[25:24] = stage_desc_q.frac;

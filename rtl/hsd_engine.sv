@@ -283,7 +283,7 @@ module hsd_engine
       end
     end
     pass1 = !none_q[ctx1] && (!started_q[ctx1] || (|(relevant1 & below1)
-        && (cfg1.radius_mode != 2'd1 || pend_ped_q[ctx1] < ml_radius_q[ctx1])));
+        && (cfg1.radius_mode != RADIUS_FIXED || pend_ped_q[ctx1] < ml_radius_q[ctx1])));
   end
 
   // e of level k-1 with the pending symbol at level k

@@ -48,6 +48,16 @@ package hsd_pkg;
   localparam int unsigned TOPUP_AHEAD = 8;  // grant left when a top-up is asked for
   localparam logic [31:0] ID_VALUE = 32'h4853_4401;
 
+  // RADIUS MODES
+  localparam logic [2:0] RADIUS_NONE = 3'd0;
+  localparam logic [2:0] RADIUS_FIXED = 3'd1;
+  localparam int unsigned MAX_SPHERES = 2 * MAX_LAYERS;
+
+  // ORDER MODES
+  localparam logic [1:0] ORDER_NATURAL = 2'd0;
+  localparam logic [1:0] ORDER_SORTED = 2'd1;
+  localparam logic [1:0] ORDER_MIN_RESIDUAL = 2'd2;
+
   // BEAT KINDS
   localparam logic [2:0] KIND_RX = 3'd4;
 
@@ -143,7 +153,7 @@ package hsd_pkg;
     logic [3:0] qm;
     logic [3:0] group;
     logic [1:0] order_mode;
-    logic [1:0] radius_mode;
+    logic [2:0] radius_mode;
     logic unlimited;
     logic stat_en;
     logic [1:0] frac;
@@ -157,7 +167,7 @@ package hsd_pkg;
   typedef struct packed {
     logic [2:0] layers;
     logic [3:0] qm;
-    logic [1:0] radius_mode;
+    logic [2:0] radius_mode;
     logic unlimited;
     logic stat_en;
     logic [1:0] frac;

@@ -131,9 +131,13 @@ class QrResult:
     diag_recip: list = field(default_factory=list)  # M_k, 0 on a zero diagonal
 
 
-def qr_group(H, layers, order_mode):
-    if order_mode not in (ORDER_NATURAL, ORDER_SORTED):
-        raise ValueError(f"order mode {order_mode} is not built")
+def qr_group(H, layers, order_mode, qm=None, pilot=None, fixed_order=None):
+    # fixed_order, a list of layers by level, overrides the ordering mode
+    if order_mode == ORDER_MIN_RESIDUAL and fixed_order is None:
+        from hsd_order import min_residual_order
+        fixed_order = min_residual_order(H, layers, qm, pilot)
+    elif order_mode not in (ORDER_NATURAL, ORDER_SORTED, ORDER_MIN_RESIDUAL):
+        raise ValueError(f"order mode {order_mode} is not defined")
     size = layers
 
     # Normalization
@@ -169,7 +173,9 @@ def qr_group(H, layers, order_mode):
         def schur(c):
             return gram[c][c][0] - sum(row_by_layer[i][c][0] ** 2 + row_by_layer[i][c][1] ** 2 for i in range(k))
 
-        if order_mode == ORDER_SORTED:
+        if fixed_order is not None:
+            layer = fixed_order[k]
+        elif order_mode == ORDER_SORTED:
             layer = min(remaining, key=lambda c: (schur(c), c))
         else:
             layer = k

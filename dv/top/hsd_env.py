@@ -90,7 +90,7 @@ class Desc:
 
     def words(self):
         desc1 = (self.nsym | self.layers << 4 | self.qm << 8 | self.group << 12 | self.order << 16
-                 | self.radius << 18 | int(self.unlimited) << 20 | int(self.stat_en) << 21 | self.frac << 24)
+                 | self.radius << 28 | int(self.unlimited) << 20 | int(self.stat_en) << 21 | self.frac << 24)
         return [self.first_prb | self.nprb << 16, desc1, self.avg | self.cap << 16, self.clip | self.alloc_num << 8]
 
     @property

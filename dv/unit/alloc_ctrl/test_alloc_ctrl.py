@@ -28,7 +28,7 @@ RESET_VALUES = {
 # Bits that read back after writing all ones, from the register table
 RW_MASKS = {
     CTRL: 0x1, ERR_EN: 0x7F,
-    DESC0: 0x01FF01FF, DESC1: 0x033FFF7F, DESC2: 0x03FF03FF, DESC3: 0x0000FF7F,
+    DESC0: 0x01FF01FF, DESC1: 0x7333FF7F, DESC2: 0x03FF03FF, DESC3: 0x0000FF7F,
 }
 
 GOOD = dict(first_prb=0, num_prb=52, num_sym=2, layers=4, qm=8, group=4, order_mode=1,
@@ -40,7 +40,7 @@ def desc_words(d):
     return [
         d["first_prb"] | d["num_prb"] << 16,
         d["num_sym"] | d["layers"] << 4 | d["qm"] << 8 | d["group"] << 12
-        | d["order_mode"] << 16 | d["radius_mode"] << 18 | d["unlimited"] << 20
+        | d["order_mode"] << 16 | d["radius_mode"] << 28 | d["unlimited"] << 20
         | d["stat_en"] << 21 | d["frac"] << 24,
         d["avg"] | d["cap"] << 16,
         d["clip"] | d["alloc_num"] << 8,
