@@ -487,6 +487,8 @@ module hsd_ingest
   assign ingest_qr_group.layers     = col_layers_q[col_rd_q];
   assign ingest_qr_group.order_mode = col_order_q[col_rd_q];
   assign ingest_qr_group.h          = col_h_q[col_rd_q];
+  assign ingest_qr_group.qm         = '0;
+  assign ingest_qr_group.pilot      = '0;
 
   // RE TAGGING
   // An erased RE keeps the received vector of the last received one, which

@@ -194,8 +194,10 @@ package hsd_pkg;
   typedef struct packed {
     logic [GRP_W-1:0] grp;
     logic [2:0] layers;
+    logic [3:0] qm;
     logic [1:0] order_mode;
     ant_vec_t [MAX_LAYERS-1:0] h;  // h[l] is layer l's column
+    ant_vec_t pilot;  // first received vector, zero when it never arrived
   } qr_in_t;
 
   // QR output, one group

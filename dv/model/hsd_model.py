@@ -658,6 +658,9 @@ class Pool:
         grant = avg
         if trim is not None:
             grant = max(layers, min(grant, trim))
+        if grant < avg:
+            self.P = min(self.P + avg - grant, self.pool_max - self.B)
+            self.check()
         return grant
 
     def topup(self, cap, grant):
