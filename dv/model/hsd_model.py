@@ -1,3 +1,4 @@
+from collections import namedtuple
 from dataclasses import dataclass, field
 from math import isqrt
 
@@ -18,6 +19,14 @@ ORDER_MIN_RESIDUAL = 2
 
 RADIUS_NONE = 0
 RADIUS_FIXED = 1
+RADIUS_ONE_SPHERE_S1 = 2
+RADIUS_ONE_SPHERE_S2 = 3
+RADIUS_PER_LAYER_S1 = 4
+RADIUS_PER_LAYER_S2 = 5
+RADIUS_TWO_PER_LAYER_S1 = 6
+RADIUS_TWO_PER_LAYER_S2 = 7
+RADIUS_CODES = range(8)
+SPHERES_MAX = 8
 
 # CONSTELLATION
 # Amplitude of one dimension, indexed by its bits (b0 b2 b4 b6) with b0 as the MSB
@@ -69,6 +78,10 @@ def _dimension_bit_sets(qm):
 
 
 BIT_SETS = {qm: _dimension_bit_sets(qm) for qm in AMP_TABLE}
+
+# Per coded bit q: positions in amplitudes() of the amplitudes whose dimension bit is 0 and 1
+BIT_POSITIONS = {qm: [tuple([amplitudes(qm).index(a) for a in part] for part in BIT_SETS[qm][q // 2])
+                      for q in range(qm)] for qm in AMP_TABLE}
 SYMBOL_BITS = {qm: {(t, u): tuple(symbol_bits(qm, t, u)) for t in amplitudes(qm) for u in amplitudes(qm)}
                for qm in AMP_TABLE}
 
@@ -231,12 +244,10 @@ def qr_group(H, layers, order_mode, qm=None, pilot=None, fixed_order=None):
 def slice_amp(x, r, side):
     if r == 0:
         return side - 1 if x > 0 else -(side - 1)
-    count = 0
-    for threshold in range(-(side - 2), side - 1, 2):
-        if x > r * threshold:
-            count += 1
-        else:
-            break
+
+    # Thresholds r T below x, counted in closed form
+    above = x + r * (side - 2)
+    count = 0 if above <= 0 else min(side - 1, (above + 2 * r - 1) // (2 * r))
     return -(side - 1) + 2 * count
 
 
@@ -268,63 +279,6 @@ def dist1(x, r, amp):
 
 def increment(e, r, t, u):
     return min(DMAX, dist1(e[0], r, t) + dist1(e[1], r, u))
-
-
-class _Level:
-    # Columns are the in-phase amplitudes in zigzag order
-    __slots__ = ("e", "r", "side", "zi", "zq", "az", "bz", "count", "started", "given")
-
-    def __init__(self, e, r, side):
-        self.e = e
-        self.r = r
-        self.side = side
-        self.zi = zi = zigzag(e[0], r, side)
-        self.zq = zq = zigzag(e[1], r, side)
-        x = e[0]
-        self.az = [min(DMAX, ((x - r * t) ** 2) >> 16) for t in zi]
-        x = e[1]
-        self.bz = [min(DMAX, ((x - r * u) ** 2) >> 16) for u in zq]
-        self.count = [0] * side
-        self.started = 0
-        self.given = 0
-
-    def first(self):
-        self.count[0] = 1
-        self.started = 1
-        self.given = 1
-        return (self.zi[0], self.zq[0]), min(DMAX, self.az[0] + self.bz[0])
-
-    def next(self):
-        side = self.side
-        if self.given == side * side:
-            return None, None
-        count = self.count
-        az = self.az
-        bz = self.bz
-        best = None
-        best_col = -1
-
-        # Started columns, then the first unstarted one; later ones cannot win a tie
-        for i in range(self.started):
-            c = count[i]
-            if c < side:
-                v = az[i] + bz[c]
-                if v > DMAX:
-                    v = DMAX
-                if best is None or v < best:
-                    best = v
-                    best_col = i
-        if self.started < side:
-            v = min(DMAX, az[self.started] + bz[0])
-            if best is None or v < best:
-                best = v
-                best_col = self.started
-                self.started += 1
-
-        row = count[best_col]
-        count[best_col] = row + 1
-        self.given += 1
-        return (self.zi[best_col], self.zq[row]), best
 
 
 # ROTATION
@@ -403,6 +357,8 @@ def point_distance(qr, rot, syms):
 
 # SEARCH
 
+Turn = namedtuple("Turn", "level rule sym ped cleared_cols cleared_rows skipped")
+
 
 @dataclass
 class SearchResult:
@@ -413,134 +369,348 @@ class SearchResult:
     lam: list
     trace: list
     grant: int = NODE_LIMIT
+    rho: list = field(default_factory=lambda: [DMAX] * SPHERES_MAX)
+    armed: list = field(default_factory=lambda: [False] * SPHERES_MAX)
+
+
+def sphere_of_bits(radius_mode, layers, qm):
+    # Sphere of every coded bit, bits indexed by level; None without an adaptive radius
+    if radius_mode not in RADIUS_CODES:
+        raise ValueError(f"radius mode {radius_mode} is not defined")
+    nbits = layers * qm
+    if radius_mode <= RADIUS_FIXED:
+        return None
+    if radius_mode <= RADIUS_ONE_SPHERE_S2:
+        return [0] * nbits
+    if radius_mode <= RADIUS_PER_LAYER_S2:
+        return [b // qm for b in range(nbits)]
+    return [2 * (b // qm) + (b % qm) % 2 for b in range(nbits)]
+
+
+def radius_scheme(radius_mode):
+    return 1 if radius_mode % 2 == 0 else 2
+
+
+def clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres):
+    # lam' of every bit
+    if radius_mode == RADIUS_NONE:
+        return list(lam)
+    limit = min(DMAX, d_ml + rclip)
+    if spheres is None:
+        return [v if v < limit else limit for v in lam]
+    out = []
+    for b, v in enumerate(lam):
+        bound = min(limit, d_ml + rho[spheres[b]])
+        out.append(v if v < bound else bound)
+    return out
+
+
+def _threshold_table(values, half, ml_pattern):
+    # Largest value over the dimension bits where a pattern differs from the ML pattern, 0 where none differs
+    table = [0] * (1 << half)
+    for diff in range(1, 1 << half):
+        low = diff & -diff
+        value = values[half - low.bit_length()]
+        rest = table[diff ^ low]
+        table[diff] = value if value > rest else rest
+    return [table[pattern ^ ml_pattern] for pattern in range(1 << half)]
+
+
+class _Level:
+    # Columns are the in-phase amplitudes in zigzag order, rows the quadrature ones
+    __slots__ = ("above", "zi", "zq", "az", "bz", "col_pattern", "row_pattern", "count", "cols", "rows", "ready",
+                 "version", "base")
+
+    def __init__(self, e, r, amps, patterns, above):
+        self.above = above
+        side = len(amps)
+        x, y = e
+
+        # Zigzag order is a stable sort by distance, ties to the lower amplitude
+        if r == 0:
+            col_order = list(range(side - 1, -1, -1)) if x > 0 else list(range(side))
+            row_order = list(range(side - 1, -1, -1)) if y > 0 else list(range(side))
+        else:
+            col_dist = [abs(x - r * t) for t in amps]
+            row_dist = [abs(y - r * u) for u in amps]
+            col_order = sorted(range(side), key=col_dist.__getitem__)
+            row_order = sorted(range(side), key=row_dist.__getitem__)
+        self.zi = [amps[n] for n in col_order]
+        self.zq = [amps[n] for n in row_order]
+
+        # A and B stay unsaturated here, the increment saturates their sum
+        self.az = [((x - r * t) ** 2) >> 16 for t in self.zi]
+        self.bz = [((y - r * u) ** 2) >> 16 for u in self.zq]
+        self.col_pattern = [patterns[n] for n in col_order]
+        self.row_pattern = [patterns[n] for n in row_order]
+
+        # The slice is out as soon as the level starts, every column and row is valid
+        self.count = [1] + [0] * (side - 1)
+        self.cols = list(range(side))
+        self.rows = list(range(side))
+        self.ready = None
+        self.version = -1
+        self.base = 0
+
+    def slice(self):
+        return (self.zi[0], self.zq[0]), min(DMAX, self.above + self.az[0] + self.bz[0])
+
+    def select(self, col_table, row_table):
+        # One selection: clear the flags that cannot give an update, take the smallest minimum left. A kept
+        # minimum lies below a threshold, so below DMAX, and its sums need no saturation.
+        count = self.count
+        az = self.az
+        bz = self.bz
+        above = self.above
+        low = self.base - above
+        side = len(count)
+        best = best_i = best_j = -1
+
+        # Column minima
+        col_pattern = self.col_pattern
+        kept = []
+        for i in self.cols:
+            j = count[i]
+            if j < side:
+                v = az[i] + bz[j]
+                if v < low or v + above < col_table[col_pattern[i]]:
+                    kept.append(i)
+                    if best_i < 0 or v < best:
+                        best, best_i, best_j = v, i, j
+        cleared_cols = len(self.cols) - len(kept)
+        self.cols = kept
+
+        # Row minima, each in the first column that has not passed the row
+        row_pattern = self.row_pattern
+        kept = []
+        for j in self.rows:
+            for i in range(side):
+                if count[i] <= j:
+                    v = az[i] + bz[j]
+                    if v < low or v + above < row_table[row_pattern[j]]:
+                        kept.append(j)
+                        if best_i < 0 or v < best or (v == best and i < best_i):
+                            best, best_i, best_j = v, i, j
+                    break
+        cleared_rows = len(self.rows) - len(kept)
+        self.rows = kept
+
+        if best_i < 0:
+            self.ready = None
+            return cleared_cols, cleared_rows, 0
+
+        # Symbols passed over in the chosen column
+        skipped = best_j - count[best_i]
+        count[best_i] = best_j + 1
+        self.ready = (best_i, best_j, above + best)
+        return cleared_cols, cleared_rows, skipped
 
 
 def search(qr, rot, qm, radius_mode, node_limit=None):
-    if radius_mode not in (RADIUS_NONE, RADIUS_FIXED):
-        raise ValueError(f"radius mode {radius_mode} is not built")
     size = qr.layers
-    side = 1 << (qm // 2)
+    half = qm // 2
     nbits = size * qm
     grant = NODE_LIMIT if node_limit is None else node_limit
     if grant < size or grant > NODE_LIMIT:
         raise ValueError(f"grant {grant} outside {size}..{NODE_LIMIT}")
+    spheres = sphere_of_bits(radius_mode, size, qm)
+    used = sorted(set(spheres)) if spheres is not None else []
+    scheme = radius_scheme(radius_mode)
+    amps = amplitudes(qm)
+    index = AMP_INDEX[qm]
+    patterns = [index[a] for a in amps]
     bits_of = SYMBOL_BITS[qm]
-    bit_sets = BIT_SETS[qm]
     diag = [qr.R[k][k][0] for k in range(size)]
-    fixed = radius_mode == RADIUS_FIXED
+    rclip = rot.rclip
 
-    # Initial state from the first descent
-    levels = [None] * size
-    path = [None] * size
-    path_bits = [None] * size
-    peds = [0] * (size + 1)
-    for k in range(size - 1, -1, -1):
-        levels[k] = _Level(rot.e[k], diag[k], side)
-        sym, _ = levels[k].first()
-        assert sym == rot.babai[k]
-        if k > 0:
-            path[k] = sym
-            path_bits[k] = bits_of[sym]
-            peds[k] = rot.ped[k]
-    level = 0
-    pending = rot.babai[0]
-    pending_ped = rot.ped[0]
-
+    # Search state
     d_ml = DMAX
     ml = [0] * nbits
     lam = [DMAX] * nbits
+    rho = [DMAX] * SPHERES_MAX
+    armed = [False] * SPHERES_MAX
+    version = 0
+    lamp = [DMAX] * nbits
+    below = [0] + [DMAX] * size  # largest lam' over the levels under each level
+
+    path = [None] * size
+    path_bits = [None] * size
+    path_pattern = [None] * size
+    peds = [0] * (size + 1)
+    levels = [None] * size
+
+    # Per level: largest differing lam' by column and row pattern, rebuilt when lam' or m of the level changes
+    level_version = [0] * size
+    table_version = [-1] * size
+    col_tables = [None] * size
+    row_tables = [None] * size
+
+    def tables(k):
+        if table_version[k] != level_version[k]:
+            offset = k * qm
+            col_ml = row_ml = 0
+            for i in range(half):
+                col_ml = (col_ml << 1) | ml[offset + 2 * i]
+                row_ml = (row_ml << 1) | ml[offset + 2 * i + 1]
+            col_tables[k] = _threshold_table(lamp[offset:offset + qm:2], half, col_ml)
+            row_tables[k] = _threshold_table(lamp[offset + 1:offset + qm:2], half, row_ml)
+            table_version[k] = level_version[k]
+        return col_tables[k], row_tables[k]
+
+    def base_of(k):
+        # Largest lam' over the levels under k and the differing path bits above it
+        base = below[k]
+        for j in range(k + 1, size):
+            col_table, row_table = tables(j)
+            col, row = path_pattern[j]
+            if col_table[col] > base:
+                base = col_table[col]
+            if row_table[row] > base:
+                base = row_table[row]
+        return base
+
+    def enter(k, sym, ped):
+        path[k] = sym
+        path_bits[k] = bits_of[sym]
+        path_pattern[k] = (index[sym[0]], index[sym[1]])
+        peds[k] = ped
+
+    # Initial state from the first descent
+    for k in range(size - 1, 0, -1):
+        level = _Level(rot.e[k], diag[k], amps, patterns, peds[k + 1])
+        sym, _ = level.slice()
+        assert sym == rot.babai[k]
+        levels[k] = level
+        enter(k, sym, rot.ped[k])
+    for k in range(size - 1, 0, -1):
+        levels[k].base = base_of(k)
+        levels[k].version = version
+        levels[k].select(*tables(k))
+    level = 0
+    leaf_center = rot.e[0]
+    pending = rot.babai[0]
+    pending_index = None
+    pending_ped = rot.ped[0]
+
     nodes = size - 1
     trace = []
+    append = trace.append
     ending = None
 
     while True:
         nodes += 1
-        first_turn = nodes == size
+        turn_level = level
+        turn_sym = pending
+        turn_ped = pending_ped
+        cleared_cols = cleared_rows = skipped = 0
+        move_up = True
 
-        # Radius over the relevant bits
-        if first_turn:
-            passes = True
-        elif pending is None:
-            passes = False
+        if pending is None:
+            rule = "up"
+        elif level == 0:
+            # Leaf test over every leaf bit and the differing bits of the path
+            first = nodes == size
+            if first or pending_ped < below[1] or pending_ped < base_of(0):
+                rule = "leaf"
+                d_old = d_ml
+                m_old = list(ml)
+                lam_old = list(lam)
+                d_ml = _leaf_update(leaf_center, diag[0], pending, pending_ped, peds[1] if size > 1 else 0,
+                                    path_bits, d_ml, ml, lam, qm, amps, bits_of, first)
+                if spheres is not None:
+                    _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_old, d_ml, ml, lam)
+                version += 1
+                lamp_old = lamp
+                lamp = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
+                for k in range(size):
+                    part = lamp[k * qm:(k + 1) * qm]
+                    if part != lamp_old[k * qm:(k + 1) * qm] or ml[k * qm:(k + 1) * qm] != m_old[k * qm:(k + 1) * qm]:
+                        level_version[k] += 1
+                    top = max(part)
+                    below[k + 1] = top if top > below[k] else below[k]
+            else:
+                rule = "up"
         else:
-            rad = 0
-            for b in range((level + 1) * qm):
-                if lam[b] > rad:
-                    rad = lam[b]
-            for j in range(level + 1, size):
-                pb = path_bits[j]
-                base = j * qm
-                for q in range(qm):
-                    if pb[q] != ml[base + q] and lam[base + q] > rad:
-                        rad = lam[base + q]
-            if fixed:
-                rad = min(rad, min(DMAX, d_ml + rot.rclip))
-            passes = pending_ped < rad
+            # Selection of the next candidate, then the test of this one, both on the thresholds as they stand
+            current = levels[level]
+            if current.version != version:
+                current.base = base_of(level)
+                current.version = version
+            col_table, row_table = tables(level)
+            cleared_cols, cleared_rows, skipped = current.select(col_table, row_table)
+            i, j = pending_index
+            if (pending_ped < current.base or pending_ped < col_table[current.col_pattern[i]]
+                    or pending_ped < row_table[current.row_pattern[j]]):
+                rule = "descend"
+                move_up = False
+                enter(level, pending, pending_ped)
+                e = _center(qr, rot.yh, path, level - 1)
+                level -= 1
+                if level == 0:
+                    leaf_center = e
+                    t = slice_amp(e[0], diag[0], len(amps))
+                    u = slice_amp(e[1], diag[0], len(amps))
+                    pending = (t, u)
+                    pending_ped = min(DMAX, pending_ped + increment(e, diag[0], t, u))
+                else:
+                    child = _Level(e, diag[level], amps, patterns, pending_ped)
+                    levels[level] = child
+                    pending, pending_ped = child.slice()
+                    pending_index = (0, 0)
+            else:
+                rule = "skip"
+                if current.ready is not None:
+                    move_up = False
+                    i, j, pending_ped = current.ready
+                    current.ready = None
+                    pending = (current.zi[i], current.zq[j])
+                    pending_index = (i, j)
 
-        exhausted = False
-        if not passes:
-            trace.append((level, "fail", pending, pending_ped))
+        append(Turn(turn_level, rule, turn_sym, turn_ped, cleared_cols, cleared_rows, skipped))
+
+        # Move up to the ready candidate of the level above
+        if move_up:
             if level == size - 1:
-                exhausted = True
+                ending = "done"
+                break
+            level += 1
+            path[level] = None
+            above = levels[level]
+            if above.ready is None:
+                pending = pending_index = pending_ped = None
             else:
-                level += 1
-                pending, inc = levels[level].next()
-                pending_ped = None if pending is None else min(DMAX, peds[level + 1] + inc)
-                path[level] = None
-        elif level > 0:
-            trace.append((level, "descend", pending, pending_ped))
-            path[level] = pending
-            path_bits[level] = bits_of[pending]
-            peds[level] = pending_ped
-            e = _center(qr, rot.yh, path, level - 1)
-            level -= 1
-            levels[level] = _Level(e, diag[level], side)
-            pending, inc = levels[level].first()
-            pending_ped = min(DMAX, peds[level + 1] + inc)
-        else:
-            trace.append((0, "leaf", pending, pending_ped))
-            d_ml = _leaf_update(levels[0], pending, pending_ped, peds[1] if size > 1 else 0, path_bits,
-                                d_ml, ml, lam, qm, bits_of, bit_sets, first_turn)
-            if size == 1:
-                exhausted = True
-            else:
-                level = 1
-                pending, inc = levels[1].next()
-                pending_ped = None if pending is None else min(DMAX, peds[2] + inc)
-                path[1] = None
+                i, j, pending_ped = above.ready
+                above.ready = None
+                pending = (above.zi[i], above.zq[j])
+                pending_index = (i, j)
 
-        if exhausted:
-            ending = "done"
-            break
         if nodes == grant:
             ending = "nlim" if node_limit is None else "grant"
             break
 
-    return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant)
+    return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant, rho, armed)
 
 
-def _leaf_update(state, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, bits_of, bit_sets, first=False):
+def _leaf_update(e, r, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, amps, bits_of, first):
     size = len(path_bits)
     leaf_bits = list(bits_of[sym])
     for j in range(1, size):
         leaf_bits.extend(path_bits[j])
 
-    # Counter-symbol distances of the leaf level
-    e, r = state.e, state.r
+    # Counter-symbol distances of the leaf level, saturated once on the sum
+    x, y = e
     t, u = sym
-    a_x = dist1(e[0], r, t)
-    b_x = dist1(e[1], r, u)
+    a_all = [((x - r * a) ** 2) >> 16 for a in amps]
+    b_all = [((y - r * a) ** 2) >> 16 for a in amps]
+    a_x = a_all[amps.index(t)]
+    b_x = b_all[amps.index(u)]
     counter = []
-    for q in range(qm):
-        zero, one = bit_sets[q // 2]
+    for q, (zero, one) in enumerate(BIT_POSITIONS[qm]):
+        flipped = one if leaf_bits[q] == 0 else zero
         if q % 2 == 0:
-            flipped = one if leaf_bits[q] == 0 else zero
-            best = min(dist1(e[0], r, a) for a in flipped)
-            counter.append(min(DMAX, parent_ped + best + b_x))
+            counter.append(min(DMAX, parent_ped + min(map(a_all.__getitem__, flipped)) + b_x))
         else:
-            flipped = one if leaf_bits[q] == 0 else zero
-            best = min(dist1(e[1], r, a) for a in flipped)
-            counter.append(min(DMAX, parent_ped + a_x + best))
+            counter.append(min(DMAX, parent_ped + a_x + min(map(b_all.__getitem__, flipped))))
 
     # The first leaf becomes the ML point even at d = DMAX, so the bits of a saturated RE are the Babai point
     if d < d_ml or first:
@@ -562,14 +732,58 @@ def _leaf_update(state, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, bits_o
     return d_ml
 
 
+def _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_old, d_ml, ml, lam):
+    if first:
+        for s in used:
+            armed[s] = True
+        return
+
+    # New ML point: the old one is the counter-Babai point of every sphere with a changed bit
+    if d_ml < d_old:
+        changed = {spheres[b] for b in range(len(ml)) if ml[b] != m_old[b]}
+        for s in used:
+            if s in changed:
+                rho[s] = d_old - d_ml
+                armed[s] = False
+            elif scheme == 2:
+                armed[s] = True
+        return
+
+    lowest = {}
+    for b, value in enumerate(lam):
+        if value < lam_old[b]:
+            s = spheres[b]
+            if s not in lowest or value < lowest[s]:
+                lowest[s] = value
+    # A tie at D keeps the sphere armed, because a zero radius would turn every counter distance into a tie
+    for s, value in lowest.items():
+        if armed[s] and value > d_ml:
+            rho[s] = value - d_ml
+            armed[s] = False
+
+
+def engine_lam(res, qm, layers, radius_mode):
+    # Counter distances of the completion record, bits indexed by level
+    spheres = sphere_of_bits(radius_mode, layers, qm)
+    if spheres is None:
+        return list(res.lam)
+    out = []
+    for b, value in enumerate(res.lam):
+        if value != DMAX:
+            value = min(value, res.d_ml + res.rho[spheres[b]])
+        out.append(value)
+    return out
+
+
 # LLRS
 
 
-def llr_magnitude(lam_b, d_ml, rot, clip, radius_mode):
+def llr_magnitude(lam_b, d_ml, rot, clip, radius_mode, rho=DMAX):
+    # rho is the radius of the bit's sphere under an adaptive radius
     if lam_b == DMAX:
         return clip
-    if radius_mode == RADIUS_FIXED:
-        lam_b = min(lam_b, min(DMAX, d_ml + rot.rclip))
+    if radius_mode != RADIUS_NONE:
+        lam_b = min(lam_b, d_ml + rot.rclip, d_ml + rho)
     delta = lam_b - d_ml
     assert delta >= 0, "counter distance below the ML distance"
     if delta == 0:
@@ -581,13 +795,17 @@ def llr_magnitude(lam_b, d_ml, rot, clip, radius_mode):
 
 
 def llrs(qr, rot, res, qm, clip, radius_mode):
+    # A result without sphere radii is taken as a completion record, whose lam already holds D + rho
     level_of = {layer: k for k, layer in enumerate(qr.order)}
+    spheres = sphere_of_bits(radius_mode, qr.layers, qm)
+    radii = getattr(res, "rho", None)
     out = []
     for layer in range(qr.layers):
         k = level_of[layer]
         for q in range(qm):
             b = k * qm + q
-            mag = llr_magnitude(res.lam[b], res.d_ml, rot, clip, radius_mode)
+            rho = DMAX if spheres is None or radii is None else radii[spheres[b]]
+            mag = llr_magnitude(res.lam[b], res.d_ml, rot, clip, radius_mode, rho)
             out.append(-mag if res.ml_bits[b] else mag)
     return out
 

@@ -2,6 +2,7 @@ import itertools
 import os
 import sys
 from math import isqrt
+from types import SimpleNamespace
 
 import numpy as np
 import pytest
@@ -71,25 +72,68 @@ def test_slice_and_zigzag():
     assert m.slice_amp(1, 0, 16) == 15
 
 
-def test_level_enumeration_order():
+def test_slice_counts_thresholds():
+    rng = np.random.default_rng(8)
+    for qm in (2, 4, 6, 8):
+        side = 1 << (qm // 2)
+        for _ in range(2000):
+            r = int(rng.integers(1, 1 << 18))
+            x = int(rng.integers(-(side + 2) * r, (side + 2) * r + 1))
+            if rng.random() < 0.3:
+                x = r * int(rng.integers(-side, side + 1))
+            count = sum(1 for threshold in range(-(side - 2), side - 1, 2) if x > r * threshold)
+            assert m.slice_amp(x, r, side) == -(side - 1) + 2 * count
+
+
+def _level(e, r, qm, above=0):
+    amps = m.amplitudes(qm)
+    level = m._Level(e, r, amps, [m.AMP_INDEX[qm][a] for a in amps], above)
+    level.base = m.DMAX
+    return level
+
+
+def test_level_order_is_zigzag():
+    rng = np.random.default_rng(9)
+    for qm in (2, 4, 6, 8):
+        side = 1 << (qm // 2)
+        for trial in range(300):
+            r = int(rng.integers(0, 1 << 18)) if trial % 10 else 0
+            e = tuple(int(rng.integers(-(side + 2) * max(r, 1), (side + 2) * max(r, 1) + 1)) for _ in range(2))
+            if trial % 3 == 0 and r:
+                # Centers on a threshold or on an amplitude
+                e = (r * int(rng.integers(-side, side + 1)), r * int(rng.integers(-side, side + 1)))
+            level = _level(e, r, qm)
+            assert level.zi == m.zigzag(e[0], r, side)
+            assert level.zq == m.zigzag(e[1], r, side)
+
+
+def test_level_without_pruning_is_increment_order():
+    # With every threshold at DMAX a column or row is cleared only once used up, and the selections give
+    # every other child once, in increment order with ties to the smaller column and then row
     rng = np.random.default_rng(4)
+    open_table = [m.DMAX] * 16
     for qm in (2, 4, 6, 8):
         side = 1 << (qm // 2)
         for _ in range(50):
             r = int(rng.integers(1, 1 << 18))
             e = (int(rng.integers(-side * r, side * r)), int(rng.integers(-side * r, side * r)))
-            level = m._Level(e, r, side)
-            children = [level.first()]
+            level = _level(e, r, qm)
+            children = [((0, 0), level.slice()[1])]
+            cleared = [0, 0]
             while True:
-                sym, inc = level.next()
-                if sym is None:
+                cleared_cols, cleared_rows, skipped = level.select(open_table, open_table)
+                cleared[0] += cleared_cols
+                cleared[1] += cleared_rows
+                if level.ready is None:
                     break
-                children.append((sym, inc))
+                assert skipped == 0
+                i, j, ped = level.ready
+                children.append(((i, j), ped))
+            assert cleared == [side, side]
+            keys = [(m.increment(e, r, level.zi[i], level.zq[j]), i, j) for (i, j), _ in children]
             assert len(children) == side * side
-            assert len({sym for sym, _ in children}) == side * side
-            incs = [inc for _, inc in children]
-            assert incs == sorted(incs)
-            assert all(inc == m.increment(e, r, *sym) for sym, inc in children)
+            assert keys == sorted(keys)
+            assert all(ped == key[0] for (_, ped), key in zip(children, keys))
 
 
 # QR
@@ -285,12 +329,537 @@ def test_near_tie_within_metric_resolution():
     print(f"near-ties in sigma^2 by order: {near_ties}")
 
 
+# INTEGER METRIC BY EXHAUSTIVE ENUMERATION
+
+
+def _dimension_bits(qm):
+    # Bit i of each amplitude of amplitudes(qm), the same table in both dimensions
+    return np.array([[m.symbol_bits(qm, a, a)[2 * i] for i in range(qm // 2)] for a in m.amplitudes(qm)],
+                    dtype=np.int8)
+
+
+def _distance_table(x, r, amps):
+    d = x[:, None] - r * amps[None, :]
+    return np.minimum(m.DMAX, (d * d) >> 16)
+
+
+def _center_arrays(qr, rot, sym_t, sym_u, k):
+    e_re = np.full(len(sym_t), rot.yh[k][0], dtype=np.int64)
+    e_im = np.full(len(sym_t), rot.yh[k][1], dtype=np.int64)
+    for j in range(k + 1, qr.layers):
+        r_re, r_im = qr.R[k][j]
+        e_re -= r_re * sym_t[:, j] - r_im * sym_u[:, j]
+        e_im -= r_re * sym_u[:, j] + r_im * sym_t[:, j]
+    return e_re, e_im
+
+
+def _brute_force(qr, rot, qm, ml_bits):
+    # Every lattice point above level 0, with the level-0 symbol reduced per bit value. Returns the smallest
+    # metric, every point that reaches it, and per bit the smallest metric of a point whose bit differs
+    # from ml_bits.
+    size = qr.layers
+    amps = np.array(m.amplitudes(qm), dtype=np.int64)
+    side = len(amps)
+    dbits = _dimension_bits(qm)
+    ped = np.zeros(1, dtype=np.int64)
+    sym_t = np.zeros((1, size), dtype=np.int64)
+    sym_u = np.zeros((1, size), dtype=np.int64)
+    for k in range(size - 1, 0, -1):
+        e_re, e_im = _center_arrays(qr, rot, sym_t, sym_u, k)
+        r = qr.R[k][k][0]
+        a = _distance_table(e_re, r, amps)
+        b = _distance_table(e_im, r, amps)
+        di = np.minimum(m.DMAX, a[:, :, None] + b[:, None, :]).reshape(len(ped), -1)
+        ped = np.minimum(m.DMAX, ped[:, None] + di).reshape(-1)
+        sym_t = np.repeat(sym_t, side * side, axis=0)
+        sym_u = np.repeat(sym_u, side * side, axis=0)
+        sym_t[:, k] = np.tile(np.repeat(amps, side), len(ped) // (side * side))
+        sym_u[:, k] = np.tile(np.tile(amps, side), len(ped) // (side * side))
+    e_re, e_im = _center_arrays(qr, rot, sym_t, sym_u, 0)
+    a = _distance_table(e_re, qr.R[0][0][0], amps)
+    b = _distance_table(e_im, qr.R[0][0][0], amps)
+    a_min = a.min(axis=1)
+    b_min = b.min(axis=1)
+    best = np.minimum(m.DMAX, ped + np.minimum(m.DMAX, a_min + b_min))
+    d_min = int(best.min())
+
+    # Counter minima of the path bits, then of the level-0 bits
+    lam = [m.DMAX] * (size * qm)
+    for k in range(1, size):
+        for q in range(qm):
+            values = sym_t[:, k] if q % 2 == 0 else sym_u[:, k]
+            bit = dbits[np.searchsorted(amps, values), q // 2]
+            mask = bit != ml_bits[k * qm + q]
+            if mask.any():
+                lam[k * qm + q] = int(best[mask].min())
+    for q in range(qm):
+        flipped = dbits[:, q // 2] != ml_bits[q]
+        if q % 2 == 0:
+            di = np.minimum(m.DMAX, a[:, flipped].min(axis=1) + b_min)
+        else:
+            di = np.minimum(m.DMAX, a_min + b[:, flipped].min(axis=1))
+        lam[q] = int(np.minimum(m.DMAX, ped + di).min())
+
+    points = []
+    for p in np.flatnonzero(best == d_min):
+        for t in amps[a[p] == a_min[p]]:
+            for u in amps[b[p] == b_min[p]]:
+                syms = [(int(t), int(u))] + [(int(sym_t[p, k]), int(sym_u[p, k])) for k in range(1, size)]
+                points.append([bit for sym in syms for bit in m.symbol_bits(qm, *sym)])
+    return d_min, points, lam
+
+
+EXACT_INTEGER_CASES = [(2, 2, 40), (2, 4, 40), (2, 6, 30), (2, 8, 15), (4, 2, 40), (4, 4, 20), (4, 6, 3)]
+
+
+@pytest.mark.parametrize("layers,qm,count", EXACT_INTEGER_CASES)
+def test_search_equals_exhaustive_integer_metric(layers, qm, count):
+    rng = np.random.default_rng(4000 + 10 * layers + qm)
+    ties = 0
+    for i in range(count):
+        snr = (10, 20, 30)[i % 3] if (layers, qm) != (4, 6) else 25
+        H, _, y, nv, _ = random_re(rng, layers, qm, snr, float(2.0 ** rng.uniform(5, 13.3)))
+        if i % 5 == 4:
+            # A layer that reaches no antenna: all its symbols tie
+            dead = int(rng.integers(0, layers))
+            for a in range(4):
+                H[a][dead] = (0, 0)
+        qr = m.qr_group(H, layers, i % 2)
+        rot = m.rotate(qr, y, nv, qm, i % 4, 127)
+        res = m.search(qr, rot, qm, m.RADIUS_NONE)
+        assert res.ending == "done"
+        d_min, points, lam = _brute_force(qr, rot, qm, res.ml_bits)
+        assert res.d_ml == d_min, i
+        assert res.ml_bits in points, i
+        assert res.lam == lam, i
+        ties += len(points) > 1
+    print(f"{ties} of {count} REs with tied ML points")
+    assert ties >= count // 5
+
+
+# TURN RULES AGAINST THE THRESHOLDS
+
+
+def _spheres(radius_mode, layers, qm):
+    nbits = layers * qm
+    if radius_mode in (2, 3):
+        return [0] * nbits
+    if radius_mode in (4, 5):
+        return [b // qm for b in range(nbits)]
+    if radius_mode in (6, 7):
+        return [2 * (b // qm) + (b % qm) % 2 for b in range(nbits)]
+    return None
+
+
+def _clipped(state, rot, radius_mode, layers, qm):
+    spheres = _spheres(radius_mode, layers, qm)
+    out = []
+    for b, value in enumerate(state.lam):
+        if radius_mode >= 1:
+            value = min(value, state.d_ml + rot.rclip)
+        if spheres is not None:
+            value = min(value, state.d_ml + state.rho[spheres[b]])
+        out.append(min(value, m.DMAX))
+    return out
+
+
+def _center(qr, rot, path, k):
+    e_re, e_im = rot.yh[k]
+    for j in range(k + 1, qr.layers):
+        (r_re, r_im), (t, u) = qr.R[k][j], path[j]
+        e_re -= r_re * t - r_im * u
+        e_im -= r_re * u + r_im * t
+    return e_re, e_im
+
+
+def _increment(e, r, t, u):
+    a = min(m.DMAX, ((e[0] - r * t) ** 2) >> 16)
+    b = min(m.DMAX, ((e[1] - r * u) ** 2) >> 16)
+    return min(m.DMAX, a + b)
+
+
+def _states(qr, rot, qm, radius_mode):
+    # The result after every turn: states[t] after t turns, states[0] the loaded state
+    size = qr.layers
+    full = m.search(qr, rot, qm, radius_mode)
+    nbits = size * qm
+    start = SimpleNamespace(d_ml=m.DMAX, ml_bits=[0] * nbits, lam=[m.DMAX] * nbits, rho=[m.DMAX] * 8,
+                            armed=[False] * 8)
+    states = [start] + [m.search(qr, rot, qm, radius_mode, grant) for grant in range(size, full.nodes)] + [full]
+    assert len(states) == len(full.trace) + 1
+    return full, states
+
+
+def _relevant_max(lamp, ml, path, sym, k, qm):
+    # Largest lam' over the bits that a node at level k can update
+    size = len(path)
+    best = max(lamp[:k * qm], default=0)
+    bits = m.symbol_bits(qm, *sym)
+    for q in range(qm):
+        if k == 0 or bits[q] != ml[k * qm + q]:
+            best = max(best, lamp[k * qm + q])
+    for j in range(k + 1, size):
+        bits = m.symbol_bits(qm, *path[j])
+        for q in range(qm):
+            if bits[q] != ml[j * qm + q]:
+                best = max(best, lamp[j * qm + q])
+    return best
+
+
+def _check_turns(qr, rot, qm, radius_mode, full, states):
+    # Replays the trace: partial distances, the pass test of every pending node, the candidate of every
+    # selection against the thresholds at its turn, and single visits per level start
+    size = qr.layers
+    trace = full.trace
+    path = list(rot.babai)
+    peds = list(rot.ped) + [0]
+    visited = {k: {rot.babai[k]} for k in range(1, size)}
+    counts = {"skip": 0, "checked": 0, "passed over": 0}
+    for t, turn in enumerate(trace):
+        state = states[t]
+        lamp = _clipped(state, rot, radius_mode, size, qm)
+        assert all(value >= state.d_ml for value in lamp)
+        k = turn.level
+
+        # Candidates of the selections made on this state: the first descent's, then this turn's
+        selecting = list(range(1, size)) if t == 0 else []
+        if k > 0 and turn.sym is not None:
+            selecting.append(k)
+        for level in selecting:
+            later = next((other for other in trace[t + 1:] if other.level >= level), None)
+            if later is None or later.level != level or later.sym is None:
+                continue
+            e = _center(qr, rot, path, level)
+            assert later.ped == min(m.DMAX, peds[level + 1] + _increment(e, qr.R[level][level][0], *later.sym))
+            assert later.ped < _relevant_max(lamp, state.ml_bits, path, later.sym, level, qm)
+            counts["checked"] += 1
+
+        # The pending node of this turn
+        if turn.sym is None:
+            assert turn.rule == "up" and k > 0
+            assert (turn.cleared_cols, turn.cleared_rows, turn.skipped) == (0, 0, 0)
+            continue
+        e = _center(qr, rot, path, k)
+        assert turn.ped == min(m.DMAX, peds[k + 1] + _increment(e, qr.R[k][k][0], *turn.sym))
+        if k > 0:
+            assert turn.sym not in visited[k], (t, turn)
+            visited[k].add(turn.sym)
+
+        # Symbols passed over in the chosen column, the chosen row less c_i before the selection
+        if k == 0:
+            assert (turn.cleared_cols, turn.cleared_rows, turn.skipped) == (0, 0, 0)
+        else:
+            later = next((other for other in trace[t + 1:] if other.level >= k), None)
+            if later is not None:
+                skipped = 0
+                if later.level == k and later.sym is not None:
+                    rows = m.zigzag(e[1], qr.R[k][k][0], 1 << (qm // 2))
+                    column = [rows.index(u) + 1 for t_taken, u in visited[k] if t_taken == later.sym[0]]
+                    skipped = rows.index(later.sym[1]) - max(column, default=0)
+                assert turn.skipped == skipped, (t, turn)
+                counts["passed over"] += skipped
+        passes = t == 0 or turn.ped < _relevant_max(lamp, state.ml_bits, path, turn.sym, k, qm)
+        assert (turn.rule in ("descend", "leaf")) == passes, (t, turn)
+        assert turn.rule in (("leaf", "up") if k == 0 else ("descend", "skip"))
+        if turn.rule == "skip":
+            counts["skip"] += 1
+            following = trace[t + 1] if t + 1 < len(trace) else None
+            assert following is None or following.level > k or following.rule == "descend"
+        if turn.rule == "descend":
+            path[k] = turn.sym
+            peds[k] = turn.ped
+            if k > 1:
+                visited[k - 1] = set()
+    assert full.nodes == size - 1 + len(trace)
+    return counts
+
+
+TURN_CASES = [(2, 2, 5), (2, 4, 10), (3, 4, 15), (4, 2, 5), (4, 4, 20), (2, 6, 20), (1, 4, 10)]
+
+
+@pytest.mark.parametrize("radius_mode", list(m.RADIUS_CODES))
+def test_turns_follow_the_thresholds(radius_mode):
+    rng = np.random.default_rng(60 + radius_mode)
+    totals = {"skip": 0, "checked": 0, "passed over": 0, "REs": 0}
+    for layers, qm, snr in TURN_CASES:
+        for i in range(6):
+            H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+            qr = m.qr_group(H, layers, i % 2)
+            rot = m.rotate(qr, y, nv, qm, 3, 20 + 20 * i)
+            if m.search(qr, rot, qm, radius_mode).nodes > 400:
+                continue
+            full, states = _states(qr, rot, qm, radius_mode)
+            counts = _check_turns(qr, rot, qm, radius_mode, full, states)
+            for key in counts:
+                totals[key] += counts[key]
+            totals["REs"] += 1
+    print(totals)
+    assert totals["REs"] >= 30 and totals["skip"] > 0 and totals["checked"] > 100
+
+
+# COLUMN AND ROW SKIPPING
+
+
+def _activations(qr, rot, trace):
+    # Turns of each level from its start to its end, with the path above it
+    size = qr.layers
+    path = list(rot.babai)
+    current = {k: dict(level=k, path=list(path), visits=[rot.babai[k]], turns=[]) for k in range(1, size)}
+    done = []
+    for turn in trace:
+        k = turn.level
+        if k == 0:
+            continue
+        current[k]["turns"].append(turn)
+        if turn.sym is not None:
+            current[k]["visits"].append(turn.sym)
+        if turn.rule == "descend":
+            path[k] = turn.sym
+            if k > 1:
+                done.append(current[k - 1])
+                current[k - 1] = dict(level=k - 1, path=list(path), visits=[], turns=[])
+    return done + list(current.values())
+
+
+def _bypassed(qr, rot, qm, activation):
+    # Columns and rows of which no symbol was visited although every one of their symbols has a smaller
+    # increment than the last symbol visited
+    k = activation["level"]
+    r = qr.R[k][k][0]
+    e = _center(qr, rot, activation["path"], k)
+    amps = m.amplitudes(qm)
+    last = max(_increment(e, r, *sym) for sym in activation["visits"])
+    seen_t = {t for t, _ in activation["visits"]}
+    seen_u = {u for _, u in activation["visits"]}
+    columns = [t for t in amps if t not in seen_t and all(_increment(e, r, t, u) < last for u in amps)]
+    rows = [u for u in amps if u not in seen_u and all(_increment(e, r, t, u) < last for t in amps)]
+    return columns, rows
+
+
+def _skip_case(seed, layers, qm, snr, radius_mode):
+    rng = np.random.default_rng(seed)
+    H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+    qr = m.qr_group(H, layers, m.ORDER_NATURAL)
+    rot = m.rotate(qr, y, nv, qm, 3, 127)
+    return qr, rot, m.search(qr, rot, qm, radius_mode)
+
+
+def _check_bypass(qr, rot, qm, res, want):
+    found = []
+    for activation in _activations(qr, rot, res.trace):
+        visits = activation["visits"]
+        assert len(set(visits)) == len(visits)
+        columns, rows = _bypassed(qr, rot, qm, activation)
+        cleared_cols = sum(turn.cleared_cols for turn in activation["turns"])
+        skipped = sum(turn.skipped for turn in activation["turns"])
+        if want == "column" and columns and cleared_cols:
+            found.append((activation, len(columns) * len(m.amplitudes(qm))))
+        if want == "row" and rows and skipped:
+            found.append((activation, len(rows) * len(m.amplitudes(qm))))
+    return found
+
+
+# Seeds found by a search over seeds 0 to 199 of random 4-layer channels, natural order, F = 3, CLIP = 127
+SKIP_COLUMN_CASE = dict(seed=143, layers=4, qm=4, snr=10, radius_mode=m.RADIUS_NONE)
+SKIP_ROW_CASE = dict(seed=77, layers=4, qm=4, snr=20, radius_mode=m.RADIUS_NONE)
+
+
+@pytest.mark.parametrize("case,want", [(SKIP_COLUMN_CASE, "column"), (SKIP_ROW_CASE, "row")])
+def test_whole_column_or_row_skipped(case, want):
+    qr, rot, res = _skip_case(**case)
+    assert res.ending == "done"
+    found = _check_bypass(qr, rot, case["qm"], res, want)
+    assert found, want
+    for activation, bypassed in found:
+        turns = sum(1 for turn in activation["turns"] if turn.sym is not None)
+        print(f"level {activation['level']}: {bypassed} symbols bypassed, {turns} turns with a symbol")
+
+    # One node per turn, so the bypassed symbols cost none
+    assert res.nodes == case["layers"] - 1 + len(res.trace)
+
+
+# RADIUS
+
+
+def _check_radius(radius_mode, full, states, layers, qm):
+    spheres = _spheres(radius_mode, layers, qm)
+    used = set(spheres)
+    scheme = 1 if radius_mode % 2 == 0 else 2
+    events = {"new ML": 0, "counter": 0, "tie": 0}
+    for t, turn in enumerate(full.trace, start=1):
+        before, after = states[t - 1], states[t]
+        assert all(1 <= value <= m.DMAX for value in after.rho)
+        if t == 1:
+            assert after.rho == [m.DMAX] * 8
+            assert after.armed == [s in used for s in range(8)]
+            continue
+        if turn.rule != "leaf":
+            assert (after.rho, after.armed) == (before.rho, before.armed)
+            continue
+        if after.d_ml < before.d_ml:
+            events["new ML"] += 1
+            changed = {spheres[b] for b in range(layers * qm) if after.ml_bits[b] != before.ml_bits[b]}
+            for s in range(8):
+                if s in changed:
+                    assert (after.rho[s], after.armed[s]) == (before.d_ml - after.d_ml, False)
+                elif s in used and scheme == 2:
+                    assert (after.rho[s], after.armed[s]) == (before.rho[s], True)
+                else:
+                    assert (after.rho[s], after.armed[s]) == (before.rho[s], before.armed[s])
+            continue
+        for s in range(8):
+            down = [after.lam[b] for b in range(layers * qm) if spheres[b] == s and after.lam[b] < before.lam[b]]
+            assert all(value >= after.d_ml for value in down)
+            if before.armed[s] and down and min(down) > after.d_ml:
+                events["counter"] += 1
+                assert (after.rho[s], after.armed[s]) == (min(down) - after.d_ml, False)
+            else:
+                events["tie"] += bool(before.armed[s] and down)
+                assert (after.rho[s], after.armed[s]) == (before.rho[s], before.armed[s])
+    return events
+
+
+@pytest.mark.parametrize("radius_mode", list(range(2, 8)))
+def test_adaptive_radius_schedule(radius_mode):
+    rng = np.random.default_rng(80 + radius_mode)
+    totals = {"new ML": 0, "counter": 0}
+    for layers, qm, snr in [(2, 4, 10), (4, 2, 5), (4, 4, 15), (3, 4, 10), (2, 6, 20)]:
+        for i in range(4):
+            H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+            qr = m.qr_group(H, layers, i % 2)
+            rot = m.rotate(qr, y, nv, qm, 3, 127)
+            if m.search(qr, rot, qm, radius_mode).nodes > 400:
+                continue
+            full, states = _states(qr, rot, qm, radius_mode)
+            for state in states[1:]:
+                assert all(value >= state.d_ml for value in _clipped(state, rot, radius_mode, layers, qm))
+            events = _check_radius(radius_mode, full, states, layers, qm)
+            for key in totals:
+                totals[key] += events[key]
+    print(totals)
+    assert totals["new ML"] > 0 and totals["counter"] > 0
+
+
+def _tie_channel(rng, shape, layers, qm, snr):
+    # A top layer that reaches no antenna ties on all its bits, a zero received vector ties every point
+    # with its negative
+    H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+    if shape == "zero column":
+        for a in range(m.NUM_ANT):
+            H[a][layers - 1] = (0, 0)
+    else:
+        y = [(0, 0)] * m.NUM_ANT
+    return H, y, nv
+
+
+@pytest.mark.parametrize("radius_mode", list(range(2, 8)))
+def test_tie_leaf_keeps_the_sphere_armed(radius_mode):
+    # A leaf at the ML distance that lowers a counter distance of an armed sphere to D would give it rho = 0.
+    # The replay checks that the sphere stays armed with its radius, and that lam' reaches D only on a tie.
+    rng = np.random.default_rng(100 + radius_mode)
+    ties = 0
+    for shape in ("zero column", "zero received"):
+        for layers, qm in [(2, 2), (2, 4), (3, 2), (3, 4)]:
+            for _ in range(3):
+                H, y, nv = _tie_channel(rng, shape, layers, qm, 20)
+                qr = m.qr_group(H, layers, m.ORDER_NATURAL)
+                rot = m.rotate(qr, y, nv, qm, 2, 60)
+                assert rot.rclip > 0
+                full, states = _states(qr, rot, qm, radius_mode)
+                ties += _check_radius(radius_mode, full, states, layers, qm)["tie"]
+                for state in states[1:]:
+                    lamp = _clipped(state, rot, radius_mode, layers, qm)
+                    assert all(lam == state.d_ml for lam, clipped in zip(state.lam, lamp) if clipped == state.d_ml)
+    print(f"{ties} tie leaves on armed spheres")
+    assert ties > 0
+
+
+@pytest.mark.parametrize("radius_mode", list(range(2, 8)))
+def test_zero_llrs_are_exact_ties(radius_mode):
+    # Same REs under every code, unlimited and budgeted
+    rng = np.random.default_rng(110)
+    zeros = 0
+    for i in range(48):
+        shape = "zero column" if i % 4 else "zero received"
+        H, y, nv = _tie_channel(rng, shape, 4, 4, 20)
+        grant = 48 if i % 3 == 0 else None
+        det = m.detect(H, y, nv, _cfg(4, 4, m.ORDER_NATURAL, radius_mode, 2, 60), node_limit=grant)
+        assert det.rot.rclip > 0
+        assert det.res.ending == ("grant" if grant else "done")
+        out_lam = m.output_bits(det.qr, det.res.lam, 4)
+        for value, lam in zip(det.llr, out_lam):
+            assert (value == 0) == (lam == det.res.d_ml), (i, det.llr)
+        zeros += det.llr.count(0)
+        if shape == "zero column" and not grant:
+            assert det.llr[12:] == [0, 0, 0, 0]
+    print(f"{zeros} zero LLRs")
+    assert zeros > 0
+
+
+def test_one_sphere_schemes_agree():
+    # Every new ML point changes a bit of the only sphere, so scheme 2 has no other sphere to arm
+    rng = np.random.default_rng(89)
+    for layers, qm, snr in [(4, 4, 10), (4, 4, 20), (2, 6, 15), (4, 2, 5), (3, 8, 25)]:
+        for i in range(8):
+            H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+            qr = m.qr_group(H, layers, i % 2)
+            rot = m.rotate(qr, y, nv, qm, 3, 127)
+            grant = None if i % 2 else 64
+            first = m.search(qr, rot, qm, m.RADIUS_ONE_SPHERE_S1, grant)
+            second = m.search(qr, rot, qm, m.RADIUS_ONE_SPHERE_S2, grant)
+            assert first == second
+
+
+def test_node_count_falls_with_the_radius():
+    # Same RE under every code: none, then fixed, then each adaptive code. This order is expected, not
+    # implied by the rules, so a failure is reported with the counts.
+    rng = np.random.default_rng(90)
+    reversed_cases = []
+    for layers, qm, snr in [(2, 4, 10), (4, 2, 5), (4, 4, 10), (4, 4, 20), (4, 4, 30), (2, 6, 20)]:
+        for i in range(15):
+            H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+            qr = m.qr_group(H, layers, m.ORDER_NATURAL)
+            rot = m.rotate(qr, y, nv, qm, 3, 127)
+            nodes = [m.search(qr, rot, qm, mode).nodes for mode in m.RADIUS_CODES]
+            if not (nodes[0] >= nodes[1] >= max(nodes[2:])):
+                reversed_cases.append((layers, qm, snr, i, nodes))
+    assert not reversed_cases, reversed_cases
+
+
+def test_engine_lam_carries_the_sphere_clip():
+    rng = np.random.default_rng(91)
+    for radius_mode in m.RADIUS_CODES:
+        for layers, qm, snr in [(4, 4, 15), (2, 6, 20), (3, 2, 5)]:
+            for i in range(6):
+                H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+                qr = m.qr_group(H, layers, i % 2)
+                rot = m.rotate(qr, y, nv, qm, 3, 40 + 10 * i)
+                res = m.search(qr, rot, qm, radius_mode, None if i % 3 else 2 * layers + 4 * i)
+                record = m.engine_lam(res, qm, layers, radius_mode)
+                spheres = _spheres(radius_mode, layers, qm)
+                for b, value in enumerate(res.lam):
+                    expected = value
+                    if value != m.DMAX and spheres is not None:
+                        expected = min(value, res.d_ml + res.rho[spheres[b]], m.DMAX)
+                    assert record[b] == expected
+
+                # The LLR unit applies D + RCLIP alone to the record and gives the model's LLRs
+                mode = m.RADIUS_NONE if radius_mode == m.RADIUS_NONE else m.RADIUS_FIXED
+                unit = [m.llr_magnitude(record[b], res.d_ml, rot, 40 + 10 * i, mode) for b in range(layers * qm)]
+                unit = [-mag if bit else mag for mag, bit in zip(unit, res.ml_bits)]
+                assert m.output_bits(qr, unit, qm) == m.llrs(qr, rot, res, qm, 40 + 10 * i, radius_mode)
+                completion = SimpleNamespace(lam=record, d_ml=res.d_ml, ml_bits=res.ml_bits)
+                assert m.llrs(qr, rot, completion, qm, 40 + 10 * i, radius_mode) == m.output_bits(qr, unit, qm)
+
+
 # GRANT, ENDING AND SIGNS
 
 
 def test_grant_gives_prefix_of_unlimited_trace():
     rng = np.random.default_rng(21)
-    for layers, qm, snr, radius_mode in [(4, 4, 10, 0), (4, 6, 20, 1), (2, 8, 15, 1), (3, 4, 10, 0), (1, 6, 10, 0)]:
+    cases = [(4, 4, 10, 0), (4, 6, 20, 1), (2, 8, 15, 1), (3, 4, 10, 0), (1, 6, 10, 0), (4, 4, 15, 2),
+             (4, 4, 15, 3), (4, 6, 25, 4), (2, 8, 15, 5), (3, 4, 10, 6), (4, 2, 5, 7)]
+    for layers, qm, snr, radius_mode in cases:
         for _ in range(3):
             H, _, y, nv, _ = random_re(rng, layers, qm, snr)
             cfg = _cfg(layers, qm, 1, radius_mode, 1, 40)
@@ -303,7 +872,7 @@ def test_grant_gives_prefix_of_unlimited_trace():
                 assert part.res.nodes == grant
                 assert part.res.trace == full.res.trace[:grant - layers + 1]
                 assert part.res.ending == ("done" if grant == full.res.nodes else "grant")
-                _check_signs(part)
+                _check_signs(part, radius_mode)
 
 
 def test_first_turn_is_babai_leaf():
@@ -312,7 +881,7 @@ def test_first_turn_is_babai_leaf():
         H, _, y, nv, _ = random_re(rng, layers, 6, 20)
         det = m.detect(H, y, nv, _cfg(layers, 6), node_limit=layers)
         assert det.res.ending == ("done" if layers == 1 else "grant")
-        assert det.res.trace == [(0, "leaf", det.rot.babai[0], det.rot.ped[0])]
+        assert det.res.trace == [m.Turn(0, "leaf", det.rot.babai[0], det.rot.ped[0], 0, 0, 0)]
         assert det.res.d_ml == det.rot.ped[0]
         babai_bits = [b for k in range(layers) for b in m.symbol_bits(6, *det.rot.babai[k])]
         assert det.res.ml_bits == babai_bits
@@ -332,7 +901,7 @@ def test_saturated_first_leaf_is_taken():
         # Level 0 slices to the corner nearest the center, zero rows to the lowest amplitudes
         babai = [(side - 1, -(side - 1))] + [(-(side - 1), -(side - 1))] * (layers - 1)
         assert det.rot.babai == babai
-        assert det.res.trace == [(0, "leaf", babai[0], m.DMAX)]
+        assert det.res.trace == [m.Turn(0, "leaf", babai[0], m.DMAX, 0, 0, 0)]
         assert det.res.d_ml == m.DMAX
         babai_bits = [b for sym in babai for b in m.symbol_bits(qm, *sym)]
         assert det.res.ml_bits == babai_bits
@@ -341,25 +910,45 @@ def test_saturated_first_leaf_is_taken():
 
 
 def test_saturated_leaves_after_the_first_fail():
-    # QPSK on two layers: three more children of level 1 each descend to a saturated leaf and fail there,
-    # then the exhausted level fails at the root
+    # QPSK on two layers: level 1 has a zero diagonal, so its children tie at 0 while every leaf saturates.
+    # Each of the three other children descends to a saturated leaf that fails, then the root is done.
     H = [[(1, 0)] * 4 for _ in range(4)]
     y = [(32767, 32767)] * 4
     det = m.detect(H, y, m.nv_field(1000.0), _cfg(2, 2, clip=50))
     assert det.res.ending == "done"
     assert det.res.nodes == 1 + 1 + 3 * 2 + 1
-    assert [step for _, step, _, _ in det.res.trace] == ["leaf"] + ["descend", "fail"] * 3 + ["fail"]
+    assert [turn.rule for turn in det.res.trace] == ["leaf"] + ["descend", "up"] * 3 + ["up"]
+    assert det.res.trace[-1].sym is None
     assert det.res.ml_bits == m.symbol_bits(2, 1, 1) + m.symbol_bits(2, -1, -1)
     assert det.llr == [50, 50, -50, -50]
 
 
-def _check_signs(det):
+def test_saturated_children_are_never_offered():
+    # Orthogonal columns of 1 LSB and a received vector at full scale along layer 1 saturate every child of
+    # the root, so the first descent's selection clears every column and row and the root ends at once
+    H = [[(1, 0), (1, 0)], [(1, 0), (1, 0)], [(1, 0), (-1, 0)], [(1, 0), (-1, 0)]]
+    H = [row + [(0, 0)] * 2 for row in H]
+    y = [(32767, 32767), (32767, 32767), (-32768, -32768), (-32768, -32768)]
+    for radius_mode in m.RADIUS_CODES:
+        det = m.detect(H, y, m.nv_field(1000.0), _cfg(2, 2, radius_mode=radius_mode, clip=50))
+        assert det.qr.zdiag == [False, False] and det.rot.ped[1] == m.DMAX
+        assert det.res.ending == "done"
+        assert det.res.nodes == 3
+        assert det.res.trace == [m.Turn(0, "leaf", det.rot.babai[0], m.DMAX, 0, 0, 0),
+                                 m.Turn(1, "up", None, None, 0, 0, 0)]
+        assert det.res.lam == [m.DMAX] * 4
+        assert [abs(v) for v in det.llr] == [50] * 4
+
+
+def _check_signs(det, radius_mode):
+    qm = len(det.llr) // det.qr.layers
     assert all(abs(value) <= 127 for value in det.llr)
-    out_bits = m.output_bits(det.qr, det.res.ml_bits, len(det.llr) // det.qr.layers)
-    out_lam = m.output_bits(det.qr, det.res.lam, len(det.llr) // det.qr.layers)
-    for value, bit, lam in zip(det.llr, out_bits, out_lam):
+    out_bits = m.output_bits(det.qr, det.res.ml_bits, qm)
+    out_lam = m.output_bits(det.qr, _clipped(det.res, det.rot, radius_mode, det.qr.layers, qm), qm)
+    out_raw = m.output_bits(det.qr, det.res.lam, qm)
+    for value, bit, lam, raw in zip(det.llr, out_bits, out_lam, out_raw):
         if value == 0:
-            assert lam == det.res.d_ml
+            assert lam == raw == det.res.d_ml
         else:
             assert (value < 0) == (bit == 1)
 
@@ -367,23 +956,27 @@ def _check_signs(det):
 def test_llr_sign_equals_ml_bit():
     rng = np.random.default_rng(23)
     for layers, qm, snr, radius_mode, grant in [(4, 6, 20, 1, 64), (4, 8, 25, 1, 64), (4, 4, 5, 0, 40),
-                                                (2, 8, 10, 0, None), (3, 2, 0, 1, None), (1, 8, 10, 1, None)]:
+                                                (2, 8, 10, 0, None), (3, 2, 0, 1, None), (1, 8, 10, 1, None),
+                                                (4, 8, 20, 4, 64), (4, 6, 15, 5, 128), (4, 4, 10, 2, None),
+                                                (2, 8, 15, 3, None), (4, 4, 20, 6, 100), (3, 6, 10, 7, None)]:
         for i in range(25):
             H, _, y, nv, _ = random_re(rng, layers, qm, snr)
             det = m.detect(H, y, nv, _cfg(layers, qm, i % 2, radius_mode, i % 4, 20 + 4 * i), node_limit=grant)
-            _check_signs(det)
+            _check_signs(det, radius_mode)
 
 
 def test_rank_deficient_channel():
     rng = np.random.default_rng(24)
-    for i in range(10):
+    for i in range(16):
         H, _, y, nv, _ = random_re(rng, 4, 4, 20)
         for a in range(4):
             H[a][3] = (0, 0)
-        det = m.detect(H, y, nv, _cfg(4, 4, m.ORDER_NATURAL, i % 2, 2, 60))
+        radius_mode = i % 8
+        det = m.detect(H, y, nv, _cfg(4, 4, m.ORDER_NATURAL, radius_mode, 2, 60))
         assert det.qr.zdiag == [False, False, False, True]
         assert det.res.ending == "done"
-        _check_signs(det)
+        _check_signs(det, radius_mode)
+
         # A layer that reaches no antenna ties on every bit
         assert det.llr[12:] == [0, 0, 0, 0]
         assert all(v != 0 for v in det.llr[:12])
@@ -403,6 +996,14 @@ def test_llr_rounding_rules():
     assert m.llr_magnitude(50 + 16 * 200, 50, rot, 90, m.RADIUS_NONE) == 90
     # Fixed clipping caps the counter distance at D + RCLIP
     assert m.llr_magnitude(50 + 16 * 200, 50, rot, 127, m.RADIUS_FIXED) == (100 + 8) >> 4
+    # An adaptive code takes the smaller of D + RCLIP and D + rho, and never clips a bit that was not reached
+    assert m.llr_magnitude(50 + 16 * 200, 50, rot, 127, m.RADIUS_PER_LAYER_S1, rho=40) == (40 + 8) >> 4
+    assert m.llr_magnitude(50 + 16 * 200, 50, rot, 127, m.RADIUS_TWO_PER_LAYER_S2, rho=500) == (100 + 8) >> 4
+    assert m.llr_magnitude(50 + 16 * 2, 50, rot, 127, m.RADIUS_ONE_SPHERE_S1, rho=40) == 2
+    assert m.llr_magnitude(m.DMAX, 50, rot, 127, m.RADIUS_ONE_SPHERE_S2, rho=1) == 127
+    # The smallest radius a leaf can set is 1, which still leaves one step
+    assert m.llr_magnitude(50 + 16 * 2, 50, rot, 127, m.RADIUS_ONE_SPHERE_S2, rho=1) == 1
+    assert m.llr_magnitude(m.DMAX - 1, m.DMAX - 5, rot, 127, m.RADIUS_FIXED) == 1
     small = m.RotResult([], [], [], [], invn=1 << 16, lsh=0, rclip=0)
     assert m.llr_magnitude(51, 50, small, 33, m.RADIUS_NONE) == 33
 
@@ -475,6 +1076,42 @@ def test_pool_directed():
     assert (pool.P, pool.B) == (1024, 0)
 
 
+def test_pool_trimmed_grant_returns_the_rest():
+    pool = m.Pool(1024)
+    assert pool.topup(512, 64) == 32
+    pool.complete(64, 96, 96)
+    assert (pool.P, pool.B) == (992, 0)
+
+    # A grant trimmed below A returns A - g at dispatch, up to the ceiling
+    assert pool.dispatch(64, 100, 4, trim=40) == 40
+    assert (pool.P, pool.B) == (1016, 0)
+    assert pool.dispatch(64, 100, 4, trim=2) == 4
+    assert (pool.P, pool.B) == (1024, 0)
+    assert pool.dispatch(64, 100, 4, trim=64) == 64
+    assert pool.dispatch(64, 100, 4, trim=500) == 64
+    assert (pool.P, pool.B) == (1024, 0)
+
+    # With nodes lent out the ceiling is POOL_MAX - B
+    assert pool.topup(512, 64) == 32
+    assert pool.topup(512, 96) == 32
+    assert (pool.P, pool.B) == (960, 64)
+    assert pool.dispatch(64, 512, 4, trim=60) == 60
+    assert (pool.P, pool.B) == (960, 64)
+    pool.complete(64, 128, 120)
+    assert (pool.P, pool.B) == (968, 0)
+    assert pool.dispatch(32, 512, 2, trim=10) == 10
+    assert (pool.P, pool.B) == (990, 0)
+
+    # The trimmed RE lends nothing and never asks, so its completion returns only g - n
+    assert not m.asks_topup(32, 512, 10, 9)
+    pool.complete(32, 10, 7)
+    assert (pool.P, pool.B) == (993, 0)
+
+    # A completion, a trimmed dispatch and a top-up in one cycle, in that order
+    assert pool.cycle(completion=(64, 64, 60), dispatch=(64, 128, 4, 20), request=(128, 64)) == (20, 32)
+    assert (pool.P, pool.B) == (992, 32)
+
+
 def test_pool_empty_and_same_cycle():
     pool = m.Pool(512)
     grant = 16
@@ -512,19 +1149,22 @@ def test_pool_random_contexts(pool_max):
     live = []
     credits = []
     turn = 0
-    lent = waits = clamps = 0
+    lent = waits = clamps = trimmed = 0
     for cycle in range(20000):
         draining = cycle >= 18000
 
-        # Completion of one ended RE
+        # Completion of one ended RE. Free and lent nodes together move by A - n for an RE that kept A, and
+        # by g - n for a trimmed one, whose A - g went back at dispatch.
         completion = None
         ended = [i for i, c in enumerate(live) if c["nodes"] in (c["grant"], c["need"])]
+        total = pool.P + pool.B
         if ended:
             ctx = live.pop(ended[0])
             completion = (ctx["avg"], ctx["grant"], ctx["nodes"])
             credits.append(min(ctx["grant"], ctx["avg"]) - ctx["nodes"])
-            if pool.P + pool.B + credits[-1] > pool_max:
+            if total + credits[-1] > pool_max:
                 clamps += 1
+            total = min(pool_max, total + credits[-1])
 
         # Dispatch
         dispatch = None
@@ -537,6 +1177,11 @@ def test_pool_random_contexts(pool_max):
             expected = avg if trim is None else max(layers, min(avg, trim))
             need = int(rng.integers(layers, avg + 1 if rng.random() < 0.5 else 700))
             live.append(dict(avg=avg, cap=cap, grant=expected, nodes=layers - 1, need=need))
+            if expected < avg:
+                credits.append(avg - expected)
+                trimmed += 1
+                if total + credits[-1] > pool_max:
+                    clamps += 1
 
         # One top-up request, contexts in turn
         request = None
@@ -566,4 +1211,4 @@ def test_pool_random_contexts(pool_max):
 
     assert not live and pool.B == 0
     assert pool.P == _pool_ceiling(pool_max, credits)
-    assert lent > 0 and waits > 0 and clamps > 0, (lent, waits, clamps)
+    assert lent > 0 and waits > 0 and clamps > 0 and trimmed > 0, (lent, waits, clamps, trimmed)
