@@ -1,24 +1,32 @@
-// Slice, threshold signs and amplitude offsets of one dimension of a level.
+// Zigzag order and offsets of one dimension of a level.
 module hsd_engine_dim
   import hsd_pkg::*;
+  import hsd_engine_pkg::*;
 #(
-    localparam int unsigned SIDE_MAX = 16,
-    localparam int unsigned MULT_W = 24,
     localparam int unsigned DIFF_W = E_W + 1,
-    localparam int unsigned SPAN = 2 * SIDE_MAX - 1,
-    localparam int unsigned AMP_INDEX_W = 4
+    localparam int unsigned SPAN   = 2 * SIDE_MAX - 1
 ) (
-    input  e_part_t                               x,
-    input  logic    [   SIDE_MAX-1:0][MULT_W-1:0] mult,          // r times 0 to 15
-    input  logic    [            3:0]             qm,
-    output logic    [   SIDE_MAX-1:0][DIFF_W-1:0] dim_amp_diff,  // x - r t by amplitude index
-    output logic    [       SPAN-1:0]             dim_above,     // x > r m, m = -15 .. 15
-    output logic    [AMP_INDEX_W-1:0]             dim_slice
+    input  e_part_t                            x,
+    input  logic    [SIDE_MAX-1:0][MULT_W-1:0] mult,      // r times 0 to 15
+    input  logic    [         3:0]             qm,
+    output narrow_t [SIDE_MAX-1:0]             dim_diff,  // x - r t in zigzag order
+    output index_t  [SIDE_MAX-1:0]             dim_zig    // amplitude index in zigzag order
 );
 
-  logic [SPAN-1:0][DIFF_W-1:0] diff;
-  logic [AMP_INDEX_W:0] count;
-  int unsigned top;
+  // Entry m + 15 holds multiple m; the last entry pads the list to a power of two
+  logic [SPAN:0][DIFF_W-1:0] diff;
+  logic [SPAN:0] above;  // x > r m, m = -15 .. 15
+  logic [SIDE_MAX-1:0][DIFF_W-1:0] amp_diff;
+  int top;
+
+  assign top = side_top(qm);
+
+  // Position of multiple m in the sign list, clamped for pairs that never occur
+  function automatic logic [4:0] span_index(input int m);
+    if (m < -(int'(SIDE_MAX) - 1)) return '0;
+    if (m > int'(SIDE_MAX) - 1) return 5'(SPAN - 1);
+    return 5'(m + int'(SIDE_MAX) - 1);
+  endfunction
 
   // OFFSETS
   always_comb begin
@@ -28,36 +36,103 @@ module hsd_engine_dim
       end else begin
         diff[m] = DIFF_W'(x) - DIFF_W'(mult[m-(SIDE_MAX-1)]);
       end
-      dim_above[m] = !diff[m][DIFF_W-1] && (diff[m] != '0);
+      above[m] = !diff[m][DIFF_W-1] && (diff[m] != '0);
     end
+    diff[SPAN]  = '0;
+    above[SPAN] = 1'b0;
   end
 
-  // SLICE
-  always_comb begin
-    case (qm)
-      4'd2: top = 1;
-      4'd4: top = 3;
-      4'd6: top = 7;
-      default: top = 15;
-    endcase
-    count = '0;
-    for (int m = -14; m <= 14; m += 2) begin
-      if (m >= -int'(top) + 1 && m <= int'(top) - 1 && dim_above[m+int'(SIDE_MAX)-1]) begin
-        count = count + 1'b1;
+  // ZIGZAG ORDER
+  // r is never negative, so x > r m holds for every multiple below some point
+  // and for none above it. The zigzag order is therefore a constant function
+  // of that point, one table per constellation, and the comparisons only
+  // select a row of the table.
+  typedef logic [SIDE_MAX-1:0][SIDE_MAX-1:0] order_t;  // [position][amplitude index], one-hot
+
+  // Order when exactly the first `split` multiples compare above
+  function automatic order_t zigzag(input int split, input int last);
+    order_t order;
+    int slice, low, high;
+    order = '0;
+    slice = 0;
+    for (int t = -(last - 1); t <= last - 1; t += 2) begin
+      if (t + int'(SIDE_MAX) - 1 < split) slice++;
+    end
+    low = slice;
+    high = slice;
+    order[0][slice] = 1'b1;
+    for (int p = 1; p <= last; p++) begin
+      // Between the two candidates, the lower one goes first when x is not above their midpoint
+      if (low == 0 || (high < last && low + high - last + int'(SIDE_MAX) - 1 < split)) begin
+        high++;
+        order[p][high] = 1'b1;
+      end else begin
+        low--;
+        order[p][low] = 1'b1;
       end
     end
-    dim_slice = count[AMP_INDEX_W-1:0];
+    return order;
+  endfunction
+
+  function automatic order_t [SPAN:0] zigzag_table(input int last);
+    order_t [SPAN:0] table_rows;
+    for (int split = 0; split <= int'(SPAN); split++) begin
+      table_rows[split] = zigzag(split, last);
+    end
+    return table_rows;
+  endfunction
+
+  localparam order_t [SPAN:0] ORDER_4 = zigzag_table(1);
+  localparam order_t [SPAN:0] ORDER_16 = zigzag_table(3);
+  localparam order_t [SPAN:0] ORDER_64 = zigzag_table(7);
+  localparam order_t [SPAN:0] ORDER_256 = zigzag_table(15);
+
+  logic [SPAN:0] split;  // one-hot: the number of multiples above
+  order_t order;
+
+  always_comb begin
+    for (int e = 0; e <= int'(SPAN); e++) begin
+      split[e] = (e == 0 || above[e-1]) && (e == int'(SPAN) || !above[e]);
+    end
   end
 
-  // AMPLITUDE ORDER
   always_comb begin
-    dim_amp_diff = '0;
-    case (qm)
-      4'd2: for (int a = 0; a < 2; a++) dim_amp_diff[a] = diff[2*a+14];
-      4'd4: for (int a = 0; a < 4; a++) dim_amp_diff[a] = diff[2*a+12];
-      4'd6: for (int a = 0; a < 8; a++) dim_amp_diff[a] = diff[2*a+8];
-      default: for (int a = 0; a < 16; a++) dim_amp_diff[a] = diff[2*a];
-    endcase
+    order = '0;
+    for (int e = 0; e <= int'(SPAN); e++) begin
+      if (split[e]) begin
+        case (qm)
+          4'd2: order |= ORDER_4[e];
+          4'd4: order |= ORDER_16[e];
+          4'd6: order |= ORDER_64[e];
+          default: order |= ORDER_256[e];
+        endcase
+      end
+    end
+  end
+
+  // Offset of each amplitude index
+  always_comb begin
+    for (int a = 0; a < int'(SIDE_MAX); a++) begin
+      amp_diff[a] = diff[span_index(2*a-top)];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < int'(SIDE_MAX); p++) begin
+      logic [DIFF_W-1:0] picked;
+      picked = '0;
+      dim_zig[p] = '0;
+      for (int a = 0; a < int'(SIDE_MAX); a++) begin
+        if (order[p][a]) begin
+          picked |= amp_diff[a];
+          dim_zig[p] |= index_t'(a);
+        end
+      end
+      // An offset of -2^24 fits the narrow part but its square does not.
+      dim_diff[p].value = picked[NARROW_W-1:0];
+      dim_diff[p].fits = (picked[DIFF_W-1:NARROW_W-1] == '0 || picked[DIFF_W-1:NARROW_W-1] == '1)
+          && !(picked[NARROW_W-1] && picked[NARROW_W-2:0] == '0);
+    end
   end
 
 endmodule

@@ -1,201 +1,288 @@
-// Leaf processor: ML and counter-hypothesis updates at a leaf.
+// Leaf processor: ML and counter-hypothesis updates and the radius spheres of every context.
 module hsd_leaf
   import hsd_pkg::*;
-#(
-    localparam int unsigned SIDE_MAX = 16,
-    localparam int unsigned AMP_INDEX_W = 4,
-    localparam int unsigned DIM_BITS = 4,
-    localparam int unsigned LEVEL_BITS = 8
-) (
+  import hsd_engine_pkg::*;
+(
     input logic clk,
+    input logic rst_n,
 
-    // Stage 3: level-0 distances and the leaf
+    // A context takes a new RE
+    input logic             engine_leaf_load_valid,
+    input logic [CTX_W-1:0] engine_leaf_load_ctx,
+
+    // Stage 2: level-0 lists of the leaf
+    input logic                    engine_leaf_valid_s2,
+    input dist_t  [  SIDE_MAX-1:0] engine_leaf_az_s2,
+    input dist_t  [  SIDE_MAX-1:0] engine_leaf_bz_s2,
+    input index_t [LEVEL_BITS-1:0] engine_leaf_flip_s2,
+    input dist_t                   engine_leaf_parent_s2,  // partial distance of level 1
+    input logic   [           3:0] engine_leaf_qm_s2,
+
+    // Stage 3: the leaf, applied when it passes
     input logic                    engine_leaf_valid_s3,
-    input dist_t [   SIDE_MAX-1:0] engine_leaf_dist_i_s3,
-    input dist_t [   SIDE_MAX-1:0] engine_leaf_dist_q_s3,
-    input logic  [AMP_INDEX_W-1:0] engine_leaf_index_i_s3,
-    input logic  [AMP_INDEX_W-1:0] engine_leaf_index_q_s3,
-    input logic  [            3:0] engine_leaf_qm_s3,
-    input dist_t                   engine_leaf_parent_s3,   // PED of level 1
-    input dist_t                   engine_leaf_dist_s3,     // PED of the leaf
+    input logic                    engine_leaf_pass_s3,
+    input logic        [CTX_W-1:0] engine_leaf_ctx_s3,
+    input logic                    engine_leaf_first_s3,
+    input level_bits_t             engine_leaf_bits_s3,
+    input dist_t                   engine_leaf_dist_s3,
+    input logic        [      2:0] engine_leaf_layers_s3,
+    input logic        [      3:0] engine_leaf_qm_s3,
+    input logic        [      2:0] engine_leaf_mode_s3,
     input dist_t                   engine_leaf_rclip_s3,
 
-    // Stage 4: search state of the context and the leaf bits
-    input dist_t                                  engine_leaf_ml_dist_s4,
-    input dist_t                                  engine_leaf_ml_radius_s4,  // D + RCLIP
-    input logic  [MAX_LAYERS-1:0][LEVEL_BITS-1:0] engine_leaf_ml_bits_s4,
-    input dist_t [MAX_LAYERS-1:0][LEVEL_BITS-1:0] engine_leaf_lam_s4,
-    input logic  [MAX_LAYERS-1:0][LEVEL_BITS-1:0] engine_leaf_bits_s4,
-    input logic  [MAX_LAYERS-1:0][LEVEL_BITS-1:0] engine_leaf_bit_valid_s4,
-
-    output dist_t                                  leaf_engine_ml_dist_s4,
-    output dist_t                                  leaf_engine_ml_radius_s4,
-    output logic  [MAX_LAYERS-1:0][LEVEL_BITS-1:0] leaf_engine_ml_bits_s4,
-    output dist_t [MAX_LAYERS-1:0][LEVEL_BITS-1:0] leaf_engine_lam_s4
+    // State of every context
+    output level_dist_t [NUM_CTX-1:0]                  leaf_engine_lam,
+    output level_bits_t [NUM_CTX-1:0]                  leaf_engine_ml_bits,
+    output dist_t       [NUM_CTX-1:0]                  leaf_engine_ml_dist,
+    output dist_t       [NUM_CTX-1:0]                  leaf_engine_clip,     // D + RCLIP
+    output dist_t       [NUM_CTX-1:0][MAX_SPHERES-1:0] leaf_engine_sphere    // D + rho
 );
 
-  // NR Gray label of an amplitude index, dimension bit 0 in the MSB
-  function automatic logic [DIM_BITS-1:0] amp_label(input logic [3:0] qm, input int a);
-    logic [15:0][DIM_BITS-1:0] table16;
-    logic [ 7:0][DIM_BITS-1:0] table8;
-    logic [ 3:0][DIM_BITS-1:0] table4;
-    table16 = {
-      4'd7,
-      4'd6,
-      4'd4,
-      4'd5,
-      4'd1,
-      4'd0,
-      4'd2,
-      4'd3,
-      4'd11,
-      4'd10,
-      4'd8,
-      4'd9,
-      4'd13,
-      4'd12,
-      4'd14,
-      4'd15
-    };
-    table8 = {4'd3, 4'd2, 4'd0, 4'd1, 4'd5, 4'd4, 4'd6, 4'd7};
-    table4 = {4'd1, 4'd0, 4'd2, 4'd3};
-    case (qm)
-      4'd2: return (a == 0) ? 4'd1 : 4'd0;
-      4'd4: return table4[a[1:0]];
-      4'd6: return table8[a[2:0]];
-      default: return table16[a[3:0]];
-    endcase
-  endfunction
+  // CONTEXT STATE
+  level_dist_t [NUM_CTX-1:0] lam_q;
+  level_bits_t [NUM_CTX-1:0] ml_q;
+  dist_t [NUM_CTX-1:0] dml_q, clip_q;
+  dist_t [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_q;
+  logic [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set_q, armed_q;
 
-  // Dimension bit i of the label, bit 0 being the most significant in use
-  function automatic logic dim_bit(input logic [3:0] qm, input int a, input int i);
-    logic [DIM_BITS-1:0] label;
-    label = amp_label(qm, a);
-    case (qm)
-      4'd2: return (i == 0) ? label[0] : 1'b0;
-      4'd4: return (i < 2) ? label[1-i[0]] : 1'b0;
-      4'd6: return (i < 3) ? label[2'd2-i[1:0]] : 1'b0;
-      default: return label[2'd3-i[1:0]];
-    endcase
-  endfunction
-
-
-
-
-  function automatic dist_t dist_min(input dist_t a, input dist_t b);
-    return (b < a) ? b : a;
-  endfunction
-
-  // NEAREST FLIPPED AMPLITUDES
-  // A distance is convex in the amplitude and the leaf is the slice, so the
-  // closest amplitude with a bit flipped is the nearest one on either side.
-  logic [SIDE_MAX-1:0][DIM_BITS-1:0][AMP_INDEX_W-1:0] below_index, above_index;
-  logic [SIDE_MAX-1:0][DIM_BITS-1:0] below_ok, above_ok;
-  int top_s3;
-
-  assign top_s3 = side_top(engine_leaf_qm_s3);
+  // STAGE 2: counter-symbol distances of the level-0 bits
+  dist_t [LEVEL_BITS-1:0] counter_s2;
 
   always_comb begin
-    for (int t = 0; t < int'(SIDE_MAX); t++) begin
-      for (int i = 0; i < int'(DIM_BITS); i++) begin
-        below_index[t][i] = '0;
-        below_ok[t][i] = 1'b0;
-        above_index[t][i] = '0;
-        above_ok[t][i] = 1'b0;
-        for (int a = 0; a < t; a++) begin
-          if (dim_bit(engine_leaf_qm_s3, a, i) != dim_bit(engine_leaf_qm_s3, t, i)) begin
-            below_index[t][i] = AMP_INDEX_W'(a);
-            below_ok[t][i] = 1'b1;
-          end
-        end
-        for (int a = int'(SIDE_MAX) - 1; a > t; a--) begin
-          if (a <= top_s3 && dim_bit(
-                  engine_leaf_qm_s3, a, i
-              ) != dim_bit(
-                  engine_leaf_qm_s3, t, i
-              )) begin
-            above_index[t][i] = AMP_INDEX_W'(a);
-            above_ok[t][i] = 1'b1;
-          end
-        end
+    for (int q = 0; q < int'(LEVEL_BITS); q++) begin
+      index_t flip;
+      flip = engine_leaf_flip_s2[q];
+      if (q % 2 == 0) begin
+        counter_s2[q] =
+            add3_sat(engine_leaf_parent_s2, engine_leaf_az_s2[flip], engine_leaf_bz_s2[0]);
+      end else begin
+        counter_s2[q] =
+            add3_sat(engine_leaf_parent_s2, engine_leaf_az_s2[0], engine_leaf_bz_s2[flip]);
+      end
+      if (q >= int'(engine_leaf_qm_s2)) begin
+        counter_s2[q] = DMAX;
       end
     end
   end
 
-  dist_t [DIM_BITS-1:0] flip_i_s3, flip_q_s3;
-
-  always_comb begin
-    for (int i = 0; i < int'(DIM_BITS); i++) begin
-      logic [AMP_INDEX_W-1:0] low, high;
-      dist_t low_dist, high_dist;
-      low = below_index[engine_leaf_index_i_s3][i];
-      high = above_index[engine_leaf_index_i_s3][i];
-      low_dist = below_ok[engine_leaf_index_i_s3][i] ? engine_leaf_dist_i_s3[low] : DMAX;
-      high_dist = above_ok[engine_leaf_index_i_s3][i] ? engine_leaf_dist_i_s3[high] : DMAX;
-      flip_i_s3[i] = dist_min(low_dist, high_dist);
-
-      low = below_index[engine_leaf_index_q_s3][i];
-      high = above_index[engine_leaf_index_q_s3][i];
-      low_dist = below_ok[engine_leaf_index_q_s3][i] ? engine_leaf_dist_q_s3[low] : DMAX;
-      high_dist = above_ok[engine_leaf_index_q_s3][i] ? engine_leaf_dist_q_s3[high] : DMAX;
-      flip_q_s3[i] = dist_min(low_dist, high_dist);
-    end
-  end
-
-  // STAGE 4 REGISTERS
-  dist_t [DIM_BITS-1:0] flip_i_s4, flip_q_s4;
-  dist_t own_i_s4, own_q_s4, parent_s4, leaf_s4, radius_s4;
+  dist_t [LEVEL_BITS-1:0] counter_s3;
 
   always_ff @(posedge clk) begin
-    if (engine_leaf_valid_s3) begin
-      flip_i_s4 <= flip_i_s3;
-      flip_q_s4 <= flip_q_s3;
-      own_i_s4  <= engine_leaf_dist_i_s3[engine_leaf_index_i_s3];
-      own_q_s4  <= engine_leaf_dist_q_s3[engine_leaf_index_q_s3];
-      parent_s4 <= engine_leaf_parent_s3;
-      leaf_s4   <= engine_leaf_dist_s3;
-      radius_s4 <= add_sat(engine_leaf_dist_s3, engine_leaf_rclip_s3);
+    if (engine_leaf_valid_s2) begin
+      counter_s3 <= counter_s2;
     end
   end
 
-  // UPDATE
-  dist_t [LEVEL_BITS-1:0] counter_s4;
-  logic new_ml_s4;
+  // STAGE 3: ML point and counter distances
+  level_dist_t lam_s3, lam_new_s3;
+  level_bits_t ml_s3, ml_new_s3, valid_s3, differs_s3, down_s3;
+  dist_t dml_s3, leaf_s3;
+  logic new_ml_s3, commit_s3;
 
-  always_comb begin
-    for (int i = 0; i < int'(DIM_BITS); i++) begin
-      counter_s4[2*i]   = add3_sat(parent_s4, flip_i_s4[i], own_q_s4);
-      counter_s4[2*i+1] = add3_sat(parent_s4, own_i_s4, flip_q_s4[i]);
-    end
-  end
+  assign commit_s3 = engine_leaf_valid_s3 && engine_leaf_pass_s3;
+  assign lam_s3 = lam_q[engine_leaf_ctx_s3];
+  assign ml_s3 = ml_q[engine_leaf_ctx_s3];
+  assign dml_s3 = dml_q[engine_leaf_ctx_s3];
+  assign leaf_s3 = engine_leaf_dist_s3;
 
-  assign new_ml_s4 = leaf_s4 < engine_leaf_ml_dist_s4;
-  assign leaf_engine_ml_dist_s4 = new_ml_s4 ? leaf_s4 : engine_leaf_ml_dist_s4;
-  assign leaf_engine_ml_radius_s4 = new_ml_s4 ? radius_s4 : engine_leaf_ml_radius_s4;
+  // The first leaf of an RE is its ML point even at DMAX
+  assign new_ml_s3 = engine_leaf_first_s3 || leaf_s3 < dml_s3;
 
   always_comb begin
     for (int k = 0; k < int'(MAX_LAYERS); k++) begin
       for (int q = 0; q < int'(LEVEL_BITS); q++) begin
-        logic  differs;
-        dist_t lam;
-        lam = engine_leaf_lam_s4[k][q];
-        differs = engine_leaf_bits_s4[k][q] != engine_leaf_ml_bits_s4[k][q];
-        leaf_engine_ml_bits_s4[k][q] = engine_leaf_ml_bits_s4[k][q];
-        if (new_ml_s4 && engine_leaf_bit_valid_s4[k][q]) begin
-          leaf_engine_ml_bits_s4[k][q] = engine_leaf_bits_s4[k][q];
+        dist_t lam, start;
+        logic flipped;
+        lam = lam_s3[k][q];
+        valid_s3[k][q] = k < int'(engine_leaf_layers_s3) && q < int'(engine_leaf_qm_s3);
+        flipped = engine_leaf_bits_s3[k][q] != ml_s3[k][q];
+        differs_s3[k][q] = valid_s3[k][q] && flipped;
+        start = (new_ml_s3 && flipped) ? dml_s3 : lam;
+        lam_new_s3[k][q] = lam;
+        down_s3[k][q] = 1'b0;
+        if (valid_s3[k][q]) begin
+          if (new_ml_s3) begin
+            lam_new_s3[k][q] = (k == 0) ? dist_min(start, counter_s3[q]) : start;
+          end else if (flipped) begin
+            down_s3[k][q] = leaf_s3 < lam;
+            lam_new_s3[k][q] = dist_min(lam, leaf_s3);
+          end else if (k == 0) begin
+            down_s3[k][q] = counter_s3[q] < lam;
+            lam_new_s3[k][q] = dist_min(lam, counter_s3[q]);
+          end
         end
-        if (!engine_leaf_bit_valid_s4[k][q]) begin
-          leaf_engine_lam_s4[k][q] = lam;
-        end else if (new_ml_s4) begin
-          if (differs) lam = engine_leaf_ml_dist_s4;
-          leaf_engine_lam_s4[k][q] = (k == 0) ? dist_min(lam, counter_s4[q]) : lam;
-        end else if (differs) begin
-          leaf_engine_lam_s4[k][q] = dist_min(lam, leaf_s4);
-        end else begin
-          leaf_engine_lam_s4[k][q] = (k == 0) ? dist_min(lam, counter_s4[q]) : lam;
+        ml_new_s3[k][q] = (new_ml_s3 && valid_s3[k][q]) ? engine_leaf_bits_s3[k][q] : ml_s3[k][q];
+      end
+    end
+  end
+
+  // Radius evidence per group of one level and one dimension
+  logic [GROUPS-1:0] group_differs_s3, group_leaf_down_s3;
+  logic  [1:0] counter_down_s3;
+  dist_t [1:0] counter_low_s3;
+
+  always_comb begin
+    for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+      for (int dim = 0; dim < 2; dim++) begin
+        group_differs_s3[2*k+dim]   = 1'b0;
+        group_leaf_down_s3[2*k+dim] = 1'b0;
+        for (int d = 0; d < int'(DIM_BITS); d++) begin
+          group_differs_s3[2*k+dim] |= differs_s3[k][2*d+dim];
+          group_leaf_down_s3[2*k+dim] |= differs_s3[k][2*d+dim] && down_s3[k][2*d+dim];
+        end
+      end
+    end
+    for (int dim = 0; dim < 2; dim++) begin
+      counter_down_s3[dim] = 1'b0;
+      counter_low_s3[dim]  = DMAX;
+      for (int d = 0; d < int'(DIM_BITS); d++) begin
+        if (valid_s3[0][2*d+dim] && !differs_s3[0][2*d+dim] && down_s3[0][2*d+dim]) begin
+          counter_down_s3[dim] = 1'b1;
+          counter_low_s3[dim]  = dist_min(counter_low_s3[dim], counter_s3[2*d+dim]);
         end
       end
     end
   end
+
+  // STAGE 4: radius update
+  logic radius_s4, first_s4, new_ml_s4;
+  logic [CTX_W-1:0] ctx_s4;
+  logic [2:0] mode_s4;
+  dist_t leaf_s4, dml_old_s4, gain_s4;
+  logic [GROUPS-1:0] group_differs_s4, group_leaf_down_s4;
+  logic  [1:0] counter_down_s4;
+  dist_t [1:0] counter_low_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      radius_s4 <= 1'b0;
+    end else begin
+      radius_s4 <= commit_s3 && engine_leaf_mode_s3 > RADIUS_FIXED;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_s3) begin
+      first_s4 <= engine_leaf_first_s3;
+      new_ml_s4 <= new_ml_s3;
+      ctx_s4 <= engine_leaf_ctx_s3;
+      mode_s4 <= engine_leaf_mode_s3;
+      leaf_s4 <= leaf_s3;
+      dml_old_s4 <= dml_s3;
+      gain_s4 <= dml_s3 - leaf_s3;
+      group_differs_s4 <= group_differs_s3;
+      group_leaf_down_s4 <= group_leaf_down_s3;
+      counter_down_s4 <= counter_down_s3;
+      counter_low_s4 <= counter_low_s3;
+    end
+  end
+
+  logic [MAX_SPHERES-1:0] sphere_differs_s4, sphere_leaf_down_s4, sphere_counter_down_s4;
+  dist_t [MAX_SPHERES-1:0] sphere_counter_low_s4;
+
+  // Groups into spheres
+  always_comb begin
+    sphere_differs_s4 = '0;
+    sphere_leaf_down_s4 = '0;
+    sphere_counter_down_s4 = '0;
+    sphere_counter_low_s4 = {MAX_SPHERES{DMAX}};
+    for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+      for (int dim = 0; dim < 2; dim++) begin
+        logic [2:0] s;
+        s = sphere_of(mode_s4, k, dim);
+        sphere_differs_s4[s] |= group_differs_s4[2*k+dim];
+        sphere_leaf_down_s4[s] |= group_leaf_down_s4[2*k+dim];
+        if (k == 0) begin
+          sphere_counter_down_s4[s] |= counter_down_s4[dim];
+          sphere_counter_low_s4[s] = dist_min(sphere_counter_low_s4[s], counter_low_s4[dim]);
+        end
+      end
+    end
+  end
+
+  dist_t [MAX_SPHERES-1:0] sphere_new_s4, sphere_bound_s4;
+  logic [MAX_SPHERES-1:0] sphere_set_new_s4, armed_new_s4;
+
+  // A leaf that lowers a counter distance of an armed sphere is that
+  // sphere's counter-Babai point. Its smallest lowered distance is a differing
+  // bit's leaf distance when there is one, because a counter-symbol distance
+  // is never below its leaf's. A bound at the ML distance is a tie and leaves
+  // the sphere armed, because a zero radius would clip its LLRs to zero.
+  always_comb begin
+    logic scheme2;
+    scheme2 = mode_s4[0];
+    for (int s = 0; s < int'(MAX_SPHERES); s++) begin
+      sphere_bound_s4[s] = sphere_leaf_down_s4[s] ? leaf_s4 : sphere_counter_low_s4[s];
+      sphere_new_s4[s] = sphere_q[ctx_s4][s];
+      sphere_set_new_s4[s] = sphere_set_q[ctx_s4][s];
+      armed_new_s4[s] = armed_q[ctx_s4][s];
+      if (first_s4) begin
+        armed_new_s4[s] = 1'b1;
+      end else if (new_ml_s4) begin
+        if (sphere_differs_s4[s]) begin
+          sphere_new_s4[s] = dml_old_s4;
+          sphere_set_new_s4[s] = 1'b1;
+          armed_new_s4[s] = 1'b0;
+        end else begin
+          sphere_new_s4[s] = sphere_set_q[ctx_s4][s] ? sphere_q[ctx_s4][s] - gain_s4 : DMAX;
+          if (scheme2) armed_new_s4[s] = 1'b1;
+        end
+      end else if (armed_q[ctx_s4][s]
+                   && (sphere_leaf_down_s4[s] || sphere_counter_down_s4[s])
+                   && sphere_bound_s4[s] > dml_old_s4) begin
+        sphere_new_s4[s] = sphere_bound_s4[s];
+        sphere_set_new_s4[s] = 1'b1;
+        armed_new_s4[s] = 1'b0;
+      end
+    end
+  end
+
+  // STATE UPDATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sphere_set_q <= '0;
+      armed_q <= '0;
+    end else begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
+        if (engine_leaf_load_valid && engine_leaf_load_ctx == CTX_W'(c)) begin
+          sphere_set_q[c] <= '0;
+          armed_q[c] <= '0;
+        end else if (radius_s4 && ctx_s4 == CTX_W'(c)) begin
+          sphere_set_q[c] <= sphere_set_new_s4;
+          armed_q[c] <= armed_new_s4;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      if (engine_leaf_load_valid && engine_leaf_load_ctx == CTX_W'(c)) begin
+        lam_q[c] <= {(MAX_LAYERS * LEVEL_BITS) {DMAX}};
+        ml_q[c] <= '0;
+        dml_q[c] <= DMAX;
+        clip_q[c] <= DMAX;
+        sphere_q[c] <= {MAX_SPHERES{DMAX}};
+      end else begin
+        if (commit_s3 && engine_leaf_ctx_s3 == CTX_W'(c)) begin
+          lam_q[c] <= lam_new_s3;
+          ml_q[c]  <= ml_new_s3;
+          if (new_ml_s3) begin
+            dml_q[c]  <= leaf_s3;
+            clip_q[c] <= add_sat(leaf_s3, engine_leaf_rclip_s3);
+          end
+        end
+        if (radius_s4 && ctx_s4 == CTX_W'(c)) begin
+          sphere_q[c] <= sphere_new_s4;
+        end
+      end
+    end
+  end
+
+  assign leaf_engine_lam = lam_q;
+  assign leaf_engine_ml_bits = ml_q;
+  assign leaf_engine_ml_dist = dml_q;
+  assign leaf_engine_clip = clip_q;
+  assign leaf_engine_sphere = sphere_q;
 
 endmodule

@@ -1,37 +1,43 @@
 // Handshake and occupancy assertions for the search engine.
 module hsd_engine_chk
   import hsd_pkg::*;
+  import hsd_engine_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         dispatch_engine_load_valid,
-    input logic                         engine_dispatch_ready,
-    input logic                         engine_llr_valid,
-    input logic                         llr_engine_ready,
-    input eng_done_t                    engine_llr_done,
-    input logic      [NUM_CTX-1:0][1:0] mode_q,
-    input nodes_t    [NUM_CTX-1:0]      nodes_q,
-    input logic      [NUM_CTX-1:0]      unlimited,
-    input nodes_t    [NUM_CTX-1:0]      grant,
-    input budget_t   [NUM_CTX-1:0]      cap,
-    input logic                         engine_dispatch_topup_req,
-    input topup_t                       engine_dispatch_topup_need,
-    input logic                         dispatch_engine_topup_valid,
-    input topup_t                       dispatch_engine_topup_nodes,
-    input logic      [        1:0]      topup_ctx_q,
-    input logic      [        1:0]      slot_q,
-    input logic                         stage4_valid,
-    input logic      [        1:0]      ctx4,
-    input logic                         job1,
-    input e_cplx_t                      job_center1,
-    input e_cplx_t                      job_center_state,
-    input logic                         turn1,
-    input yh_cplx_t                     row_yh1,
-    input yh_cplx_t                     row_yh_state
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     dispatch_engine_load_valid,
+    input logic                                     engine_dispatch_ready,
+    input logic                                     engine_llr_valid,
+    input logic                                     llr_engine_ready,
+    input logic      [NUM_CTX-1:0]                  record_held,
+    input logic                                     record_write,
+    input logic      [        1:0]                  record_ctx,
+    input eng_done_t                                engine_llr_done,
+    input logic      [NUM_CTX-1:0][            1:0] mode_q,
+    input nodes_t    [NUM_CTX-1:0]                  nodes_q,
+    input logic      [NUM_CTX-1:0]                  unlimited,
+    input nodes_t    [NUM_CTX-1:0]                  grant,
+    input budget_t   [NUM_CTX-1:0]                  cap,
+    input logic                                     engine_dispatch_topup_req,
+    input topup_t                                   engine_dispatch_topup_need,
+    input logic                                     dispatch_engine_topup_valid,
+    input topup_t                                   dispatch_engine_topup_nodes,
+    input logic      [        1:0]                  topup_ctx_q,
+    input logic      [NUM_CTX-1:0][            1:0] level_q,
+    input logic      [NUM_CTX-1:0][            2:0] layers,
+    input logic                                     select4,
+    input logic                                     pick_valid4,
+    input logic                                     pick_exists4,
+    input logic                                     first_turn3,
+    input logic      [        1:0]                  first_level3,
+    input logic                                     first_none3,
+    input dist_t     [NUM_CTX-1:0]                  ml_dist,
+    input logic      [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set,
+    input dist_t     [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound
 );
 
   localparam logic [1:0] MODE_FREE = 2'd0;
-  localparam logic [1:0] MODE_INIT = 2'd1;
+  localparam logic [1:0] MODE_SETUP = 2'd1;
   localparam logic [1:0] MODE_RUN = 2'd2;
   localparam logic [1:0] MODE_FINISH = 2'd3;
 
@@ -85,7 +91,7 @@ module hsd_engine_chk
       dispatch_engine_topup_nodes <= engine_dispatch_topup_need);
 
   topup_request_rule :
-  assert property (engine_dispatch_topup_req |-> mode_q[topup_ctx_q] inside {MODE_INIT, MODE_RUN}
+  assert property (engine_dispatch_topup_req |-> mode_q[topup_ctx_q] inside {MODE_SETUP, MODE_RUN}
       && !unlimited[topup_ctx_q] && topup_grant < nodes_t'(cap[topup_ctx_q]) &&
       topup_grant - nodes_q[topup_ctx_q] <= nodes_t'(TOPUP_AHEAD) && nodes_t'(
       engine_dispatch_topup_need
@@ -110,28 +116,39 @@ module hsd_engine_chk
       engine_dispatch_topup_need
   ));
 
-  // ROTATION
-  // The operands of a stage-1 turn are picked a cycle early from the
-  // context in stage 4, which is correct only under the strict rotation.
-  stage4_next_in_turn :
-  assert property (stage4_valid |-> ctx4 == slot_q + 2'd1);
+  // SEARCH
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_level
+    pending_level_in_tree :
+    assert property (mode_q[c] == MODE_RUN |-> 3'(level_q[c]) < layers[c]);
+  end
 
-  job_center_current :
-  assert property (job1 |-> job_center1 == job_center_state);
+  // The picked symbol and the flags that the selection keeps agree
+  pick_matches_flags :
+  assert property (select4 |-> pick_valid4 == pick_exists4);
 
-  row_yh_current :
-  assert property (turn1 |-> row_yh1 == row_yh_state);
+  // The first turn of an RE is the leaf of the first descent
+  first_turn_at_leaf :
+  assert property (first_turn3 |-> first_level3 == '0 && !first_none3);
+
+  // RADIUS
+  // A set sphere keeps a radius above zero, so a tie leaf never sets one
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_radius
+    for (genvar s = 0; s < MAX_SPHERES; s++) begin : g_sphere
+      sphere_above_ml :
+      assert property (sphere_set[c][s] |-> sphere_bound[c][s] > ml_dist[c]);
+    end
+  end
 
   // OCCUPANCY
-  // Every accepted RE is either in a context or in the completion register
-  // until the LLR unit takes it.
+  // Every accepted RE is in a context, in a held completion record or on the
+  // completion port until the LLR unit takes it.
   logic [3:0] held_q;
   logic [3:0] busy;
 
   always_comb begin
     busy = 4'(engine_llr_valid);
     for (int c = 0; c < int'(NUM_CTX); c++) begin
-      busy = busy + 4'(mode_q[c] != MODE_FREE);
+      busy = busy + 4'(mode_q[c] != MODE_FREE) + 4'(record_held[c]);
     end
   end
 
@@ -146,8 +163,9 @@ module hsd_engine_chk
   no_context_lost :
   assert property (held_q == busy);
 
-  ready_matches_free :
-  assert property (engine_dispatch_ready == (held_q - 4'(engine_llr_valid) < 4'(NUM_CTX)));
+  // A held record is read out before its context writes the next one
+  record_not_overwritten :
+  assert property (record_write |-> !record_held[record_ctx]);
 
 endmodule
 
@@ -159,6 +177,9 @@ bind hsd_engine hsd_engine_chk u_chk (
     .engine_llr_valid(engine_llr_valid),
     .llr_engine_ready(llr_engine_ready),
     .engine_llr_done(engine_llr_done),
+    .record_held(u_done.held_q),
+    .record_write(u_done.u_records.we),
+    .record_ctx(u_done.u_records.waddr),
     .mode_q(mode_q),
     .nodes_q(nodes_q),
     .unlimited({
@@ -174,13 +195,17 @@ bind hsd_engine hsd_engine_chk u_chk (
     .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
     .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
     .topup_ctx_q(topup_ctx_q),
-    .slot_q(slot_q),
-    .stage4_valid(turn4 || init4 || cut4),
-    .ctx4(ctx4),
-    .job1(job1),
-    .job_center1(job_center1),
-    .job_center_state(center_q[slot_q][job_level_q[slot_q]]),
-    .turn1(turn1),
-    .row_yh1(row_yh1),
-    .row_yh_state(re_q[slot_q].yh[row1])
+    .level_q({pos_q[3].level, pos_q[2].level, pos_q[1].level, pos_q[0].level}),
+    .layers({
+      re_q[3].tag.cfg.layers, re_q[2].tag.cfg.layers, re_q[1].tag.cfg.layers, re_q[0].tag.cfg.layers
+    }),
+    .select4(u_turn.select),
+    .pick_valid4(pick4.valid),
+    .pick_exists4(pick_exists4),
+    .first_turn3(turn3 && !pos3.started),
+    .first_level3(pos3.level),
+    .first_none3(pos3.none),
+    .ml_dist(u_leaf.dml_q),
+    .sphere_set(u_leaf.sphere_set_q),
+    .sphere_bound(u_leaf.sphere_q)
 );
