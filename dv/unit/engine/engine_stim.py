@@ -1,12 +1,17 @@
-"""Engine loads built from the reference model's QR and rotation."""
+"""Engine loads built from the reference model's QR and rotation, and the
+directed cases, each a seed kept from a search over seeded channels."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
+
+import numpy as np
 
 import hsd_model as hm
-from hsd_channel import noise_variance, random_re
+from hsd_channel import noise_variance, random_channel, random_re
 from hsd_pack import pack, zero
 
 TIME_MASK = (1 << 24) - 1
+ANY_TURNS = 3000  # node limit of the searches that judge a seed
+MAX_BITS = 32
 
 
 @dataclass
@@ -24,6 +29,8 @@ class Case:
     arrival: int = 0
     finish_by: int = 0
     avg: int = 0  # 0 takes min(cap, 64)
+    origin: str = ""  # how to build the case again
+    results: dict = field(default_factory=dict, repr=False)
 
 
 def make_case(rng, seq, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=512,
@@ -88,12 +95,330 @@ def load_bits(case):
     return pack("eng_load_t", load)
 
 
+# MODEL RESULTS
+
+def run(case, radius_mode=None, limit=None):
+    # Model search of the case, cached per radius code and node limit
+    mode = case.radius_mode if radius_mode is None else radius_mode
+    key = (mode, limit)
+    if key not in case.results:
+        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit)
+    return case.results[key]
+
+
 def expected(case, nodes=None, grant=None):
     limit = nodes if nodes is not None else (None if case.unlimited else grant or case.grant)
-    return hm.search(case.qr, case.rot, case.qm, case.radius_mode, limit)
+    return run(case, limit=limit)
 
 
-def compact_lam(res, case):
-    lam = list(res.lam) + [hm.DMAX] * (32 - len(res.lam))
-    bits = sum(b << i for i, b in enumerate(res.ml_bits))
-    return lam, bits
+def completion_lam(case, res):
+    lam = hm.engine_lam(res, case.qm, case.layers, case.radius_mode)
+    return lam + [hm.DMAX] * (MAX_BITS - len(lam))
+
+
+def unlimited_count(case, radius_mode=None, limit=ANY_TURNS):
+    # Node count of the whole tree, or None when it passes the limit
+    res = run(case, radius_mode, limit)
+    return res.nodes if res.ending == "done" else None
+
+
+# CHANNEL SHAPES
+
+def _lattice_point(rng, layers, qm):
+    table = hm.AMP_TABLE[qm]
+    return [(int(rng.choice(table)), int(rng.choice(table))) for _ in range(layers)]
+
+
+def _apply(H, point):
+    # H times a point given in half lattice steps, exact for integer H
+    y = []
+    for a in range(hm.NUM_ANT):
+        re = im = 0
+        for l, (t, u) in enumerate(point):
+            hr, hi = H[a][l]
+            re += hr * t - hi * u
+            im += hr * u + hi * t
+        y.append((re, im))
+    return y
+
+
+def build(shape, seed, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=512, order_mode=0,
+          seq=0, name=None):
+    """One RE of the named shape, drawn from its own seed.
+
+    random         Rayleigh channel and noisy symbols
+    equal_columns  two equal channel columns, so one level has a zero diagonal
+    zero_column    layer 0 unseen by every antenna, a zero diagonal at level 0
+    zero_rx        a zero received vector, where every point ties with its negative
+    midpoint       received vector exactly halfway between two lattice points
+    diagonal       power-of-two diagonal channel with the received vector on
+                   the decision thresholds, so the fixed-point path is exact
+    """
+    rng = np.random.default_rng(seed)
+    H = y = None
+    if shape == "equal_columns":
+        H = random_channel(rng, layers, qm)
+        first, second = (int(c) for c in rng.choice(layers, 2, replace=False))
+        for a in range(hm.NUM_ANT):
+            H[a][second] = H[a][first]
+    elif shape == "zero_column":
+        H = random_channel(rng, layers, qm)
+        for a in range(hm.NUM_ANT):
+            H[a][0] = (0, 0)
+    elif shape == "zero_rx":
+        H = random_channel(rng, layers, qm)
+        y = [(0, 0)] * hm.NUM_ANT
+    elif shape == "midpoint":
+        H = random_channel(rng, layers, qm)
+        point = _lattice_point(rng, layers, qm)
+        level = int(rng.integers(layers))
+        t, u = point[level]
+        t = t + 1 if t < max(hm.AMP_TABLE[qm]) else t - 1
+        point[level] = (t, u)
+        y = _apply(H, point)
+    elif shape == "diagonal":
+        scale = 1 << 11
+        H = [[(scale if a == l else 0, 0) for l in range(layers)] for a in range(hm.NUM_ANT)]
+        top = max(hm.AMP_TABLE[qm])
+        point = [(int(rng.integers(-top + 1, top)) & ~1, int(rng.integers(-top + 1, top)) & ~1)
+                 for _ in range(layers)]
+        y = _apply(H, point)
+    elif shape != "random":
+        raise ValueError(f"unknown shape {shape}")
+    case = make_case(rng, seq, layers, qm, radius_mode, snr_db, grant, cap, H=H, y=y,
+                     order_mode=order_mode, name=name or shape)
+    case.origin = (f"shape {shape} seed {seed} L{layers} Qm{qm} radius {radius_mode} snr {snr_db} "
+                   f"order {order_mode} grant {'unlimited' if grant is None else grant} cap {cap}")
+    return case
+
+
+# TRACE PROPERTIES
+
+def rules_by_level(res):
+    seen = {}
+    for turn in res.trace:
+        seen.setdefault(turn.level, set()).add(turn.rule)
+    return seen
+
+
+def sibling_tie(res, layers):
+    # Two siblings of one parent with the same partial distance
+    restarts = [0] * layers
+    seen = {}
+    for turn in res.trace:
+        if turn.sym is not None:
+            key = (turn.level, restarts[turn.level], turn.ped)
+            if seen.setdefault(key, turn.sym) != turn.sym:
+                return True
+        if turn.rule == "descend":
+            restarts[turn.level - 1] += 1
+    return False
+
+
+def leaf_tie(res):
+    # A later leaf at exactly the ML distance of its time
+    d_ml = None
+    for turn in res.trace:
+        if turn.rule == "leaf":
+            if d_ml is not None and turn.ped == d_ml:
+                return True
+            d_ml = turn.ped if d_ml is None else min(d_ml, turn.ped)
+    return False
+
+
+def armed_tie(case, res):
+    # A later leaf at the ML distance that lowers a counter distance of an armed sphere to exactly D, so the
+    # sphere stays armed where a radius of 0 would have clipped it
+    spheres = hm.sphere_of_bits(case.radius_mode, case.layers, case.qm)
+    if spheres is None:
+        return False
+    d_ml = None
+    for n, turn in enumerate(res.trace):
+        if turn.rule != "leaf":
+            continue
+        if d_ml is not None and turn.ped == d_ml:
+            before = run(case, limit=case.layers + n - 1)
+            after = run(case, limit=case.layers + n)
+            for s in set(spheres):
+                down = [after.lam[b] for b, owner in enumerate(spheres) if owner == s and after.lam[b] < before.lam[b]]
+                if before.armed[s] and down and min(down) == after.d_ml:
+                    return True
+        d_ml = turn.ped if d_ml is None else min(d_ml, turn.ped)
+    return False
+
+
+def other_scheme(radius_mode):
+    return radius_mode + 1 if radius_mode % 2 == 0 else radius_mode - 1
+
+
+def _outcome(case, res, radius_mode):
+    return res.nodes, hm.engine_lam(res, case.qm, case.layers, radius_mode)
+
+
+def has_property(case, prop):
+    """Whether the model's unlimited search of the case shows the property."""
+    if prop.startswith("turns_over_"):
+        # Budgeted search ended by its grant, past the given count
+        over = int(prop[len("turns_over_"):])
+        return run(case, limit=over + 1).ending == "grant"
+    count = unlimited_count(case)
+    if count is None:
+        return False
+    res = run(case, limit=ANY_TURNS)
+    trace = res.trace
+    if prop == "column_skip":
+        return any(t.cleared_cols and t.skipped for t in trace)
+    if prop == "row_skip":
+        return any(t.cleared_rows and t.skipped for t in trace)
+    if prop == "column_and_row_skip":
+        return any(t.cleared_cols and t.cleared_rows and t.skipped for t in trace)
+    if prop == "prune_every_level":
+        seen = rules_by_level(res)
+        return all("up" in seen.get(k, ()) and (k == 0 or "skip" in seen.get(k, ()))
+                   for k in range(case.layers))
+    if prop == "sibling_tie":
+        return sibling_tie(res, case.layers)
+    if prop == "leaf_tie":
+        return leaf_tie(res)
+    if prop == "armed_tie":
+        return armed_tie(case, res)
+    if prop == "zero_diagonal":
+        # Several symbols tried at a level whose increments all tie, or several
+        # leaves whose counter-symbols all tie
+        zero_levels = [k for k in range(case.layers) if case.qr.zdiag[k]]
+        if 0 in zero_levels:
+            return sum(t.rule == "leaf" for t in trace) > 1
+        return len({(t.level, t.sym) for t in trace if t.level in zero_levels and t.sym is not None}) > 1
+    if prop == "fixed_prunes":
+        full = unlimited_count(case, hm.RADIUS_NONE)
+        return full is not None and count < full
+    if prop in ("adaptive_prunes", "schemes_differ"):
+        # The radius clips the completion and prunes more than fixed clipping
+        fixed = unlimited_count(case, hm.RADIUS_FIXED)
+        acts = (hm.engine_lam(res, case.qm, case.layers, case.radius_mode) != res.lam
+                and fixed is not None and count < fixed)
+        if prop == "adaptive_prunes" or not acts:
+            return acts
+
+        # and the other schedule of the same spheres ends differently
+        other = run(case, other_scheme(case.radius_mode), ANY_TURNS)
+        return (other.ending == "done"
+                and _outcome(case, res, case.radius_mode) != _outcome(case, other, other_scheme(case.radius_mode)))
+    if prop.startswith("turns_within_"):
+        low, high = (int(v) for v in prop[len("turns_within_"):].split("_"))
+        return low <= count <= high
+    if prop == "whole_tree":
+        return True
+    raise ValueError(f"unknown property {prop}")
+
+
+@dataclass
+class Directed:
+    name: str
+    prop: str
+    shape: str
+    seed: int
+    layers: int
+    qm: int
+    radius_mode: int = 0
+    snr_db: float = 20.0
+    grant: int = None  # None: unlimited
+    cap: int = 512
+    order_mode: int = 0
+
+    def case(self, seq):
+        return build(self.shape, self.seed, self.layers, self.qm, self.radius_mode, self.snr_db, self.grant,
+                     self.cap, self.order_mode, seq, self.name)
+
+
+def find_seed(entry, start=0, tries=3000):
+    # First seed from start whose case shows the entry's property
+    for seed in range(start, start + tries):
+        entry.seed = seed
+        if has_property(entry.case(0), entry.prop):
+            return seed
+    return None
+
+
+# DIRECTED CASES
+# Each seed is the first one from 0 that shows the property on the model, as
+# find_cases.py reports; a test fails when its case no longer shows it.
+
+SKIPPING = [
+    Directed("skip_column_64", "column_skip", "random", 2, 3, 6, 0, 15.0),
+    Directed("skip_row_fixed", "row_skip", "random", 2, 3, 8, 1, 10.0),
+    Directed("skip_both_256", "column_and_row_skip", "random", 6, 2, 8, 0, 20.0),
+    Directed("skip_both_16", "column_and_row_skip", "random", 2, 4, 4, 1, 10.0),
+    Directed("skip_both_adaptive", "column_and_row_skip", "random", 33, 3, 6, 4, 15.0),
+]
+
+PRUNING = [
+    Directed("prune_16", "prune_every_level", "random", 37, 4, 4, 0, 10.0),
+    Directed("prune_64", "prune_every_level", "random", 37, 4, 6, 0, 15.0),
+    Directed("prune_64_fixed", "prune_every_level", "random", 109, 4, 6, 1, 20.0),
+    Directed("prune_16_adaptive", "prune_every_level", "random", 599, 4, 4, 5, 10.0),
+]
+
+TIES = [
+    Directed("tie_zero_rx_16", "sibling_tie", "zero_rx", 0, 2, 4, 0, 20.0),
+    Directed("tie_zero_rx_leaf", "leaf_tie", "zero_rx", 0, 2, 2, 0, 20.0),
+    Directed("tie_midpoint_leaf", "leaf_tie", "midpoint", 11, 2, 4, 0, 20.0),
+    Directed("tie_diagonal_16", "sibling_tie", "diagonal", 0, 3, 4, 0, 20.0),
+    Directed("tie_diagonal_leaf", "leaf_tie", "diagonal", 0, 2, 6, 1, 20.0),
+    Directed("tie_diagonal_adaptive", "sibling_tie", "diagonal", 0, 2, 4, 6, 20.0),
+] + [Directed(f"tie_armed_{code}", "armed_tie", "zero_rx", 0, 2, 4, code, 20.0) for code in range(2, 8)]
+
+ZERO_DIAGONAL = [
+    Directed("zdiag_2x16", "zero_diagonal", "equal_columns", 0, 2, 4, 0, 20.0),
+    Directed("zdiag_3xqpsk", "zero_diagonal", "equal_columns", 0, 3, 2, 1, 20.0),
+    Directed("zdiag_4x16", "zero_diagonal", "equal_columns", 0, 4, 4, 4, 20.0),
+    Directed("zdiag_2x256", "zero_diagonal", "equal_columns", 0, 2, 8, 0, 25.0),
+    Directed("zdiag_3x64_sorted", "zero_diagonal", "equal_columns", 0, 3, 6, 7, 20.0, order_mode=1),
+    Directed("zdiag_leaf_16", "zero_diagonal", "zero_column", 0, 2, 4, 0, 20.0),
+    Directed("zdiag_leaf_64", "zero_diagonal", "zero_column", 0, 4, 6, 5, 20.0),
+]
+
+# Codes 2 and 3 differ only in re-arming spheres that a new ML point did not
+# set, and with one sphere there are none, so only codes 4 to 7 need REs on
+# which the two schedules end differently
+RADIUS = [
+    Directed("radius_none", "column_skip", "random", 2, 3, 4, 0, 10.0),
+    Directed("radius_fixed", "fixed_prunes", "random", 3, 3, 4, 1, 10.0),
+] + [Directed(f"radius_{code}_l{layers}q{qm}", "adaptive_prunes" if code < 4 else "schemes_differ", "random",
+              seed, layers, qm, code, 10.0)
+     for code, layers, qm, seed in [(2, 3, 4, 0), (3, 3, 4, 0), (4, 3, 4, 14), (5, 3, 4, 14), (6, 3, 4, 14),
+                                    (7, 3, 4, 14), (2, 2, 6, 0), (3, 2, 6, 0), (4, 4, 2, 10), (5, 4, 2, 6),
+                                    (6, 2, 6, 123), (7, 2, 6, 123)]]
+
+EXTREMES = [
+    Directed("big_256", "turns_within_40_2500", "random", 378, 4, 8, 0, 30.0),
+    Directed("big_256_adaptive", "turns_within_40_600", "random", 0, 4, 8, 4, 25.0),
+    Directed("big_256_fixed", "turns_within_40_600", "random", 210, 4, 8, 1, 25.0),
+    Directed("qpsk_1", "whole_tree", "random", 0, 1, 2, 0, 5.0),
+    Directed("qpsk_1_adaptive", "whole_tree", "random", 0, 1, 2, 3, 5.0),
+    Directed("qpsk_1_budget", "whole_tree", "random", 0, 1, 2, 6, 5.0, grant=1, cap=1),
+]
+
+# Unlimited counts above the grant, so the cap ends the search in mid-tree
+CAPPED = [
+    Directed(f"cap_{code}", "turns_over_60", "random", seed, layers, qm, code, snr, grant=cap, cap=cap)
+    for code, layers, qm, snr, cap, seed in [(0, 4, 6, 10.0, 20, 0), (1, 4, 8, 15.0, 60, 0), (2, 3, 6, 10.0, 33, 0),
+                                             (5, 4, 4, 5.0, 47, 0), (6, 2, 8, 10.0, 25, 4), (7, 4, 8, 15.0, 12, 0)]
+]
+
+# Trees past the grant, so a finish-by time of a few hundred cycles cuts them
+FINISH_BY = [
+    Directed(f"cut_{code}", "turns_over_400", "random", seed, layers, qm, code, 5.0, grant=400, cap=512)
+    for code, layers, qm, seed in [(0, 4, 8, 0), (3, 4, 6, 0), (4, 3, 8, 1), (7, 4, 4, 0)]
+]
+
+# Whole trees long enough to keep four contexts busy at once
+BUSY = [
+    Directed(f"busy_{n}", "turns_within_120_500", "random", seed, layers, qm, code, snr)
+    for n, (layers, qm, code, snr, seed) in enumerate([(4, 8, 4, 25.0, 0), (3, 6, 7, 15.0, 0), (4, 4, 1, 10.0, 2),
+                                                        (3, 8, 2, 10.0, 3), (4, 6, 0, 20.0, 181),
+                                                        (3, 8, 5, 20.0, 5), (4, 4, 6, 10.0, 1), (3, 6, 3, 5.0, 3)])
+]
+
+ALL_DIRECTED = {"skipping": SKIPPING, "pruning": PRUNING, "ties": TIES, "zero_diagonal": ZERO_DIAGONAL,
+                "radius": RADIUS, "extremes": EXTREMES, "capped": CAPPED, "finish_by": FINISH_BY, "busy": BUSY}

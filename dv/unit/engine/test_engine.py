@@ -7,12 +7,14 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
+import engine_stim as stim
 import hsd_model as hm
-from engine_stim import TIME_MASK, expected, load_bits, make_case
+from engine_stim import TIME_MASK, completion_lam, expected, load_bits, make_case
 from hsd_channel import random_channel
 from hsd_pack import unpack
 
 PERIOD_NS = 2.604
+FLAGS = ("done", "exh", "capl", "cut", "nlim")
 
 
 class Bench:
@@ -96,86 +98,143 @@ class Bench:
         raise AssertionError(f"only {len(self.done)} of {count} completions")
 
 
-def check(rec, case, allow_cut=False, topup=0):
+# COMPARISON WITH THE MODEL
+
+def differences(rec, case, topup=0):
+    """Fields of one completion that differ from the model, first one first."""
     grant = case.grant + topup
-    tag = f"{case.name} seq {case.seq} L{case.layers} Qm{case.qm} mode{case.radius_mode} g{grant}"
     nodes = rec["nodes"]
+    out = []
     if rec["cut"]:
-        assert allow_cut, f"{tag}: unexpected cut"
-        res = expected(case, nodes)
+        # The model replays a cut RE from the engine's node count
+        if nodes < case.layers:
+            return [("nodes", nodes, f"at least {case.layers} for a cut")]
+        res = expected(case, nodes=nodes)
+        if res.ending == "done":
+            out.append(("cut", 1, f"tree exhausted at {res.nodes} nodes"))
+        want = {"done": 0, "exh": 0, "capl": 0, "cut": 1, "nlim": 0}
     else:
         res = expected(case, grant=grant)
-        assert nodes == res.nodes, f"{tag}: nodes {nodes}, model {res.nodes}"
-        want = {"done": res.ending == "done", "exh": res.ending == "grant",
-                "nlim": res.ending == "nlim",
-                "capl": res.ending == "grant" and grant == case.cap}
-        for flag, value in want.items():
-            assert rec[flag] == int(value), f"{tag}: {flag} {rec[flag]}, model ending {res.ending}"
-    assert nodes <= grant, f"{tag}: nodes {nodes} above grant"
-    assert rec["d_ml"] == res.d_ml, f"{tag}: d_ml {rec['d_ml']}, model {res.d_ml}"
+        if nodes != res.nodes:
+            out.append(("nodes", nodes, res.nodes))
+        want = {"done": int(res.ending == "done"), "exh": int(res.ending == "grant"),
+                "capl": int(res.ending == "grant" and grant == case.cap), "cut": 0,
+                "nlim": int(res.ending == "nlim")}
+    for flag in FLAGS:
+        if rec[flag] != want[flag]:
+            out.append((flag, rec[flag], want[flag]))
+    if rec["d_ml"] != res.d_ml:
+        out.append(("d_ml", rec["d_ml"], res.d_ml))
     bits = sum(b << i for i, b in enumerate(res.ml_bits))
-    assert rec["ml_bits"] == bits, f"{tag}: ml_bits {rec['ml_bits']:#x}, model {bits:#x}"
-    lam = list(res.lam) + [hm.DMAX] * (32 - len(res.lam))
-    assert rec["lam"] == lam, f"{tag}: lam {rec['lam']}, model {lam}"
-    assert rec["tag"]["seq"] == case.seq & 0xFFFF
-    assert rec["grant"] == grant, f"{tag}: grant {rec['grant']}, {case.grant} with {topup} topped up"
-    assert rec["rclip"] == case.rot.rclip and rec["invn"] == case.rot.invn
-    assert rec["lsh"] == case.rot.lsh
-    assert rec["order"][:case.layers] == case.qr.order
+    if rec["ml_bits"] != bits:
+        out.append(("ml_bits", hex(rec["ml_bits"]), hex(bits)))
+    lam = completion_lam(case, res)
+    if rec["lam"] != lam:
+        b = next(i for i in range(len(lam)) if rec["lam"][i] != lam[i])
+        out.append((f"lam[{b}]", rec["lam"][b], lam[b]))
+    if nodes > grant:
+        out.append(("nodes above grant", nodes, grant))
+    if rec["grant"] != grant:
+        out.append(("grant", rec["grant"], grant))
+    for name, value in (("rclip", case.rot.rclip), ("invn", case.rot.invn), ("lsh", case.rot.lsh)):
+        if rec[name] != value:
+            out.append((name, rec[name], value))
+    if rec["order"][:case.layers] != case.qr.order:
+        out.append(("order", rec["order"][:case.layers], case.qr.order))
     zdiag = sum(1 << k for k in range(case.layers) if case.qr.zdiag[k])
-    assert rec["zdiag"] == zdiag
-    return res
+    if rec["zdiag"] != zdiag:
+        out.append(("zdiag", rec["zdiag"], zdiag))
+    return out
+
+
+def describe(case, topup, diffs):
+    field, seen, want = diffs[0]
+    origin = case.origin or f"L{case.layers} Qm{case.qm} radius {case.radius_mode} grant {case.grant}"
+    more = f" (+{len(diffs) - 1} more fields)" if len(diffs) > 1 else ""
+    return (f"{case.name} seq {case.seq} [{origin}, top-up {topup}]: {field} seen {seen}, "
+            f"model {want}{more}")
 
 
 def score(bench, allow_cut=False):
+    failures = []
     seen = set()
     for rec in bench.done:
         seq = rec["tag"]["seq"]
-        assert seq in bench.sent, f"completion for unknown seq {seq}"
-        assert seq not in seen, f"seq {seq} completed twice"
+        if seq not in bench.sent:
+            failures.append(f"completion for unknown seq {seq}")
+            continue
+        if seq in seen:
+            failures.append(f"seq {seq} completed twice")
         seen.add(seq)
-        check(rec, bench.sent[seq], allow_cut, bench.topup.get(seq, 0))
-    assert seen == set(bench.sent), f"missing {set(bench.sent) - seen}"
+        case = bench.sent[seq]
+        topup = bench.topup.get(seq, 0)
+        if rec["cut"] and not allow_cut:
+            failures.append(f"{case.name} seq {seq}: unexpected cut after {rec['nodes']} nodes")
+            continue
+        diffs = differences(rec, case, topup)
+        if diffs:
+            failures.append(describe(case, topup, diffs))
+    for seq in sorted(set(bench.sent) - seen):
+        failures.append(f"seq {seq} never completed")
+    for line in failures:
+        bench.dut._log.error(line)
+    assert not failures, f"{len(failures)} of {len(bench.sent)} REs differ, first: {failures[0]}"
 
 
 def small_unlimited(case, limit=2500):
-    return hm.search(case.qr, case.rot, case.qm, case.radius_mode).nodes <= limit
+    return stim.unlimited_count(case, limit=limit) is not None
 
 
-async def run_cases(dut, cases, ready_prob=1.0, max_gap=6, allow_cut=False):
-    bench = Bench(dut, 7)
+async def run_cases(dut, cases, ready_prob=1.0, max_gap=6, allow_cut=False, seed=7):
+    bench = Bench(dut, seed)
     bench.ready_prob = ready_prob
     await bench.start()
     await bench.drive(cases, max_gap)
     await bench.wait_all(len(cases))
     await ClockCycles(dut.clk, 20)
-    assert len(bench.done) == len(cases)
     score(bench, allow_cut)
     return bench
 
 
+def directed(entries, first_seq=0):
+    cases = [entry.case(first_seq + n) for n, entry in enumerate(entries)]
+    lost = [f"{entry.name} ({case.origin}) no longer shows {entry.prop}"
+            for entry, case in zip(entries, cases) if not stim.has_property(case, entry.prop)]
+    return cases, lost
+
+
+async def run_directed(dut, entries, **options):
+    cases, lost = directed(entries)
+    for line in lost:
+        dut._log.error(line)
+    await run_cases(dut, cases, **options)
+    assert not lost, lost[0]
+
+
+# TESTS
+
 @cocotb.test()
 async def first_leaf_only(dut):
-    """A grant of L nodes ends after the first leaf."""
+    """A grant of L nodes ends after the first leaf, under every radius code."""
     rng = np.random.default_rng(11)
     cases = []
-    for seq, (layers, qm) in enumerate([(1, 2), (2, 4), (3, 6), (4, 8)]):
-        cases.append(make_case(rng, seq, layers, qm, grant=layers, cap=layers, name="first"))
+    for seq in range(16):
+        layers, qm = [(1, 2), (2, 4), (3, 6), (4, 8)][seq % 4]
+        cases.append(make_case(rng, seq, layers, qm, seq % 8, grant=layers, cap=layers, name="first"))
     await run_cases(dut, cases)
 
 
 @cocotb.test()
 async def budgeted_mix(dut):
-    """Every layer count and modulation, both radius modes, small and large grants."""
+    """Every layer count, modulation and radius code, small and large grants."""
     rng = np.random.default_rng(21)
     rnd = random.Random(21)
     cases = []
     seq = 0
     for layers in (1, 2, 3, 4):
         for qm in (2, 4, 6, 8):
-            for radius_mode in (0, 1):
-                grant = rnd.choice([layers, layers + 1, layers + 5, 20, 64, 200])
-                grant = max(grant, layers)
+            for radius_mode in hm.RADIUS_CODES:
+                grant = max(layers, rnd.choice([layers, layers + 1, layers + 5, 20, 64, 200]))
                 snr = rnd.choice([5.0, 12.0, 20.0, 30.0])
                 cap = grant if rnd.random() < 0.5 else 512
                 cases.append(make_case(rng, seq, layers, qm, radius_mode, snr, grant=grant, cap=cap,
@@ -186,17 +245,15 @@ async def budgeted_mix(dut):
 
 @cocotb.test()
 async def unlimited_search(dut):
-    """Complete trees in unlimited mode, checked node for node."""
+    """Complete trees in unlimited mode under every radius code, checked node for node."""
     rng = np.random.default_rng(31)
     rnd = random.Random(31)
     cases = []
     seq = 0
-    while len(cases) < 24:
+    while len(cases) < 32:
         layers = rnd.choice([1, 2, 2, 3, 4])
         qm = rnd.choice([2, 4, 6, 8])
-        radius_mode = rnd.choice([0, 1])
-        case = make_case(rng, seq, layers, qm, radius_mode, rnd.choice([10.0, 20.0, 30.0]),
-                         name="unlimited")
+        case = make_case(rng, seq, layers, qm, seq % 8, rnd.choice([10.0, 20.0, 30.0]), name="unlimited")
         if small_unlimited(case):
             cases.append(case)
             seq += 1
@@ -204,83 +261,94 @@ async def unlimited_search(dut):
 
 
 @cocotb.test()
-async def zero_diagonal_and_ties(dut):
-    """A rank-deficient channel, a zero received vector and a symmetric channel."""
-    rng = np.random.default_rng(41)
-    cases = []
-    seq = 0
-    for layers, qm in [(2, 4), (3, 2), (4, 4), (2, 8)]:
-        H = random_channel(rng, layers, qm)
-        for a in range(4):
-            H[a][1] = (0, 0)
-        for radius_mode in (0, 1):
-            for grant in (None, 40):
-                case = make_case(rng, seq, layers, qm, radius_mode, 20.0, grant=grant, H=H,
-                                 name="zdiag")
-                if grant is None and not small_unlimited(case):
-                    continue
-                assert any(case.qr.zdiag)
-                cases.append(case)
-                seq += 1
-    for layers, qm in [(1, 4), (2, 2), (2, 6), (4, 2), (3, 8)]:
-        H = random_channel(rng, layers, qm)
-        y = [(0, 0)] * 4
-        for grant in (None, 30):
-            case = make_case(rng, seq, layers, qm, 0, 20.0, grant=grant, H=H, y=y, name="tie")
-            if grant is None and not small_unlimited(case):
-                continue
-            cases.append(case)
-            seq += 1
-    # Symmetric channel: two layers seen identically on every antenna but one
-    for qm in (2, 4, 8):
-        H = [[(1000, 0), (1000, 0)], [(0, 1000), (0, -1000)], [(500, 500), (500, 500)],
-             [(0, 0), (0, 0)]]
-        y = [(0, 0)] * 4
-        for grant in (None, 25):
-            case = make_case(rng, seq, 2, qm, 1, 20.0, grant=grant, H=H, y=y, name="symmetric")
-            if grant is None and not small_unlimited(case):
-                continue
-            cases.append(case)
-            seq += 1
-    await run_cases(dut, cases)
+async def column_and_row_skipping(dut):
+    """Selections that clear whole columns and rows and pass over their symbols."""
+    await run_directed(dut, stim.SKIPPING)
 
 
 @cocotb.test()
-async def completion_backpressure(dut):
-    """Random completion stalls with back-to-back loads."""
-    rng = np.random.default_rng(51)
-    rnd = random.Random(51)
-    cases = []
-    for seq in range(40):
-        layers = rnd.choice([1, 2, 3, 4])
-        qm = rnd.choice([2, 4, 6, 8])
-        grant = rnd.choice([layers, 8, 16, 32])
-        grant = max(grant, layers)
-        cases.append(make_case(rng, seq, layers, qm, rnd.choice([0, 1]), 15.0, grant=grant,
-                               name="stall"))
-    await run_cases(dut, cases, ready_prob=0.3, max_gap=1)
+async def pruning_every_level(dut):
+    """Four-layer REs with Skip and Up turns at every level."""
+    await run_directed(dut, stim.PRUNING)
+
+
+@cocotb.test()
+async def distance_ties(dut):
+    """Exact ties of sibling partial distances and of leaf distances with D, also on armed spheres."""
+    await run_directed(dut, stim.TIES)
+
+
+@cocotb.test()
+async def zero_diagonal(dut):
+    """Two equal channel columns, so every child of one level ties."""
+    await run_directed(dut, stim.ZERO_DIAGONAL)
+
+
+@cocotb.test()
+async def radius_codes(dut):
+    """Codes 0 to 7, each adaptive RE also run under the other schedule of its spheres."""
+    cases, lost = stim_pairs(stim.RADIUS)
+    for line in lost:
+        dut._log.error(line)
+    await run_cases(dut, cases)
+    assert not lost, lost[0]
+
+
+def stim_pairs(entries):
+    # The kept REs under their own codes, then under the codes they are compared with
+    cases, lost = directed(entries)
+    runs = {(entry.shape, entry.seed, entry.layers, entry.qm, entry.snr_db, entry.radius_mode) for entry in entries}
+    for entry in entries:
+        if entry.radius_mode >= 2:
+            twin_mode = stim.other_scheme(entry.radius_mode)
+        else:
+            twin_mode = 1 - entry.radius_mode
+        key = (entry.shape, entry.seed, entry.layers, entry.qm, entry.snr_db, twin_mode)
+        if key in runs:
+            continue
+        runs.add(key)
+        twin = entry.case(len(cases))
+        twin.radius_mode = twin_mode
+        twin.name = f"{entry.name}_as_{twin_mode}"
+        twin.origin += f", run as radius {twin_mode}"
+        cases.append(twin)
+    return cases, lost
+
+
+@cocotb.test()
+async def largest_and_smallest(dut):
+    """Four-layer 256-QAM trees and one-layer QPSK."""
+    await run_directed(dut, stim.EXTREMES)
+
+
+@cocotb.test()
+async def cap_in_mid_search(dut):
+    """Grants equal to the cap and below the whole tree end with the cap flag."""
+    cases, lost = directed(stim.CAPPED)
+    bench = await run_cases(dut, cases)
+    capped = [rec for rec in bench.done if rec["capl"] and rec["exh"]]
+    assert not lost, lost[0]
+    assert len(capped) == len(cases), f"{len(capped)} of {len(cases)} REs ended at the cap"
 
 
 @cocotb.test()
 async def finish_by_cut(dut):
-    """An RE past its finish-by time ends cut with the state of the nodes it counted."""
+    """An RE past its finish-by time ends cut, and the model replays it from its node count."""
     bench = Bench(dut, 61)
     await bench.start()
-    rng = np.random.default_rng(61)
-    cases = []
-    for seq, (layers, qm) in enumerate([(4, 8), (4, 6), (3, 8), (4, 4)]):
-        case = make_case(rng, seq, layers, qm, 0, 5.0, grant=400, cap=512, name="cut")
+    cases, lost = directed(stim.FINISH_BY)
+    for seq, case in enumerate(cases):
         case.arrival = 0
         case.finish_by = 150 + 40 * seq
-        cases.append(case)
     await bench.drive(cases, max_gap=0)
     await bench.wait_all(len(cases))
     score(bench, allow_cut=True)
+    assert not lost, lost[0]
     cut = [rec for rec in bench.done if rec["cut"]]
     assert len(cut) == len(cases), "every RE should be cut"
     for rec in cut:
         case = bench.sent[rec["tag"]["seq"]]
-        assert rec["nodes"] < 400 and not rec["exh"] and not rec["done"]
+        assert case.layers < rec["nodes"] < case.grant
         # The cut turn starts at or after the finish-by time and the
         # completion leaves within a few turns of it.
         ended = bench.done_time[rec["tag"]["seq"]]
@@ -295,7 +363,7 @@ async def cap_broadcast(dut):
     rng = np.random.default_rng(71)
     cases = []
     for seq in range(4):
-        case = make_case(rng, seq, 4, 8, 0, 5.0, grant=500, cap=512, name="bcast")
+        case = make_case(rng, seq, 4, 8, (0, 2, 5, 7)[seq], 5.0, grant=500, cap=512, name="bcast")
         cases.append(case)
     await bench.drive(cases, max_gap=0)
     await ClockCycles(dut.clk, 40)
@@ -313,6 +381,41 @@ async def cap_broadcast(dut):
         ended = bench.done_time[rec["tag"]["seq"]]
         assert rec["nodes"] < 500
         assert limit <= ended <= limit + 24, (limit, ended)
+
+
+@cocotb.test()
+async def four_contexts_busy(dut):
+    """Four REs of different configurations searched at once, under completion stalls."""
+    bench = Bench(dut, 91)
+    bench.ready_prob = 0.4
+    await bench.start()
+    cases, lost = directed(stim.BUSY)
+    rounds = [cases[n:n + 4] for n in range(0, len(cases), 4)]
+    overlapped = 0
+    for group in rounds:
+        await bench.drive(group, max_gap=0)
+        await bench.wait_all(len(bench.sent))
+        last_load = max(bench.load_time[case.seq] for case in group)
+        first_done = min(bench.done_time[case.seq] for case in group)
+        overlapped += last_load < first_done
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+    assert not lost, lost[0]
+    assert overlapped == len(rounds), f"{overlapped} of {len(rounds)} rounds had four REs in flight"
+
+
+@cocotb.test()
+async def completion_backpressure(dut):
+    """Random completion stalls with back-to-back loads."""
+    rng = np.random.default_rng(51)
+    rnd = random.Random(51)
+    cases = []
+    for seq in range(48):
+        layers = rnd.choice([1, 2, 3, 4])
+        qm = rnd.choice([2, 4, 6, 8])
+        grant = max(layers, rnd.choice([layers, 8, 16, 32]))
+        cases.append(make_case(rng, seq, layers, qm, seq % 8, 15.0, grant=grant, name="stall"))
+    await run_cases(dut, cases, ready_prob=0.3, max_gap=1)
 
 
 class Responder:
@@ -367,7 +470,7 @@ async def topups(dut):
     """Top-ups served late, short or never, each RE replayed by the model with its final grant."""
     bench = Bench(dut, 81)
     await bench.start()
-    responder = Responder(bench)
+    responder = Responder(bench, refill=0.004)
     rng = np.random.default_rng(81)
     rnd = random.Random(81)
     cases = []
@@ -377,7 +480,8 @@ async def topups(dut):
         avg = rnd.randint(layers, 40)
         cap = rnd.choice([avg, avg + rnd.randint(1, 40), 300])
         snr = rnd.choice([5.0, 10.0, 15.0, 30.0])
-        case = make_case(rng, seq, layers, qm, rnd.choice([0, 1]), snr, grant=avg, cap=cap, name="topup")
+        case = make_case(rng, seq, layers, qm, rnd.choice(hm.RADIUS_CODES), snr, grant=avg, cap=cap,
+                         name="topup")
         case.avg = avg
         cases.append(case)
     await bench.drive(cases, max_gap=20)
@@ -403,3 +507,33 @@ async def topups(dut):
         idle = [t for t in range(begin, end) if t not in responder.asking]
         pairs = [t for t in idle if t + 1 in idle]
         assert not pairs, f"seq {seq}: request idle at {pairs[0]} while its grant ran out"
+
+
+REGRESSION_SEED = 1001
+REGRESSION_RES = 2000
+SHAPES = ["random"] * 6 + ["zero_rx", "midpoint", "equal_columns", "zero_column", "diagonal"]
+
+
+@cocotb.test()
+async def random_regression(dut):
+    """Random shapes, layer counts, modulations, radius codes and grants under completion stalls."""
+    rnd = random.Random(REGRESSION_SEED)
+    cases = []
+    for seq in range(REGRESSION_RES):
+        layers = rnd.choice([1, 2, 3, 4])
+        qm = rnd.choice([2, 4, 6, 8])
+        shape = rnd.choice(SHAPES)
+        if shape == "equal_columns" and layers == 1:
+            shape = "random"
+        radius_mode = rnd.choice(hm.RADIUS_CODES)
+        snr = rnd.choice([0.0, 5.0, 10.0, 15.0, 20.0, 30.0])
+        cap = rnd.choice([layers, rnd.randint(layers, 64), rnd.randint(64, 512), 512])
+        grant = rnd.randint(layers, cap) if rnd.random() < 0.7 else None
+        seed = rnd.randrange(1 << 30)
+        order_mode = rnd.choice([0, 0, 1])
+        case = stim.build(shape, seed, layers, qm, radius_mode, snr, grant, cap, order_mode, seq, "regression")
+        if grant is None and not small_unlimited(case, 800):
+            # Too long a tree for the run time, so it is searched to its cap instead
+            case = stim.build(shape, seed, layers, qm, radius_mode, snr, cap, cap, order_mode, seq, "regression")
+        cases.append(case)
+    await run_cases(dut, cases, ready_prob=0.7, max_gap=3, seed=REGRESSION_SEED)
