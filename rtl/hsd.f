@@ -4,9 +4,16 @@ hsd_ram_sp.sv
 hsd_ram_1r1w.sv
 hsd_alloc_ctrl.sv
 hsd_ingest.sv
+hsd_qr_pkg.sv
 hsd_qr_rsqrt_rom.sv
 hsd_qr_recip_rom.sv
 hsd_qr_diag.sv
+hsd_qr_row.sv
+hsd_qr_node.sv
+hsd_qr_babai.sv
+hsd_qr_wchain.sv
+hsd_qr_tree.sv
+hsd_qr_select.sv
 hsd_qr.sv
 hsd_rotate_slice.sv
 hsd_rotate_sqdist.sv
@@ -14,9 +21,17 @@ hsd_rotate_recip.sv
 hsd_rotate.sv
 hsd_rstore.sv
 hsd_dispatch.sv
+hsd_engine_pkg.sv
+hsd_engine_min.sv
 hsd_engine_dim.sv
 hsd_engine_square.sv
+hsd_engine_level.sv
+hsd_engine_bound.sv
 hsd_engine_enum.sv
+hsd_engine_turn.sv
+hsd_engine_operand.sv
+hsd_engine_topup.sv
+hsd_engine_done.sv
 hsd_leaf.sv
 hsd_engine.sv
 hsd_llr.sv

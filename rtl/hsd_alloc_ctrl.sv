@@ -159,7 +159,7 @@ module hsd_alloc_ctrl
     prb_ok = stage_desc_q.num_prb != '0
         && 10'(stage_desc_q.first_prb) + 10'(stage_desc_q.num_prb) <= 10'(MAX_PRB_END);
     sym_ok = stage_desc_q.num_sym >= 4'd1 && stage_desc_q.num_sym <= 4'(MAX_SYMBOLS);
-    modes_ok = stage_desc_q.order_mode <= ORDER_SORTED && stage_desc_q.radius_mode <= RADIUS_FIXED;
+    modes_ok = stage_desc_q.order_mode <= ORDER_MIN_RESIDUAL;
     budget_ok = 10'(stage_desc_q.layers) <= stage_desc_q.avg
         && stage_desc_q.avg <= stage_desc_q.cap && stage_desc_q.cap <= 10'(MAX_BUDGET);
     clip_ok = stage_desc_q.clip != '0;

@@ -168,7 +168,7 @@ module hsd_ingest
   logic                   col_phase_q;  // expecting channel columns
   logic [            1:0] col_q;
   logic [            3:0] sub_q;  // RE within the group
-  logic                   grp_ok_q;  // every column of this group went to QR
+  logic                   grp_ok_q;  // every column of this group arrived
   logic [      SYM_W-1:0] sym_q;
   logic [       SC_W-1:0] sc_q;
   logic [    INDEX_W-1:0] index_q;
@@ -434,19 +434,24 @@ module hsd_ingest
   assign s_axis_tready = in_ready && !held_valid_q;
 
   // CHANNEL COLUMN STAGING
+  // A group goes to QR with its first RE, which carries the pilot when it was
+  // received and leaves it zero when it was erased. The group's columns stay
+  // in the write slot until then, and no column beat can arrive meanwhile.
   ant_vec_t [ MAX_LAYERS-1:0] col_h_q     [COL_SLOTS];
+  ant_vec_t                   col_pilot_q [COL_SLOTS];
   logic     [      GRP_W-1:0] col_grp_q   [COL_SLOTS];
   logic     [            2:0] col_layers_q[COL_SLOTS];
+  logic     [            3:0] col_qm_q    [COL_SLOTS];
   logic     [            1:0] col_order_q [COL_SLOTS];
   logic     [ COL_SLOT_W-1:0] col_wr_q;
   logic     [ COL_SLOT_W-1:0] col_rd_q;
   logic     [COL_COUNT_W-1:0] col_count_q;
-  logic                       col_done;
+  logic                       col_handoff;
   logic                       qr_fire;
 
-  assign col_room = col_count_q != COL_COUNT_W'(COL_SLOTS);
-  assign col_done = col_fire && col_last;
-  assign qr_fire  = ingest_qr_valid && qr_ingest_ready;
+  assign col_room    = col_count_q != COL_COUNT_W'(COL_SLOTS);
+  assign col_handoff = re_fire && grp_ok_q && sub_q == '0;
+  assign qr_fire     = ingest_qr_valid && qr_ingest_ready;
 
   // Column 0 clears the other columns so that a group of fewer layers
   // reaches QR with zeros, not stale data, in its unused columns.
@@ -462,7 +467,11 @@ module hsd_ingest
     if (col_fire) begin
       col_grp_q[col_wr_q]    <= grp_q;
       col_layers_q[col_wr_q] <= cfg_q.layers;
+      col_qm_q[col_wr_q]     <= cfg_q.qm;
       col_order_q[col_wr_q]  <= order_q;
+    end
+    if (col_handoff) begin
+      col_pilot_q[col_wr_q] <= rx_fire ? ant_vec_t'(in_data) : ant_vec_t'('0);
     end
   end
 
@@ -472,23 +481,23 @@ module hsd_ingest
       col_rd_q    <= '0;
       col_count_q <= '0;
     end else begin
-      if (col_done) begin
+      if (col_handoff) begin
         col_wr_q <= col_wr_q + 1'b1;
       end
       if (qr_fire) begin
         col_rd_q <= col_rd_q + 1'b1;
       end
-      col_count_q <= col_count_q + COL_COUNT_W'(col_done) - COL_COUNT_W'(qr_fire);
+      col_count_q <= col_count_q + COL_COUNT_W'(col_handoff) - COL_COUNT_W'(qr_fire);
     end
   end
 
   assign ingest_qr_valid            = col_count_q != '0;
   assign ingest_qr_group.grp        = col_grp_q[col_rd_q];
   assign ingest_qr_group.layers     = col_layers_q[col_rd_q];
+  assign ingest_qr_group.qm         = col_qm_q[col_rd_q];
   assign ingest_qr_group.order_mode = col_order_q[col_rd_q];
   assign ingest_qr_group.h          = col_h_q[col_rd_q];
-  assign ingest_qr_group.qm         = '0;
-  assign ingest_qr_group.pilot      = '0;
+  assign ingest_qr_group.pilot      = col_pilot_q[col_rd_q];
 
   // RE TAGGING
   // An erased RE keeps the received vector of the last received one, which

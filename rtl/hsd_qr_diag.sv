@@ -24,8 +24,10 @@ module hsd_qr_diag #(
   localparam int unsigned EST_W = 38;  // root times 2^19
   localparam int unsigned EST_FRAC = 19;
   localparam int unsigned DELTA_W = 26;  // 2^32 minus the squared estimate
-  localparam int unsigned CORR_W = 53;
+  localparam int unsigned HALF_W = 13;  // half of the estimate's 26 product bits
+  localparam int unsigned PART_W = HALF_W + DELTA_W + 1;
   localparam int unsigned CORR_SHIFT = 21;
+  localparam int unsigned REFINED_W = EST_W + CORR_SHIFT + 3;
   localparam int unsigned GUESS_W = ROOT_W + 1;
   localparam int unsigned RDELTA_W = 25;  // 2^32 minus twice root times seed
   localparam int unsigned TWO_W = 33;  // 2^32 plus that residual
@@ -106,33 +108,40 @@ module hsd_qr_diag #(
   end
 
   // ROOT NEWTON STEP
-  logic signed [ CORR_W-1:0] corr_q4;
+  // The correction product is formed in two halves of the estimate and
+  // summed with it in the next stage, which keeps this stage's multiply short.
+  logic signed [ PART_W-1:0] corr_high_q4;
+  logic signed [ PART_W-1:0] corr_low_q4;
   logic        [  EST_W-1:0] est_q4;
   logic        [   DN_W-1:0] dn_q4;
   logic        [SHIFT_W-1:0] shift_q4;
 
   always_ff @(posedge clk) begin
     if (stage_en[3]) begin
-      corr_q4  <= CORR_W'($signed({1'b0, est_q3[EST_W-1:12]})) * CORR_W'(delta_q3);
-      est_q4   <= est_q3;
-      dn_q4    <= dn_q3;
-      shift_q4 <= shift_q3;
+      corr_high_q4 <= PART_W'($signed({1'b0, est_q3[EST_W-1-:HALF_W]})) * PART_W'(delta_q3);
+      corr_low_q4  <= PART_W'($signed({1'b0, est_q3[EST_W-1-HALF_W-:HALF_W]})) * PART_W'(delta_q3);
+      est_q4       <= est_q3;
+      dn_q4        <= dn_q3;
+      shift_q4     <= shift_q3;
     end
   end
 
   // ROOT GUESS
-  logic signed [EST_W+1:0] refined;
+  // est + floor(corr / 2^21) + 2^18 is formed 2^21 times larger, where the
+  // floor is exact because every other term is a multiple of 2^21.
+  logic signed [EST_W+1:0] est_wide;
+  logic signed [REFINED_W-1:0] refined;
   logic [GUESS_W-1:0] guess_q5;
   logic [DN_W-1:0] dn_q5;
   logic [SHIFT_W-1:0] shift_q5;
 
-  assign refined = $signed(
-      {2'b00, est_q4}
-  ) + (EST_W + 2)'(corr_q4 >>> CORR_SHIFT) + (EST_W + 2)'(1 << (EST_FRAC - 1));
+  assign est_wide = {2'b00, est_q4};
+  assign refined = (REFINED_W'(est_wide) <<< CORR_SHIFT) + (REFINED_W'(corr_high_q4) <<< HALF_W)
+      + REFINED_W'(corr_low_q4) + (REFINED_W'(1) <<< (EST_FRAC + CORR_SHIFT - 1));
 
   always_ff @(posedge clk) begin
     if (stage_en[4]) begin
-      guess_q5 <= GUESS_W'($unsigned(refined >>> EST_FRAC));
+      guess_q5 <= GUESS_W'($unsigned(refined >>> (EST_FRAC + CORR_SHIFT)));
       dn_q5    <= dn_q4;
       shift_q5 <= shift_q4;
     end

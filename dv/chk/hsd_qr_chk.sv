@@ -17,7 +17,10 @@ module hsd_qr_chk
     input logic                rotate_qr_ready,
     input qr_out_t             qr_rotate_group,
     input logic    [STEPS-1:0] step_q,
-    input logic                adv
+    input logic                adv,
+    input logic                out_due,
+    input logic                mr_start,
+    input logic                mr_best_valid
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -51,7 +54,9 @@ module hsd_qr_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
+  default disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1);
 
   // HANDSHAKES
   group_held_until_ready :
@@ -86,7 +91,32 @@ module hsd_qr_chk
   assert property (!busy |-> in_count_q == rstore_count_q && in_count_q == rotate_count_q);
 
   stall_only_when_full :
-  assert property (!adv |-> step_q[STEPS-1] && (qr_rstore_valid || qr_rotate_valid));
+  assert property (!adv |-> out_due && (qr_rstore_valid || qr_rotate_valid));
+
+  // ORDER
+  // The levels below L hold each layer below L once, and the others hold 0.
+  function automatic logic order_ok(rentry_t entry);
+    logic [MAX_LAYERS-1:0] seen;
+    logic ok;
+    seen = '0;
+    ok   = 1'b1;
+    for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
+      if (3'(k) < entry.layers) begin
+        ok &= 3'(entry.order[k]) < entry.layers && !seen[entry.order[k]];
+        seen[entry.order[k]] = 1'b1;
+      end else begin
+        ok &= entry.order[k] == '0;
+      end
+    end
+    return ok;
+  endfunction
+
+  order_is_permutation :
+  assert property (qr_rstore_valid |-> order_ok(qr_rstore_entry));
+
+  // A minimum-residual group has a best order by the time its W rows start.
+  best_order_ready :
+  assert property (mr_start |-> mr_best_valid);
 
   // Checked outside the disable so that reset itself is covered.
   ready_low_in_reset :
@@ -111,5 +141,8 @@ bind hsd_qr hsd_qr_chk #(
     .rotate_qr_ready(rotate_qr_ready),
     .qr_rotate_group(qr_rotate_group),
     .step_q         (step_q),
-    .adv            (adv)
+    .adv            (adv),
+    .out_due        (out_due),
+    .mr_start       (u_select.u_wchain.start),
+    .mr_best_valid  (u_select.best_valid_q)
 );
