@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 import hsd_model as model
+import hsd_order
 import hsd_pack as hp
 
 PERIOD_NS = 2.604
@@ -17,6 +18,11 @@ SPACING = 16
 LATENCY_TARGET = 64
 IN_MIN = -(1 << 15)
 IN_MAX = (1 << 15) - 1
+QMS = (2, 4, 6, 8)
+MODES = (model.ORDER_NATURAL, model.ORDER_SORTED, model.ORDER_MIN_RESIDUAL)
+HADAMARD = ((1, 1, 1, 1), (1, -1, 1, -1), (1, 1, -1, -1), (1, -1, -1, 1))
+UNITS = ((1, 0), (0, 1), (-1, 0), (0, -1))
+SATURATED_SEED = 1407  # tiny channels and full pilots that saturate every score term at 2 to 4 layers
 
 
 # STIMULUS
@@ -80,6 +86,30 @@ def channel(rng, kind, layers):
     elif kind == "tiny":
         amp = rng.choice([1, 1, 2, 3, 7])
         cols = [column(rng, amp) for _ in range(layers)]
+    elif kind == "hadamard":
+        # Orthogonal columns of power-of-two norm, also across antennas
+        top = rng.randint(6, 14)
+        ant_units = [rng.choice(UNITS) for _ in range(NUM_ANT)]
+        cols = []
+        for index in rng.sample(range(NUM_ANT), layers):
+            unit = model.cmul(rng.choice(UNITS), (1 << (top - rng.randint(0, 5)), 0))
+            cols.append([model.cmul(model.cmul(unit, ant_units[a]), (HADAMARD[a][index], 0)) for a in range(NUM_ANT)])
+    elif kind == "spread":
+        # One column a multiple of another plus a few LSBs, so the flagged level depends on the order
+        size = rng.randint(8, 13)
+        cols = [column(rng, (1 << size) - 1) for _ in range(layers)]
+        src, dst = rng.sample(range(layers), 2)
+        gain = rng.choice([1 / 3, 0.5, 2.0, 3.0]) * rng.choice([1, -1, 1j, -1j])
+        noise = max(1, int((1 << (size - 5)) * rng.uniform(0.3, 1.5)))
+        cols[dst] = [(clip16((gain * complex(*cols[src][a])).real + rng.randint(-noise, noise)),
+                      clip16((gain * complex(*cols[src][a])).imag + rng.randint(-noise, noise)))
+                     for a in range(NUM_ANT)]
+    elif kind == "orthogonal":
+        # Equal columns on separate antennas, so every order ties at a zero pilot
+        amp = 1 << rng.randint(10, 14)
+        part = rng.choice([(amp, 0), (0, amp), (-amp, 0), (0, -amp)])
+        antennas = rng.sample(range(NUM_ANT), layers)
+        cols = [[part if a == antennas[l] else (0, 0) for a in range(NUM_ANT)] for l in range(layers)]
     else:
         raise ValueError(kind)
     junk = [column(rng, IN_MAX) for _ in range(MAX_LAYERS - layers)]
@@ -88,6 +118,28 @@ def channel(rng, kind, layers):
 
 
 KINDS = ("random", "full", "collinear", "deficient", "tiny", "exact")
+PILOTS = ("received", "random", "full", "zero")
+
+
+def pilot_vector(rng, kind, H, layers, qm):
+    """First received vector of the group, as (re, im) by antenna."""
+    if kind == "zero":
+        return [(0, 0)] * NUM_ANT
+    if kind == "full":
+        return [(rng.choice([IN_MIN, IN_MAX]), rng.choice([IN_MIN, IN_MAX])) for _ in range(NUM_ANT)]
+    if kind == "random":
+        amp = (1 << rng.randint(0, 15)) - 1
+        return [(rng.randint(-amp, amp), rng.randint(-amp, amp)) for _ in range(NUM_ANT)]
+    if kind == "received":
+        table = model.AMP_TABLE[qm]
+        symbols = [complex(rng.choice(table), rng.choice(table)) for _ in range(layers)]
+        noise = rng.choice([0, 1, 16, 256, 4096])
+        pilot = []
+        for a in range(NUM_ANT):
+            value = sum(complex(*H[a][l]) * symbols[l] for l in range(layers))
+            pilot.append((clip16(value.real + rng.gauss(0, noise)), clip16(value.imag + rng.gauss(0, noise))))
+        return pilot
+    raise ValueError(kind)
 
 
 @dataclass
@@ -96,31 +148,44 @@ class Case:
     layers: int
     mode: int
     H: list
+    qm: int = 2
+    pilot: list = None
     value: int = 0
     expected: dict = None
     accepted: int = -1
+    scores: list = None  # every order with its score, minimum-residual mode only
 
 
-def make_case(rng, grp, kind=None, layers=None, mode=None):
+def columns_of(case):
+    return [[case.H[a][l] for l in range(case.layers)] for a in range(NUM_ANT)]
+
+
+def make_case(rng, grp, kind=None, layers=None, mode=None, qm=None, pilot=None, H=None):
     kind = kind or rng.choice(KINDS)
     layers = layers or rng.randint(1, MAX_LAYERS)
     mode = rng.randint(0, 1) if mode is None else mode
-    H = channel(rng, kind, layers)
+    qm = qm or rng.choice(QMS)
+    H = H or channel(rng, kind, layers)
+    if pilot is None or isinstance(pilot, str):
+        pilot = pilot_vector(rng, pilot or rng.choice(PILOTS), H, layers, qm)
     group = {
         "grp": grp,
         "layers": layers,
+        "qm": qm,
         "order_mode": mode,
         "h": [[{"re": H[a][l][0], "im": H[a][l][1]} for a in range(NUM_ANT)] for l in range(MAX_LAYERS)],
+        "pilot": [{"re": re, "im": im} for re, im in pilot],
     }
-    case = Case(grp, layers, mode, H, hp.pack("qr_in_t", group))
+    case = Case(grp, layers, mode, H, qm, pilot, hp.pack("qr_in_t", group))
+    if mode == model.ORDER_MIN_RESIDUAL:
+        case.scores = hsd_order.order_scores(columns_of(case), layers, qm, pilot)
     case.expected = expected_out(case)
     return case
 
 
 def expected_out(case):
     """QR output record from the reference model; levels and columns past L are zero."""
-    H = [[case.H[a][l] for l in range(case.layers)] for a in range(NUM_ANT)]
-    qr = model.qr_group(H, case.layers, case.mode)
+    qr = model.qr_group(columns_of(case), case.layers, case.mode, qm=case.qm, pilot=case.pilot)
     value = hp.zero("qr_out_t")
     rent = value["rent"]
     rent["grp"] = case.grp
@@ -140,10 +205,15 @@ def expected_out(case):
 
 def describe_mismatch(case, got):
     exp = case.expected
-    lines = [f"group {case.grp} layers {case.layers} mode {case.mode} H {case.H}"]
+    lines = [f"group {case.grp} layers {case.layers} mode {case.mode} qm {case.qm} H {case.H} pilot {case.pilot}"]
     for name in ("grp", "layers", "sh", "order", "zdiag"):
         if got["rent"][name] != exp["rent"][name]:
             lines.append(f"  {name}: expected {exp['rent'][name]} got {got['rent'][name]}")
+    if case.scores is not None:
+        table = dict(case.scores)
+        seen = tuple(got["rent"]["order"][:case.layers])
+        wanted = tuple(exp["rent"]["order"][:case.layers])
+        lines.append(f"  model scores: order {wanted} {table[wanted]}, order {seen} {table.get(seen, 'not an order')}")
     for k in range(MAX_LAYERS):
         for j in range(MAX_LAYERS):
             if got["rent"]["r"][k][j] != exp["rent"]["r"][k][j]:
@@ -172,6 +242,7 @@ class Bench:
         self.rstore_ready_p = 1.0
         self.rotate_ready_p = 1.0
         self.drop = False
+        self.latency_by_mode = {mode: [] for mode in MODES}
 
     async def start(self):
         dut = self.dut
@@ -226,6 +297,7 @@ class Bench:
             completed = min(len(self.rstore_seen), len(self.rotate_seen))
             if (rs_valid or ro_valid) and len(self.latencies) == completed and completed < len(self.sent):
                 self.latencies.append(self.cycle - self.sent[completed].accepted)
+                self.latency_by_mode[self.sent[completed].mode].append(self.latencies[-1])
             if rs_valid and int(dut.rstore_qr_ready.value):
                 self.rstore_seen.append(hp.unpack("rentry_t", dut.qr_rstore_entry.value))
             if ro_valid and int(dut.rotate_qr_ready.value):
@@ -257,12 +329,22 @@ class Bench:
         return self.stats(sent)
 
     def stats(self, sent):
-        """Counts of the corner cases that the compared groups reached."""
+        """Counts of the corner cases that the groups reach."""
         limit = (1 << 19) - 1
-        counts = {"zdiag": 0, "saturated": 0, "reordered": 0, "layers": set()}
+        counts = {"zdiag": 0, "saturated": 0, "reordered": 0, "layers": set(), "qm": set(),
+                  "mr": 0, "mr_tie": 0, "mr_some_zdiag": 0, "mr_reordered": 0}
         for case in sent:
             rent, w = case.expected["rent"], case.expected["w"]
             counts["layers"].add(case.layers)
+            counts["qm"].add(case.qm)
+            if case.scores is not None:
+                best = min(score for _, score in case.scores)
+                flagged = [any(model.qr_group(columns_of(case), case.layers, 0, fixed_order=list(levels)).zdiag)
+                           for levels, _ in case.scores]
+                counts["mr"] += 1
+                counts["mr_tie"] += sum(score == best for _, score in case.scores) > 1
+                counts["mr_some_zdiag"] += any(flagged) and not all(flagged)
+                counts["mr_reordered"] += rent["order"][:case.layers] != list(range(case.layers))
             counts["zdiag"] += rent["zdiag"] != 0
             counts["reordered"] += rent["order"][:case.layers] != list(range(case.layers))
             parts = [v for row in rent["r"] for e in row for v in (e["re"], e["im"])]
@@ -307,19 +389,40 @@ async def test_random(dut):
     bench.check()
 
 
-@cocotb.test()
-async def test_rate(dut):
+async def run_rate(dut, name, modes):
     """Four-layer groups back to back: one accepted every 16 cycles, latency measured."""
-    bench = Bench(dut, seed_of("rate"))
+    bench = Bench(dut, seed_of(name))
     await bench.start()
-    cases = [make_case(bench.rng, i % GRP_ENTRIES, "random", MAX_LAYERS) for i in range(40)]
+    cases = [make_case(bench.rng, i % GRP_ENTRIES, "random", MAX_LAYERS, modes[i % len(modes)])
+             for i in range(40)]
     await bench.run(cases)
-    bench.check()
     gaps = [b - a for a, b in zip(bench.accept_cycles, bench.accept_cycles[1:])]
+    for mode, values in bench.latency_by_mode.items():
+        if values:
+            dut._log.info(f"mode {mode}: latency {min(values)} to {max(values)} cycles over {len(values)} groups")
+    dut._log.info(f"accept gaps {sorted(set(gaps))} cycles")
+    bench.check()
     assert max(gaps) <= SPACING, f"accept gaps {sorted(set(gaps))}"
     latency = max(bench.latencies)
-    dut._log.info(f"accept gap {max(gaps)} cycles, latency {min(bench.latencies)} to {latency} cycles")
     assert latency <= LATENCY_TARGET, f"latency {latency} cycles exceeds {LATENCY_TARGET}"
+
+
+@cocotb.test()
+async def test_rate(dut):
+    """Natural and sorted groups at the sustained rate."""
+    await run_rate(dut, "rate", (model.ORDER_NATURAL, model.ORDER_SORTED))
+
+
+@cocotb.test()
+async def test_rate_min_residual(dut):
+    """Minimum-residual groups at the sustained rate."""
+    await run_rate(dut, "rate_mr", (model.ORDER_MIN_RESIDUAL,))
+
+
+@cocotb.test()
+async def test_rate_all_modes(dut):
+    """The three ordering modes interleaved at the sustained rate."""
+    await run_rate(dut, "rate_modes", MODES)
 
 
 @cocotb.test()
@@ -371,4 +474,147 @@ async def test_reset_mid_traffic(dut):
     dut.rst_n.value = 1
     cases = [make_case(bench.rng, i, "random", MAX_LAYERS, i % 2) for i in range(4)]
     await bench.run(cases)
+    bench.check()
+
+
+# MINIMUM-RESIDUAL ORDER
+
+
+@cocotb.test()
+async def test_mr_directed(dut):
+    """Every stimulus kind at each layer count and QAM order with a received pilot."""
+    bench = Bench(dut, seed_of("mr_directed"))
+    await bench.start()
+    cases = []
+    grp = 0
+    for kind in KINDS:
+        for layers in range(1, MAX_LAYERS + 1):
+            for qm in QMS:
+                cases.append(make_case(bench.rng, grp % GRP_ENTRIES, kind, layers, model.ORDER_MIN_RESIDUAL, qm,
+                                       "received"))
+                grp += 1
+    counts = bench.stats(cases)
+    assert counts["mr_reordered"] and counts["qm"] == set(QMS), counts
+    await bench.run(cases)
+    bench.check()
+
+
+@cocotb.test()
+async def test_mr_random(dut):
+    """Random channels and pilots at one to four layers and every QAM order."""
+    bench = Bench(dut, seed_of("mr_random"))
+    await bench.start()
+    cases = [make_case(bench.rng, i % GRP_ENTRIES, mode=model.ORDER_MIN_RESIDUAL) for i in range(200)]
+    counts = bench.stats(cases)
+    assert counts["layers"] == set(range(1, MAX_LAYERS + 1)) and counts["qm"] == set(QMS), counts
+    await bench.run(cases)
+    bench.check()
+
+
+@cocotb.test()
+async def test_mr_ties(dut):
+    """Orders whose scores tie at the minimum, which go to the lowest order index."""
+    bench = Bench(dut, seed_of("mr_ties"))
+    await bench.start()
+    rng = bench.rng
+    saturating = random.Random(SATURATED_SEED)
+    cases = []
+    saturated = []
+    grp = 0
+    for layers in range(2, MAX_LAYERS + 1):
+        for qm in QMS:
+            # Swapping two equal columns keeps every score
+            H = channel(rng, "random", layers)
+            src, dst = rng.sample(range(layers), 2)
+            for a in range(NUM_ANT):
+                H[a][dst] = H[a][src]
+            cases.append(make_case(rng, grp % GRP_ENTRIES, None, layers, model.ORDER_MIN_RESIDUAL, qm, "received", H))
+            grp += 1
+            # Equal orthogonal columns and a zero pilot tie every order
+            cases.append(make_case(rng, grp % GRP_ENTRIES, "orthogonal", layers, model.ORDER_MIN_RESIDUAL, qm,
+                                   "zero"))
+            grp += 1
+            # A weak channel against a full-scale pilot saturates the scores
+            H = channel(saturating, "tiny", layers)
+            pilot = pilot_vector(saturating, "full", H, layers, qm)
+            saturated.append(make_case(rng, grp % GRP_ENTRIES, "tiny", layers, model.ORDER_MIN_RESIDUAL, qm, pilot, H))
+            cases.append(saturated[-1])
+            grp += 1
+    # Orders (1, 2, 0) and (2, 1, 0) tie at the minimum
+    H = [[(1 << 14, 0) if a == l else (0, 0) for l in range(MAX_LAYERS)] for a in range(NUM_ANT)]
+    pilot = [(16384, 16384), (0, 0), (0, 0), (0, 0)]
+    cases.append(make_case(rng, grp % GRP_ENTRIES, None, 3, model.ORDER_MIN_RESIDUAL, 2, pilot, H))
+    assert cases[-1].expected["rent"]["order"][:3] == [1, 2, 0]
+    counts = bench.stats(cases)
+    assert counts["mr_tie"] >= len(cases) * 2 // 3, counts
+    assert all(len({score for _, score in case.scores}) == 1 for case in saturated)
+    await bench.run(cases)
+    bench.check()
+
+
+@cocotb.test()
+async def test_mr_zero_diagonal(dut):
+    """Rank-deficient channels whose zero diagonals appear in some orders."""
+    bench = Bench(dut, seed_of("mr_zero_diagonal"))
+    await bench.start()
+    cases = []
+    grp = 0
+    for kind in ("deficient", "collinear", "spread"):
+        for layers in range(2, MAX_LAYERS + 1):
+            for qm in QMS:
+                for _ in range(2):
+                    cases.append(make_case(bench.rng, grp % GRP_ENTRIES, kind, layers, model.ORDER_MIN_RESIDUAL, qm))
+                    grp += 1
+    counts = bench.stats(cases)
+    assert counts["zdiag"] and counts["mr_some_zdiag"], counts
+    await bench.run(cases)
+    bench.check()
+
+
+@cocotb.test()
+async def test_mr_power_of_two(dut):
+    """Power-of-two channels, where square roots, reciprocals and W are exact."""
+    bench = Bench(dut, seed_of("mr_power_of_two"))
+    await bench.start()
+    cases = []
+    grp = 0
+    for kind in ("exact", "hadamard"):
+        for layers in range(1, MAX_LAYERS + 1):
+            for qm in QMS:
+                for pilot in ("received", "random"):
+                    cases.append(make_case(bench.rng, grp % GRP_ENTRIES, kind, layers, model.ORDER_MIN_RESIDUAL, qm,
+                                           pilot))
+                    grp += 1
+    await bench.run(cases)
+    bench.check()
+
+
+@cocotb.test()
+async def test_mr_zero_pilot(dut):
+    """A group whose pilot is zero, as when its first RE never arrived."""
+    bench = Bench(dut, seed_of("mr_zero_pilot"))
+    await bench.start()
+    cases = []
+    grp = 0
+    for kind in KINDS:
+        for layers in range(1, MAX_LAYERS + 1):
+            cases.append(make_case(bench.rng, grp % GRP_ENTRIES, kind, layers, model.ORDER_MIN_RESIDUAL, None,
+                                   "zero"))
+            grp += 1
+    counts = bench.stats(cases)
+    assert counts["mr_reordered"], counts
+    await bench.run(cases)
+    bench.check()
+
+
+@cocotb.test()
+async def test_mr_backpressure(dut):
+    """All three modes mixed, with random input gaps and independent ready on both outputs."""
+    bench = Bench(dut, seed_of("mr_backpressure"))
+    bench.in_gap = 0.3
+    bench.rstore_ready_p = 0.4
+    bench.rotate_ready_p = 0.6
+    await bench.start()
+    cases = [make_case(bench.rng, i % GRP_ENTRIES, mode=i % 3) for i in range(120)]
+    await bench.run(cases, limit=120 * 200)
     bench.check()
