@@ -71,6 +71,7 @@ module hsd_dispatch
   time_t                 s1_base_q;
   budget_t               s1_limit_q;
   logic                  s1_short_q;
+  budget_t               s1_rest_q;
   logic                  s1_move;
 
   logic                  s2_valid_q;
@@ -200,20 +201,28 @@ module hsd_dispatch
   logic    [TIME_W-4:0] turns_left;
   logic    [NODE_W-1:0] turns_to_cap;
   budget_t              limit;
+  budget_t              rest;
   budget_t              s1_layers;
+  budget_t              avg_turns;
 
   assign s1_layers = budget_t'(s1_re_q.tag.cfg.layers);
+  assign avg_turns = s1_re_q.tag.cfg.avg - s1_layers + budget_t'(1);
   assign time_left = finish_time(s1_base_q, s1_cap_eff_q) - ingest_now - time_t'(LOAD_LAG);
   assign turns_left = time_left[TIME_W-1] ? '0 : time_left[TIME_W-2:2];
   assign turns_to_cap = NODE_W'(s1_re_q.tag.cfg.cap) - NODE_W'(s1_layers) + NODE_W'(1);
 
+  // The rest of A below a trimmed limit is formed beside the limit, not from
+  // it, to keep a subtraction off the path from the time base.
   always_comb begin
     if ((TIME_W - 3)'(turns_to_cap) <= turns_left) begin
       limit = s1_re_q.tag.cfg.cap;
+      rest  = '0;
     end else if (turns_left == '0) begin
       limit = s1_layers;
+      rest  = s1_re_q.tag.cfg.avg - s1_layers;
     end else begin
       limit = s1_layers - budget_t'(1) + budget_t'(turns_left);
+      rest  = avg_turns - budget_t'(turns_left);
     end
   end
 
@@ -221,6 +230,7 @@ module hsd_dispatch
     if (s1_valid_q) begin
       s1_limit_q <= limit;
       s1_short_q <= (limit < s1_re_q.tag.cfg.avg);
+      s1_rest_q  <= rest;
     end
   end
 
@@ -248,32 +258,39 @@ module hsd_dispatch
 
   // POOL
   // A completion, a dispatch and a top-up of one cycle apply in that order. A
-  // dispatch takes nothing from the pool.
+  // dispatch lends nothing, and a trimmed one gives the rest of A to P.
   logic   [POOL_W-1:0] pool_free_q;
   logic   [POOL_W-1:0] pool_lent_q;
   logic   [POOL_W-1:0] lent_after_credit;
-  logic   [POOL_W-1:0] free_after_credit;
-  logic   [  POOL_W:0] free_plus_return;
+  logic   [POOL_W-1:0] free_after_dispatch;
+  logic   [POOL_W+1:0] free_plus_return;
   logic   [POOL_W-1:0] free_room;
+  logic   [POOL_W-1:0] credit_nodes;
+  logic   [POOL_W-1:0] rest_nodes;
+  logic                dispatch_trimmed;
   logic                pool_reload;
   nodes_t              grant;
 
   assign pool_reload = pool_init_q || ctrl_dispatch_pool_load;
+  assign dispatch_trimmed = s1_move && s1_short_q && !s1_re_q.tag.erased
+                            && !s1_re_q.tag.cfg.unlimited;
+  assign credit_nodes = credit_valid_q ? credit_return_q : '0;
+  assign rest_nodes = dispatch_trimmed ? POOL_W'(s1_rest_q) : '0;
 
   always_comb begin
     lent_after_credit = pool_lent_q;
-    free_after_credit = pool_free_q;
     if (credit_valid_q) begin
       lent_after_credit = (pool_lent_q > credit_borrowed_q) ? pool_lent_q - credit_borrowed_q : '0;
-      free_plus_return = {1'b0, pool_free_q} + {1'b0, credit_return_q};
-      free_room = ctrl_dispatch_pool_max - lent_after_credit;
-      free_after_credit = (free_plus_return > {1'b0, free_room}) ? free_room
-                                                                 : free_plus_return[POOL_W-1:0];
-    end else begin
-      free_plus_return = '0;
-      free_room = '0;
     end
   end
+
+  // The completion and the dispatch share one clamp. B does not change
+  // between them, so this equals clamping after each.
+  assign free_room = ctrl_dispatch_pool_max - lent_after_credit;
+  assign free_plus_return = {2'b00, pool_free_q} + {2'b00, credit_nodes} + {2'b00, rest_nodes};
+  assign free_after_dispatch = ((credit_valid_q || dispatch_trimmed)
+                                && (free_plus_return > {2'b00, free_room}))
+                               ? free_room : free_plus_return[POOL_W-1:0];
 
   always_comb begin
     if (s1_re_q.tag.erased) begin
@@ -315,9 +332,9 @@ module hsd_dispatch
     end
   end
 
-  assign topup_nodes = (POOL_W'(topup_need) < free_after_credit) ? topup_need
-                                                                 : topup_t'(free_after_credit);
-  assign topup_go = (|engine_dispatch_topup_req) && !pool_reload && free_after_credit != '0;
+  assign topup_nodes = (POOL_W'(topup_need) < free_after_dispatch) ? topup_need
+                                                                   : topup_t'(free_after_dispatch);
+  assign topup_go = (|engine_dispatch_topup_req) && !pool_reload && free_after_dispatch != '0;
   assign dispatch_engine_topup_valid = topup_go ? topup_pick : '0;
   assign dispatch_engine_topup_nodes = topup_nodes;
 
@@ -340,10 +357,10 @@ module hsd_dispatch
         pool_free_q <= ctrl_dispatch_pool_max - lent_after_credit;
         pool_lent_q <= lent_after_credit;
       end else if (topup_go) begin
-        pool_free_q <= free_after_credit - POOL_W'(topup_nodes);
+        pool_free_q <= free_after_dispatch - POOL_W'(topup_nodes);
         pool_lent_q <= lent_after_credit + POOL_W'(topup_nodes);
       end else begin
-        pool_free_q <= free_after_credit;
+        pool_free_q <= free_after_dispatch;
         pool_lent_q <= lent_after_credit;
       end
     end

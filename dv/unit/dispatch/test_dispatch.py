@@ -4,6 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+import hsd_model as hm
 import hsd_pack as hp
 
 NUM_ENGINES = hp.param("NUM_ENGINES")
@@ -47,6 +48,8 @@ class Bench:
         self.last_arrival = None
         self.credit_cycles = []
         self.move_cycles = []
+        self.taken = []  # REs taken and not yet past the input register
+        self.moved = None  # RE that left the input register this cycle, and its grant
         self.topup_req = {}  # engine: need
         self.topup_cycles = []  # (cycle, engine, nodes)
         self.credit_driven = {}
@@ -159,12 +162,15 @@ class Bench:
             await ReadOnly()
             if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
                 re = self.source.pop(0)
+                self.taken.append(re)
                 self.take_now[re["tag"]["seq"]] = self.now
                 self.take_cycle[re["tag"]["seq"]] = self.cycle
             if int(dut.credit_valid_q.value):
                 self.credit_cycles.append(self.cycle)
+            self.moved = None
             if int(dut.s1_move.value):
                 self.move_cycles.append(self.cycle)
+                self.moved = (self.taken.pop(0), int(dut.grant.value))
             rd_grp = int(dut.dispatch_rstore_rd_grp.value) if int(dut.dispatch_rstore_rd_en.value) else None
             load_valid = int(dut.dispatch_engine_load_valid.value)
             if load_valid:
@@ -310,72 +316,94 @@ async def random_flow(dut):
     dut._log.info(f"{len(sent)} REs, {trimmed} budgeted grants below the cap")
 
 
-class RefPool:
-    """Budget pool with on-demand top-ups, written from the algorithm note."""
-
-    def __init__(self, pool_max):
-        self.pool_max = pool_max
-        self.P = pool_max
-        self.B = 0
-
-    @staticmethod
-    def dispatch(avg, layers, trim=None):
-        return avg if trim is None else max(layers, min(avg, trim))
-
-    def topup(self, cap, grant):
-        d = min(TOPUP_MAX, cap - grant, self.P)
-        self.P -= d
-        self.B += d
-        self.check()
-        return d
-
-    def complete(self, avg, grant, nodes):
-        assert nodes <= grant
-        self.B -= max(0, grant - avg)
-        self.P = min(self.P + grant - nodes, self.pool_max - self.B)
-        self.check()
-
-    def check(self):
-        assert self.P >= 0 and self.B >= 0 and self.P + self.B <= self.pool_max, (self.P, self.B)
-
-
 class Engines:
     """Engines seen from the dispatcher: live REs, one top-up request per engine, completions.
 
-    Every cycle the pool registers, the top-up choice and its amount are compared with RefPool,
-    with the completion, the dispatch and the top-up of a cycle applied in that order.
+    Every cycle the pool registers, the top-up choice and its amount are compared with the
+    model's Pool, with the completion, the dispatch and the top-up of a cycle applied in that
+    order. A trimmed grant is checked against L and A here and against the finish-by time in
+    check_left, and the model takes it as the trim.
     """
 
     def __init__(self, bench, pool_max, end_prob=0.01, req_prob=0.2):
         self.bench = bench
         self.rng = bench.rng
-        self.ref = RefPool(pool_max)
+        self.ref = hm.Pool(pool_max)
         self.live = {e: [] for e in range(NUM_ENGINES)}
         self.req = {}  # engine: RE record
+        self.asks = []  # (cycle, engine, RE record) of requests to start
+        self.granted = {}  # seq: grant at dispatch
         self.last = NUM_ENGINES - 1
         self.end_prob = end_prob
         self.req_prob = req_prob
         self.checking = False
         self.served = self.waited = self.short = self.withdrawn = 0
+        self.trimmed = self.clamped = 0
+        self.met = 0  # cycles with a completion, a trimmed dispatch and a top-up
         self.errors = bench.errors
         bench.auto_credit = False
         bench.before_drive = self.before_drive
         bench.after_sample = self.after_sample
 
     def add(self, engine, load):
-        cfg = load["rot"]["tag"]["cfg"]
+        tag = load["rot"]["tag"]
+        cfg = tag["cfg"]
         if cfg["unlimited"]:
             self.bench.credits.append((self.bench.cycle + 20, dict(unlimited=1, avg=cfg["avg"],
                                                                    grant=load["grant"], nodes=1000)))
             return
-        exp = RefPool.dispatch(cfg["avg"], cfg["layers"])
+        exp = self.granted.pop(tag["seq"], None)
         if load["grant"] != exp:
-            self.errors.append(f"seq {load['rot']['tag']['seq']}: grant {load['grant']} expected {exp}")
-        self.live[engine].append(dict(avg=cfg["avg"], cap=cfg["cap"], layers=cfg["layers"],
-                                      grant=load["grant"]))
+            self.errors.append(f"seq {tag['seq']}: grant {load['grant']} loaded, {exp} at dispatch")
+        self.live[engine].append(dict(seq=tag["seq"], avg=cfg["avg"], cap=cfg["cap"],
+                                      layers=cfg["layers"], grant=load["grant"]))
+
+    def find(self, seq):
+        for engine, res in self.live.items():
+            for re in res:
+                if re["seq"] == seq:
+                    return engine, re
+        raise AssertionError(f"RE {seq} is not live")
+
+    def ask(self, seq, cycle):
+        """Starts a request for a live RE in the given cycle."""
+        engine, re = self.find(seq)
+        self.asks.append((cycle, engine, re))
+
+    def finish(self, seq, nodes, cycle):
+        """Ends a live RE, with its credit driven at the given cycle."""
+        engine, re = self.find(seq)
+        self.live[engine].remove(re)
+        if self.req.get(engine) is re:
+            del self.req[engine]
+        self.bench.credits.append((cycle, dict(unlimited=0, avg=re["avg"], grant=re["grant"],
+                                               nodes=nodes)))
+
+    def dispatch(self, re, grant):
+        cfg = re["tag"]["cfg"]
+        if re["tag"]["erased"]:
+            return False
+        if cfg["unlimited"]:
+            exp = self.ref.dispatch(cfg["avg"], cfg["cap"], cfg["layers"], unlimited=True)
+            if grant != exp:
+                self.errors.append(f"seq {re['tag']['seq']}: unlimited grant {grant}")
+            return False
+        room = self.ref.pool_max - self.ref.B - self.ref.P
+        exp = self.ref.dispatch(cfg["avg"], cfg["cap"], cfg["layers"], trim=grant)
+        if grant != exp:
+            self.errors.append(f"seq {re['tag']['seq']}: grant {grant} outside [L, A] = "
+                               f"[{cfg['layers']}, {cfg['avg']}]")
+        self.granted[re["tag"]["seq"]] = grant
+        trimmed = grant < cfg["avg"]
+        self.trimmed += trimmed
+        self.clamped += trimmed and cfg["avg"] - grant > room
+        return trimmed
 
     def before_drive(self):
         rng = self.rng
+        for ask in [a for a in self.asks if a[0] <= self.bench.cycle]:
+            self.asks.remove(ask)
+            self.req[ask[1]] = ask[2]
         for engine, res in self.live.items():
             for re in list(res):
                 if rng.random() < self.end_prob:
@@ -403,9 +431,17 @@ class Engines:
         if bench.pool_now != (self.ref.P, self.ref.B):
             self.errors.append(f"cycle {cycle}: pool {bench.pool_now} expected {(self.ref.P, self.ref.B)}")
             self.ref.P, self.ref.B = bench.pool_now
+        if bench.pool_load_at == cycle:
+            # A write of POOL_MAX, only while idle, refills the pool
+            self.ref = hm.Pool(bench.pool_max)
+            if valid:
+                self.errors.append(f"cycle {cycle}: top-up {valid:#x} during a pool reload")
+            return
         credit = bench.credit_driven.get(cycle - 1)
-        if credit and not credit["unlimited"]:
+        completed = bool(credit and not credit["unlimited"])
+        if completed:
             self.ref.complete(credit["avg"], credit["grant"], credit["nodes"])
+        trimmed = bench.moved is not None and self.dispatch(*bench.moved)
         asking = [e for e in range(NUM_ENGINES) if e in self.req]
         if not asking:
             if valid:
@@ -419,12 +455,15 @@ class Engines:
         engine = next(e for e in asking if e > self.last) if any(e > self.last for e in asking) else asking[0]
         re = self.req[engine]
         need = min(TOPUP_MAX, re["cap"] - re["grant"])
+        if valid == 1 << engine and re["grant"] + nodes > re["cap"]:
+            self.errors.append(f"cycle {cycle}: top-up of {nodes} takes grant {re['grant']} past cap {re['cap']}")
         d = self.ref.topup(re["cap"], re["grant"])
         if valid != 1 << engine or nodes != d:
             self.errors.append(f"cycle {cycle}: top-up {valid:#x} of {nodes}, expected engine {engine} with {d}")
         self.last = engine
         self.served += 1
         self.short += d < need
+        self.met += completed and trimmed
         re["grant"] += d
         del self.req[engine]
 
@@ -471,6 +510,97 @@ async def pool_lockstep(dut):
     dut._log.info(f"{engines.served} top-ups, {engines.short} cut by the pool, {engines.waited} cycles "
                   f"waiting on an empty pool, {engines.withdrawn} requests withdrawn")
     assert engines.served > 100 and engines.short and engines.waited and engines.withdrawn
+    # Fresh REs have time for their whole average budget
+    assert engines.trimmed == 0, f"{engines.trimmed} grants trimmed"
+
+
+# Arrival age that puts the finish-by time of an RE with cap 64 at its arrival at the dispatcher
+AGE_PAST = 4 * 64 + FINISH_MARGIN
+
+
+@cocotb.test()
+async def pool_trimmed(dut):
+    """Trimmed grants give the rest of A to the pool, in lockstep with the model's pool."""
+    bench = await start(dut, 11)
+    bench.pool_max = 512
+    bench.pool_load_at = bench.cycle + 1
+    await ClockCycles(dut.clk, 2)
+    engines = await start_engines(bench, 512)
+    rng = bench.rng
+    sent = []
+    for step in range(300):
+        layers = rng.randint(1, 4)
+        avg = rng.randint(layers, 64)
+        cap = rng.choice([avg, rng.randint(avg, 128), 512])
+        # One age for every RE keeps arrivals in order, and leaves an RE with a small cap few turns
+        re = bench.make_re(layers=layers, avg=avg, cap=cap, age=300, unlimited=rng.random() < 0.05)
+        bench.source.append(re)
+        sent.append(re)
+        await ClockCycles(dut.clk, rng.randint(0, 6))
+    await bench.wait_left(len(sent))
+    await engines.drain()
+    bench.check_left(sent)
+    bench.finish()
+    assert bench.pool_now == (engines.ref.P, 0), f"pool {bench.pool_now} after every completion"
+    dut._log.info(f"{engines.trimmed} trimmed grants, {engines.clamped} returns cut by the ceiling, "
+                  f"{engines.served} top-ups, {engines.short} cut by the pool")
+    assert engines.trimmed > 50 and engines.clamped and engines.served > 50 and engines.short
+
+
+@cocotb.test()
+async def trimmed_same_cycle(dut):
+    """A completion, a trimmed dispatch and a top-up in one cycle apply in that order."""
+    bench = await start(dut, 23)
+    bench.engine_ready_prob = 1.0
+    bench.pool_max = 512
+    bench.pool_load_at = bench.cycle + 1
+    await ClockCycles(dut.clk, 2)
+    engines = await start_engines(bench, 512, end_prob=0.0, req_prob=0.0)
+    sent = []
+    for offset in (-2, -1, 0, 1, 2):
+        for delay in range(7):
+            bench.pool_load_at = bench.cycle + 1
+            await ClockCycles(dut.clk, 4)
+            assert bench.pool_now == (512, 0), f"pool {bench.pool_now} after a reload"
+            # One RE tops itself up to its cap of 512, which leaves 4 free nodes, and another waits.
+            # Every finish-by time here has passed, so only the RE with A above L is trimmed.
+            big = bench.make_re(layers=4, avg=4, cap=512, age=AGE_PAST)
+            waiting = bench.make_re(layers=4, avg=4, cap=36, age=AGE_PAST)
+            bench.source.extend([big, waiting])
+            sent.extend([big, waiting])
+            await bench.wait_left(len(sent))
+            await ClockCycles(dut.clk, 1)
+            big_engine, big_re = engines.find(big["tag"]["seq"])
+            while big_re["grant"] < 512:
+                if big_engine not in engines.req:
+                    engines.req[big_engine] = big_re
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, 3)
+            assert bench.pool_now == (4, 508), f"pool {bench.pool_now}"
+            # The completion returns 500 nodes the cycle after it is driven, while a trimmed RE
+            # returns 60 at dispatch and the waiting RE asks near the same cycle
+            credit_at = bench.cycle + 8
+            engines.finish(big["tag"]["seq"], 12, credit_at)
+            engines.ask(waiting["tag"]["seq"], credit_at + 1 + offset)
+            trimmed = bench.make_re(layers=4, avg=64, cap=64, age=AGE_PAST)
+            await ClockCycles(dut.clk, 2 + delay)
+            bench.source.append(trimmed)
+            sent.append(trimmed)
+            await bench.wait_left(len(sent))
+            _, waiting_re = engines.find(waiting["tag"]["seq"])
+            while waiting_re["grant"] == 4:
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, 2)
+            engines.finish(waiting["tag"]["seq"], 4, bench.cycle)
+            engines.finish(trimmed["tag"]["seq"], 4, bench.cycle + 1)
+            await ClockCycles(dut.clk, 6)
+            assert bench.pool_now[1] == 0, f"pool {bench.pool_now} after every completion"
+    bench.check_left(sent)
+    bench.finish()
+    dut._log.info(f"{engines.met} of 35 runs met a completion, a trimmed dispatch and a top-up in "
+                  f"one cycle, {engines.clamped} returns cut by the ceiling")
+    assert engines.trimmed == 35, f"{engines.trimmed} trimmed grants"
+    assert engines.met and engines.clamped
 
 
 class Asker:
