@@ -159,7 +159,7 @@ module hsd_llr
   always_comb begin
     hold_ctl_q0.phase = hold_phase_q0;
     hold_ctl_q0.erased = hold_done_q0.tag.erased;
-    hold_ctl_q0.fixed = (hold_done_q0.tag.cfg.radius_mode == RADIUS_FIXED);
+    hold_ctl_q0.fixed = (hold_done_q0.tag.cfg.radius_mode != RADIUS_NONE);
     hold_ctl_q0.clip = hold_done_q0.tag.cfg.clip;
     hold_ctl_q0.lsh = hold_done_q0.lsh;
     hold_ctl_q0.invn = hold_done_q0.invn;

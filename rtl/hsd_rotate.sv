@@ -480,6 +480,8 @@ module hsd_rotate
     if (advance && valid_q[ST_RCLIP-1]) begin
       if ((scaled_q2 >> (16 + 32'(tag_q[ST_RCLIP-1].cfg.frac))) > SCALED_W'(DMAX)) begin
         rclip_q[ST_RCLIP] <= DMAX;
+      end else if ((scaled_q2 >> (16 + 32'(tag_q[ST_RCLIP-1].cfg.frac))) == '0) begin
+        rclip_q[ST_RCLIP] <= D_W'(1);
       end else begin
         rclip_q[ST_RCLIP] <= D_W'(scaled_q2 >> (16 + 32'(tag_q[ST_RCLIP-1].cfg.frac)));
       end
