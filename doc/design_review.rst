@@ -54,14 +54,14 @@ First review
      - medium
      - Rotation performs the first descent, so the first leaf is the first
        Babai point.
-     - not built yet (adaptive radius)
+     - ``test_dr5_first_leaf_anchor``
    * - DR6
      - An erased group never freed its R store entry, so after 16 errors QR
        stalled for good.
      - high
      - An entry is freed when the group's last RE passes the dispatcher,
        searched or erased.
-     - R store checker; the error path that erases REs is not built yet
+     - ``test_dr6_erased_groups_free_entries``, R store checker
    * - DR7
      - One wrong ``tlast`` shifted every later symbol, and after reset a new
        descriptor met the rest of an old allocation.
@@ -93,7 +93,7 @@ First review
      - high
      - The figure is the sustained rate between the first input beats of the
        second and fourth of four copies.
-     - ``make measure``
+     - ``test_measure.py``, ``test_targets.py``
    * - DR12
      - The engine loop as first split needed about 14.6 ns against 10 ns.
      - high

@@ -36,12 +36,17 @@ The parts of the testbench are:
   must come exactly at the allocation's last byte.
 * Ingest view. An independent replay of the ingest rules on the beats
   that were actually sent says which REs are searched, with which data,
-  and which are erased. It is used where beats are lost, added or sent
-  with the wrong allocation number.
+  and which are erased. It follows flagged beats, skipped descriptors,
+  misordered beats, ``tlast`` before a symbol's last beat and a missing
+  ``tlast``, and counts the MISORDER, SHORT and NOTLAST events. It is
+  used where beats are lost, added, cut short or sent with the wrong
+  allocation number.
 * Scoreboard. Allocations must leave in push order with the predicted
   tag. Each RE is replayed in the model with the node limit taken from
   its status beat, as listed below, and its LLRs, node count, ending
-  flags and ZDIAG are compared.
+  flags and ZDIAG are compared. In minimum-residual order the model
+  scores the group with the first received vector that ingest took for
+  it.
 
 ================= ===========================================
 status ending     node limit given to the model
@@ -68,11 +73,13 @@ The scoreboard also checks these invariants on every RE:
 
 The pool register is read at quiet points and every 64 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
-counter registers are compared with the sums over the status stream.
+counter registers are compared with the sums over the status stream,
+with the model's node count for unlimited REs without status, and
+ERR_COUNT with the events of the ingest view and the refused pushes.
 
-Sizes are reduced by default so that each module runs in well under a
-minute of simulation. ``HSD_FULL=1`` selects the full sizes, and the
-``HSD_*_PRB`` variables in the test modules set single sizes.
+Sizes are reduced by default so that each module runs in a few minutes.
+``HSD_FULL=1`` selects the full sizes, and the ``HSD_*_PRB`` variables in
+the test modules set single sizes.
 
 Tests
 -----
@@ -148,7 +155,8 @@ Tests
        states
      - register map
    * - ``regs.test_push_checks``
-     - every field check, boundary values that pass, a full queue
+     - every field check, boundary values that pass (ORDER 2, RADIUS 2
+       and 7 among them), a full queue
      - push checks, BADDESC, QFULL, STATUS counts
    * - ``regs.test_pool_max_write``
      - POOL_MAX in and out of range, with an entry held and with traffic
@@ -170,6 +178,18 @@ Tests
    * - ``review.test_dr3_cap_broadcast``
      - a cap-8 allocation behind a cap-512 one with hard REs
      - DR3
+   * - ``review.test_dr5_first_leaf_anchor``
+     - REs that end after one leaf (grant L at 2 and 4 layers, one layer
+       budgeted and unlimited), each sent at radius 1 and under every
+       adaptive code. Every LLR must equal the radius-1 output and the
+       model's fixed-clip LLRs, with NODES equal to L.
+     - DR5
+   * - ``review.test_dr6_erased_groups_free_entries``
+     - 20 groups erased after their columns arrived (``tlast`` on the last
+       column in 10 symbols, a misordered beat after the columns in 6,
+       and 4 allocations closed by the next flagged beat), then 34 groups
+       of normal traffic. Every RE must leave.
+     - DR6
    * - ``review.test_dr4_clip_radius_exponent``
      - the same statistics on a channel 16 times smaller (group
        exponent 9 or more), fixed radius
@@ -208,12 +228,46 @@ Tests
    * - ``review.test_partial_beat_inside_allocation``
      - a pause after 40 bytes of one allocation
      - partial beat inside an allocation, ``tlast`` only at the end
+   * - ``modes.test_radius_codes``
+     - 16 allocations pushed back to back, one budgeted and one unlimited
+       for each radius code 0 to 7, over 1 to 4 layers, QPSK to 256-QAM,
+       group sizes 4, 6 and 12, natural and sorted order. Each adaptive
+       code must change the model's result against fixed clipping on
+       some RE.
+     - adaptive radius, every code bit-true
+   * - ``modes.test_radius_change_busy``
+     - nine 4-layer allocations whose radius code changes each time, at
+       12 to 20 dB with budget 64. Each must start before the previous
+       one has left.
+     - radius change while engines are busy
+   * - ``modes.test_order_change_busy``
+     - eight 4-layer allocations at group size 4 with light searches,
+       order 0, 2, 1, 2, 0, 1, 2, 0. Received vectors of every last group
+       must wait for ``tready``, which shows a QR backlog at each change.
+     - ordering change while QR is busy, minimum-residual order
+   * - ``counters.test_counters_after_errors``
+     - 16 mixed allocations pushed before any beat, with two bad pushes, a
+       push on the full queue and a bad push on the full queue, then
+       ``tlast`` on a received vector, on a last column and in a last
+       symbol, ``tlast`` missing inside and at the end of an allocation,
+       a misordered beat followed by three dropped beats, and a skipped
+       descriptor. Every counter and ERR are compared, and B must be 0
+       at the end.
+     - counters, ERR_COUNT, SHORT, NOTLAST, MISORDER, skip
+   * - ``targets.test_reduced_*``
+     - the four measurements below at reduced size, in ``make test``
+     - throughput, latency, exactness, budgeted accuracy
 
 Measurements
 ------------
 
-``make measure`` runs ``test_measure.py``. Each figure is printed with
-its target, and the test fails when a target is missed.
+``make measure`` runs ``test_measure.py`` and ``make test`` runs the same
+checks at reduced size in ``test_targets.py`` (``test_reduced_throughput``
+and so on). Every run uses the
+recommended settings of the interface note (ORDER 2, RADIUS 4, F 3,
+CLIP 127, AVG 64, CAP 512), except where the method names another. Each
+figure is printed with its target and the size it was taken at, a reduced
+run says so, and the test fails when a target is missed.
 
 .. list-table::
    :header-rows: 1
@@ -223,23 +277,29 @@ its target, and the test fails when a target is missed.
      - method
      - target
    * - ``test_throughput``
-     - four back-to-back copies of the 52-PRB, two-symbol allocation at
-       4 layers, 256-QAM, budget 64 and cap 512, at 10, 20 and 30 dB and
-       group sizes 4 and 12, with the source always valid and the sink
-       always ready. The cycles between the first input beats of copies
-       2 and 4 are divided by the REs of two copies. The single-copy
-       figure and the worst latency are printed beside it.
-     - 4.19 cycles per RE, latency 4 x cap + 200
+     - four back-to-back copies of a two-symbol allocation at 4 layers and
+       256-QAM, at 10, 20 and 30 dB and group sizes 4 and 12, with the
+       source always valid and the sink always ready. The cycles between
+       the first input beats of copies 2 and 4 are divided by the REs of
+       two copies. The single-copy figure is printed beside it. 52 PRBs,
+       reduced 12, because a shorter window holds too few groups of 12
+       for the figure to settle.
+     - 4.19 cycles per RE
+   * - ``test_latency``
+     - every RE of the throughput runs, from its received vector to its
+       last LLR byte
+     - 4 x cap + 200 cycles
    * - ``test_exactness``
-     - unlimited search, radius mode none, F = 1, for 4-layer 16-QAM at
-       8 dB and 2-layer 64-QAM and 256-QAM at 14 and 20 dB. Hard
-       decisions are compared with ``ml_exhaustive``, where a zero LLR
-       passes only on an exact tie, and LLRs with ``maxlog_float``
-       scaled by 2^F and clipped.
+     - unlimited search with radius 0, for 4-layer 16-QAM at 8 dB and
+       2-layer 64-QAM at 14 dB and 256-QAM at 20 dB, two symbols of
+       20 PRBs, reduced 2. Hard decisions are compared with
+       ``ml_exhaustive``, where a zero LLR passes only on an exact tie,
+       and LLRs with ``maxlog_float`` scaled by 2^F and clipped.
      - every RE, 99% within one LSB
    * - ``test_budgeted_ber``
-     - 4 layers, 64-QAM, 20 dB, budget 64 and cap 512, 2,016 REs at
-       full size. Unlimited BER comes from the model on the same REs.
+     - 4 layers, 64-QAM, 20 dB, two symbols of 84 PRBs (2,016 REs),
+       reduced 16 PRBs. Unlimited BER comes from the model on the same
+       REs with the same settings.
      - within 15% of unlimited
 
 Cover points
@@ -263,6 +323,20 @@ asserts it.
 * Set and W1C clear on one edge (``test_w1c_set_wins``).
 * APB access and input beat in the first cycle after reset
   (``test_access_first_cycle``).
+* Every radius code, budgeted and unlimited, and each adaptive code
+  changing a result against fixed clipping (``test_radius_codes``).
+* A single-leaf RE under every adaptive code (``test_dr5_first_leaf_anchor``).
+* Radius code changed between overlapping allocations
+  (``test_radius_change_busy``).
+* Order 0, 1 and 2 changed while received vectors wait on QR
+  (``test_order_change_busy``).
+* SHORT on a received vector, on a last column and in the last symbol,
+  NOTLAST inside and at the end of an allocation, a skipped descriptor
+  (``test_counters_after_errors``).
+* More than 16 groups erased after their columns arrived
+  (``test_dr6_erased_groups_free_entries``).
+* A refused push on a full queue counted twice in ERR_COUNT
+  (``test_counters_after_errors``).
 
 Readings of the specification
 -----------------------------
@@ -278,8 +352,13 @@ below.
   then are erased, and REs already received keep the data they got,
   even when a lost beat shifted it.
 * A flagged beat inside an allocation ends it, with the rest erased.
-* ``tlast`` on the input is not checked, because SHORT and NOTLAST are
-  not built.
+* The specification does not say whether a dropped beat's ``tlast``
+  counts as SHORT or NOTLAST, or whether a flagged beat that closes an
+  allocation is a MISORDER event. ``test_counters_after_errors`` drops no
+  beat with ``tlast`` and closes no allocation that way, so its
+  ERR_COUNT does not depend on either.
+* The descriptors of a test are all pending before its first flagged
+  beat, so a flagged beat may skip any of them.
 * A beat dropped before the first flagged beat after reset sets
   MISORDER.
 * Bits of a register that the map does not name read as 0.

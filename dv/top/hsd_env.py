@@ -1,7 +1,8 @@
 import math
 import os
 import random
-from dataclasses import dataclass, field
+from collections import namedtuple
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -20,6 +21,10 @@ QUEUE_DEPTH = 16
 ID_VALUE = 0x48534401
 POOL_MAX_RESET = 1024
 NORM = {2: 2, 4: 10, 6: 42, 8: 170}
+ZERO_PILOT = ((0, 0),) * 4
+
+# Settings that software uses unless it has a reason not to
+RECOMMENDED = dict(order=2, radius=4, frac=3, clip=127, avg=64, cap=512)
 
 # REGISTERS
 REG_ID = 0x000
@@ -109,6 +114,16 @@ class Desc:
         return model.Config(layers=self.layers, qm=self.qm, order_mode=self.order,
                             radius_mode=self.radius, frac=self.frac, clip=self.clip)
 
+    def group_base(self, index):
+        return index - index % self.group
+
+
+def detect(desc, used, pilot, node_limit=None):
+    """Model detection of one RE, with QR of its group under the descriptor's order."""
+    H, y, nv = used
+    qr = model.qr_group(H, desc.layers, desc.order, qm=desc.qm, pilot=pilot)
+    return model.detect(H, y, nv, desc.config(), node_limit=node_limit, qr=qr)
+
 
 # STIMULUS
 @dataclass
@@ -141,6 +156,20 @@ class Alloc:
     erased: set = field(default_factory=set)
     used: list = None  # per RE the (H, y, nv) that ingest takes, None when erased
     snr_db: float = None
+
+    def pilot(self, index):
+        """The received vector that ingest took first in the RE's group, or zero when it took none."""
+        first = self.used[self.desc.group_base(index)]
+        return ZERO_PILOT if first is None else first[1]
+
+    def clone(self, **changes):
+        """The same REs under a descriptor with other settings (not layers, modulation or sizes)."""
+        desc = replace(self.desc, **changes)
+        res = [replace(re_rec) for re_rec in self.res]
+        alloc = Alloc(desc=desc, res=res, snr_db=self.snr_db)
+        alloc.beats = stream_beats(desc, res)
+        alloc.used = [(r.H, r.y, r.nv) for r in res]
+        return alloc
 
 
 def pack_ants(values):
@@ -289,12 +318,24 @@ def stream_beats(desc, res):
     return beats
 
 
+@dataclass
+class View:
+    used: list  # per descriptor, per RE the (H, y, nv) that ingest takes, or None when erased
+    started: list
+    skipped: list
+    dropped: int = 0  # each one a MISORDER event
+    short: int = 0
+    notlast: int = 0
+    closed: int = 0  # allocations ended by a flagged beat
+
+    @property
+    def misorder_events(self):
+        return self.dropped + sum(self.skipped)
+
+
 def ingest_view(descs, beats):
-    """Replays the ingest rules on a beat sequence. Returns, per descriptor, the (H, y, nv) of every RE or
-    None for an erased one, and the number of dropped beats."""
-    out = [[None] * d.num_re for d in descs]
-    started = [False] * len(descs)
-    dropped = 0
+    """Replays the ingest rules on a beat sequence, with every descriptor pending from the start."""
+    view = View([[None] * d.num_re for d in descs], [False] * len(descs), [False] * len(descs))
     nxt = 0
     cur = None
     state = "seek"
@@ -303,6 +344,10 @@ def ingest_view(descs, beats):
     def expected(desc, pos):
         sym, group, step = pos
         return (step if step < desc.layers else KIND_RX), sym
+
+    def symbol_end(desc, pos):
+        sym, group, step = pos
+        return group == desc.re_per_sym // desc.group - 1 and step == desc.layers + desc.group - 1
 
     def advance(desc, pos):
         sym, group, step = pos
@@ -321,48 +366,69 @@ def ingest_view(descs, beats):
         sym = (beat.user >> 3) & 15
         flag = (beat.user >> 7) & 1
         number = (beat.user >> 8) & 0xFF
+
+        # Flagged beat: close, start or skip
         if flag:
+            if cur is not None:
+                view.closed += 1
             cur = None
-            if nxt < len(descs) and number == descs[nxt].alloc_num and kind == 0 and sym == 0:
-                cur = nxt
-                started[cur] = True
-                nxt += 1
-                state = "run"
-                pos = (0, 0, 0)
-                columns = {}
-            else:
+            match = None
+            if kind == 0 and sym == 0:
+                match = next((index for index in range(nxt, len(descs)) if descs[index].alloc_num == number), None)
+            if match is None:
                 state = "seek"
-                dropped += 1
+                view.dropped += 1
                 continue
+            for index in range(nxt, match):
+                view.skipped[index] = True
+            cur = match
+            nxt = match + 1
+            view.started[cur] = True
+            state = "run"
+            pos = (0, 0, 0)
+            columns = {}
         elif state == "seek":
-            dropped += 1
+            view.dropped += 1
             continue
         desc = descs[cur]
+
+        # Dropping until column 0 of a later symbol
         if state == "resync":
             if kind == 0 and pos[0] < sym < desc.nsym:
                 pos = (sym, 0, 0)
                 columns = {}
                 state = "run"
             else:
-                dropped += 1
+                view.dropped += 1
                 continue
         want_kind, want_sym = expected(desc, pos)
         if kind != want_kind or sym != want_sym:
-            dropped += 1
+            view.dropped += 1
             state = "resync"
             continue
+
+        # Accepted beat
         s, g, step = pos
         if step < desc.layers:
             columns[step] = unpack_ants(beat.data)
         else:
             index = s * desc.re_per_sym + g * desc.group + step - desc.layers
             H = tuple(tuple(columns[l][a] for l in range(desc.layers)) for a in range(4))
-            out[cur][index] = (H, unpack_ants(beat.data), (beat.user >> 8) & 0xFFFF)
-        pos = advance(desc, pos)
+            view.used[cur][index] = (H, unpack_ants(beat.data), (beat.user >> 8) & 0xFFFF)
+
+        # tlast checks
+        if beat.last and not symbol_end(desc, pos):
+            view.short += 1
+            pos = (s + 1, 0, 0) if s + 1 < desc.nsym else None
+            columns = {}
+        else:
+            if not beat.last and symbol_end(desc, pos):
+                view.notlast += 1
+            pos = advance(desc, pos)
         if pos is None:
             state = "seek"
             cur = None
-    return out, dropped, started
+    return view
 
 
 # APB
@@ -545,6 +611,9 @@ class Sink:
 
 
 # SCOREBOARD
+Record = namedtuple("Record", "alloc index llr stat det limit latency")
+
+
 class Scoreboard:
     def __init__(self, env):
         self.env = env
@@ -564,8 +633,10 @@ class Scoreboard:
         self.unlimited_left = 0  # last cycle at which an unlimited RE left; no latency is promised behind one
         self.latency_exempt = 0
         self.cache = {}
-        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "allocs": 0}
-        self.records = []  # (alloc, index, llr bytes, status dict or None, last cycle)
+        # Sums over the status stream, plus the model's node counts of unlimited REs without status
+        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "allocs": 0, "unknown": 0}
+        self.records = []
+        self.checked = False
 
     def expect(self, alloc):
         alloc.tag = self.next_tag
@@ -637,11 +708,12 @@ class Scoreboard:
         self.llr_bytes, self.llr_cycles, self.stat_beats = [], [], []
         self.next_tag = 0
 
-    def run_model(self, desc, used, node_limit):
-        key = (used, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip, node_limit)
+    def run_model(self, desc, used, node_limit, pilot=ZERO_PILOT):
+        if desc.order != model.ORDER_MIN_RESIDUAL:
+            pilot = ZERO_PILOT
+        key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip, node_limit)
         if key not in self.cache:
-            H, y, nv = used
-            self.cache[key] = model.detect(H, y, nv, desc.config(), node_limit=node_limit)
+            self.cache[key] = detect(desc, used, pilot, node_limit)
         return self.cache[key]
 
     def check_alloc(self, alloc):
@@ -689,14 +761,17 @@ class Scoreboard:
             self.counts["exh"] += stat["exh"]
             self.counts["cap"] += stat["capl"]
             self.counts["cut"] += stat["cut"]
+        latency = None if erased or index not in alloc.rx_cycle else last_cycle - alloc.rx_cycle[index]
         if erased:
-            self.records.append((alloc, index, llr, stat, None))
+            self.counts["unknown"] += stat is None
+            self.records.append(Record(alloc, index, llr, stat, None, None, latency))
             return
 
         # Expected node limit
         if stat is None:
             if not desc.unlimited:
-                self.records.append((alloc, index, llr, stat, None))
+                self.counts["unknown"] += 1
+                self.records.append(Record(alloc, index, llr, stat, None, None, latency))
                 return
             limit = None
         else:
@@ -709,10 +784,12 @@ class Scoreboard:
                 limit = stat["nodes"]
             if limit is not None and not desc.layers <= limit <= NODE_LIMIT:
                 self.error(f"{where}: node limit {limit} cannot be replayed")
-                self.records.append((alloc, index, llr, stat, None))
+                self.records.append(Record(alloc, index, llr, stat, None, limit, latency))
                 return
-        det = self.run_model(desc, used, limit)
+        det = self.run_model(desc, used, limit, alloc.pilot(index))
         res = det.res
+        if stat is None:
+            self.counts["nodes"] += res.nodes
         if llr != det.llr:
             self.error(f"{where}: LLRs {llr} expected {det.llr} (nodes {res.nodes}, {res.ending})")
         ml_out = model.output_bits(det.qr, res.ml_bits, desc.qm)
@@ -733,13 +810,13 @@ class Scoreboard:
             self.unlimited_left = max(self.unlimited_left, last_cycle)
         elif index in alloc.rx_cycle and alloc.rx_cycle[index] < self.unlimited_left:
             self.latency_exempt += 1
-        elif self.check_latency and index in alloc.rx_cycle:
-            latency = last_cycle - alloc.rx_cycle[index]
+            latency = None
+        elif self.check_latency and latency is not None:
             self.latency_max = max(self.latency_max, latency)
             self.latency_checked += 1
             if latency > 4 * desc.cap + 200:
                 self.error(f"{where}: latency {latency} cycles, bound {4 * desc.cap + 200}")
-        self.records.append((alloc, index, llr, stat, det))
+        self.records.append(Record(alloc, index, llr, stat, det, limit, latency))
 
     def check_status_fields(self, where, desc, stat):
         endings = stat["done"] + stat["exh"] + stat["cut"] + stat["nlim"]
@@ -768,6 +845,9 @@ class Scoreboard:
             self.error(f"{where}: NODES {stat['nodes']} below the first leaf")
 
     def check_all(self):
+        if self.checked:
+            return
+        self.checked = True
         for alloc in self.expected:
             self.check_alloc(alloc)
 
@@ -931,16 +1011,42 @@ class Env:
             if not self.in_reset:
                 await self.read_pool()
 
-    async def check_counters(self):
+    async def check_counters(self, err_events=None, err_bits=None):
+        wrong = await self.counter_mismatches(err_events, err_bits)
+        assert not wrong, "counters: " + "; ".join(wrong)
+
+    async def counter_mismatches(self, err_events=None, err_bits=None):
+        """Reads every counter and compares it with the status stream, the model's node counts of REs without
+        status and, when given, the error events and ERR bits."""
+        self.sb.check_all()
         counts = self.sb.counts
-        assert await self.apb.read(REG_RE_COUNT) == counts["res"] & 0xFFFFFFFF, "RE_COUNT"
-        assert await self.apb.read(REG_ALLOC_COUNT) == counts["allocs"] & 0xFFFFFFFF, "ALLOC_COUNT"
-        assert await self.apb.read(REG_EXH_COUNT) == counts["exh"], "EXH_COUNT"
-        assert await self.apb.read(REG_CAP_COUNT) == counts["cap"], "CAP_COUNT"
-        assert await self.apb.read(REG_CUT_COUNT) == counts["cut"], "CUT_COUNT"
+        assert counts["unknown"] == 0, f"{counts['unknown']} REs have no status and no predictable node count"
+        expected = {
+            "RE_COUNT": (REG_RE_COUNT, counts["res"]),
+            "EXH_COUNT": (REG_EXH_COUNT, counts["exh"]),
+            "CAP_COUNT": (REG_CAP_COUNT, counts["cap"]),
+            "CUT_COUNT": (REG_CUT_COUNT, counts["cut"]),
+            "ALLOC_COUNT": (REG_ALLOC_COUNT, counts["allocs"]),
+        }
+        if err_events is not None:
+            expected["ERR_COUNT"] = (REG_ERR_COUNT, err_events)
+        if err_bits is not None:
+            expected["ERR"] = (REG_ERR, err_bits)
+        wrong = []
+        for name, (offset, value) in expected.items():
+            seen = await self.apb.read(offset)
+            self.log.info(f"{name} {seen}, expected {value & 0xFFFFFFFF}")
+            if seen != value & 0xFFFFFFFF:
+                wrong.append(f"{name} {seen}, expected {value & 0xFFFFFFFF}")
         low = await self.apb.read(REG_NODES_LO)
         high = await self.apb.read(REG_NODES_HI)
-        assert (high << 32 | low) == counts["nodes"], f"node total {high << 32 | low}, status says {counts['nodes']}"
+        total = counts["nodes"] & ((1 << 48) - 1)
+        self.log.info(f"node total {high << 32 | low}, expected {total}")
+        if high << 32 | low != total:
+            wrong.append(f"node total {high << 32 | low}, expected {total}")
+        for text in wrong:
+            self.log.error(text)
+        return wrong
 
     def finish(self):
         """Runs the model over everything received and fails on any error seen."""
@@ -953,10 +1059,11 @@ class Env:
 
 def apply_view(allocs, beats):
     """Sets what ingest takes for each allocation from the beats actually sent."""
-    view, dropped, started = ingest_view([a.desc for a in allocs], beats)
-    for alloc, used in zip(allocs, view):
+    view = ingest_view([a.desc for a in allocs], beats)
+    for alloc, used in zip(allocs, view.used):
         alloc.used = used
-    return dropped, started
+        alloc.erased = {index for index, item in enumerate(used) if item is None}
+    return view
 
 
 def hard_bits(llr):
@@ -977,14 +1084,14 @@ async def zero_diagonal_case(dut, order):
     env.finish()
     for alloc in allocs:
         flagged = [record for record in env.sb.records
-                   if record[0] is alloc and record[4] is not None and any(record[4].qr.zdiag)]
+                   if record.alloc is alloc and record.det is not None and any(record.det.qr.zdiag)]
         assert flagged, f"allocation {alloc.tag}: the twin columns gave no zero diagonal"
-        assert all(record[3]["zdiag"] for record in flagged if record[3] is not None), "ZDIAG missing"
+        assert all(record.stat["zdiag"] for record in flagged if record.stat is not None), "ZDIAG missing"
         qm = alloc.desc.qm
         nonzero = 0
-        for _, _, llr, _, det in flagged:
-            layer = det.qr.order[det.qr.zdiag.index(True)]
-            nonzero += any(llr[layer * qm:(layer + 1) * qm])
+        for record in flagged:
+            layer = record.det.qr.order[record.det.qr.zdiag.index(True)]
+            nonzero += any(record.llr[layer * qm:(layer + 1) * qm])
         dut._log.info(f"allocation {alloc.tag}: {nonzero} of {len(flagged)} zero-diagonal layers "
                       f"have nonzero LLRs")
         assert nonzero > 0, f"allocation {alloc.tag}: every zero-diagonal layer left all-zero LLRs"

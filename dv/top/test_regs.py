@@ -9,7 +9,7 @@ RW_MASKS = {
     REG_CTRL: 0x1,
     REG_ERR_EN: 0x7F,
     REG_DESC0: 0x01FF01FF,
-    REG_DESC1: 0x033FFF7F,
+    REG_DESC1: 0x7333FF7F,
     REG_DESC2: 0x03FF03FF,
     REG_DESC3: 0x0000FF7F,
 }
@@ -53,10 +53,7 @@ BAD_DESCRIPTORS = {
     "past PRB 273": dict(first_prb=200, nprb=74),
     "no symbol": dict(nsym=0),
     "15 symbols": dict(nsym=15),
-    "minimum residual": dict(order=2),
     "order 3": dict(order=3),
-    "adaptive radius": dict(radius=2),
-    "radius 3": dict(radius=3),
     "budget below layers": dict(layers=4, avg=3, cap=64),
     "cap below budget": dict(avg=64, cap=63),
     "cap 513": dict(avg=64, cap=513),
@@ -71,6 +68,9 @@ GOOD_DESCRIPTORS = {
     "group 6": dict(group=6, nprb=1),
     "clip 1 F 3": dict(clip=1, frac=3),
     "sorted": dict(order=1, radius=0, unlimited=True),
+    "minimum residual": dict(order=2),
+    "radius 2": dict(radius=2),
+    "radius 7": dict(radius=7, order=2, frac=3),
 }
 
 

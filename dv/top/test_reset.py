@@ -99,8 +99,8 @@ async def test_drop_until_flag(dut):
         await env.driver.send(tail)
         await env.send(new)
         await env.drain()
-        view, dropped, _ = ingest_view([new.desc], tail + new.beats)
-        assert dropped == len(tail) and all(item is not None for item in view[0])
+        view = ingest_view([new.desc], tail + new.beats)
+        assert view.dropped == len(tail) and all(item is not None for item in view.used[0])
         env.finish()
         err = await env.apb.read(REG_ERR)
         assert err & ERR_MISORDER, f"ERR 0x{err:02x} without MISORDER after dropped beats"

@@ -1,9 +1,11 @@
+from dataclasses import replace
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
 import hsd_model as model
-from hsd_env import (ERR_MISORDER, REG_ERR, REG_POOL_MAX, Desc, Env, Source, apply_view, bounded, env_int,
-                     hard_bits, partial_flush, zero_diagonal_case)
+from hsd_env import (ERR_MISORDER, ERR_SHORT, REG_ERR, REG_POOL_MAX, Beat, Desc, Env, Source, apply_view, bounded,
+                     detect, env_int, hard_bits, partial_flush, zero_diagonal_case)
 
 
 def scrambled(env, indices):
@@ -228,10 +230,9 @@ async def test_lost_and_surplus_beat(dut):
         extra = next(position for position, beat in enumerate(surplus.beats) if beat.re == 16)
         surplus.beats.insert(extra, surplus.beats[extra])
         allocs = [lost, surplus, clean]
-        dropped, started = apply_view(allocs, lost.beats + surplus.beats + clean.beats)
-        assert all(started) and dropped > 0
+        view = apply_view(allocs, lost.beats + surplus.beats + clean.beats)
+        assert all(view.started) and view.dropped > 0
         for alloc in allocs:
-            alloc.erased = {index for index, used in enumerate(alloc.used) if used is None}
             dut._log.info(f"allocation {alloc.desc.alloc_num}: REs {sorted(alloc.erased)} expected erased")
         assert lost.erased and surplus.erased and not clean.erased
         await env.run(allocs)
@@ -281,3 +282,102 @@ async def test_partial_beat_inside_allocation(dut):
     env = await bounded(dut, partial_flush(dut, 5 * per_group - 1), 100_000)
     lasts = [beat for beat in env.llr.beats if beat[3]]
     assert len(lasts) == 2, f"{len(lasts)} beats with tlast for two allocations"
+
+
+@cocotb.test()
+async def test_dr5_first_leaf_anchor(dut):
+    """DR5: the first leaf is the first Babai point and sets no radius, so an RE that ends after one leaf (grant
+    L, or a single layer) leaves every LLR as fixed clipping would under every adaptive radius code."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        nprb = env_int("HSD_REVIEW_DR5_PRB", 1, 4)
+        bases = [
+            env.make(Desc(nprb=nprb, layers=4, qm=6, avg=4, cap=4, clip=90, frac=3, alloc_num=130), snr_db=12),
+            env.make(Desc(nprb=nprb, layers=2, qm=4, group=6, avg=2, cap=2, clip=127, frac=3, alloc_num=131),
+                     snr_db=8),
+            env.make(Desc(nprb=nprb, layers=1, qm=8, group=12, unlimited=True, clip=70, frac=2, alloc_num=132),
+                     snr_db=15),
+            env.make(Desc(nprb=nprb, layers=1, qm=4, avg=8, cap=16, clip=127, frac=3, alloc_num=133), snr_db=4),
+        ]
+        runs = []
+        for base_index, base in enumerate(bases):
+            runs.append([base] + [base.clone(radius=radius, alloc_num=140 + 8 * base_index + radius)
+                                  for radius in range(2, 8)])
+        await env.run([alloc for group in runs for alloc in group])
+        env.finish()
+
+        inner = 0
+        for group in runs:
+            fixed = group[0]
+            desc = fixed.desc
+            for index in range(desc.num_re):
+                fixed_llr = fixed.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+                single = detect(replace(desc, radius=1), fixed.used[index], fixed.pilot(index),
+                                None if desc.unlimited else desc.layers)
+                assert single.res.nodes == desc.layers, f"the model took {single.res.nodes} nodes"
+                inner += sum(0 < abs(value) < desc.clip for value in single.llr)
+                for alloc in group[1:]:
+                    seen = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+                    assert seen == single.llr, \
+                        f"radius {alloc.desc.radius}, {desc.layers} layers, RE {index}: LLRs {seen}, " \
+                        f"fixed clipping gives {single.llr}"
+                    if alloc.desc.stat_en:
+                        assert alloc.stat[index]["nodes"] == desc.layers
+                assert fixed_llr == single.llr, f"radius 1, {desc.layers} layers, RE {index}: LLRs {fixed_llr}"
+        dut._log.info(f"{inner} single-leaf LLRs below the clip level")
+        assert inner > 0, "every single-leaf LLR was at the clip level, the case covers nothing"
+    await bounded(dut, body(), 300_000)
+
+
+def erase_after_columns(alloc, how):
+    """In every symbol, the first group's columns arrive and its received vectors never do. How the symbol
+    ends: "short" puts tlast on the last column, "misorder" sends a beat of kind 5, and "flag" leaves it to the
+    next allocation's flagged beat."""
+    desc = alloc.desc
+    beats = []
+    for sym in range(desc.nsym):
+        first = sym * (desc.re_per_sym // desc.group) * (desc.layers + desc.group)
+        columns = [replace(beat) for beat in alloc.beats[first:first + desc.layers]]
+        if how == "short":
+            columns[-1].last = 1
+            beats += columns
+        elif how == "misorder":
+            beats += columns + [Beat(columns[0].data, 5 | sym << 3, 0)]
+        else:
+            beats += columns
+    alloc.beats = beats
+
+
+@cocotb.test()
+async def test_dr6_erased_groups_free_entries(dut):
+    """DR6: more than 16 groups whose columns arrived are erased by the input error path, through a short
+    symbol, a misordered beat and a flagged beat, then full traffic flows and every RE leaves."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        shorts = env.make(Desc(nprb=1, nsym=10, layers=4, qm=4, group=12, avg=32, cap=64, alloc_num=160), snr_db=15)
+        erase_after_columns(shorts, "short")
+        misorders = env.make(Desc(nprb=1, nsym=6, layers=2, qm=6, group=12, avg=16, cap=64, alloc_num=161),
+                             snr_db=15)
+        erase_after_columns(misorders, "misorder")
+        closed = [env.make(Desc(nprb=1, layers=3, qm=2, group=4, avg=16, cap=32, alloc_num=162 + index), snr_db=15)
+                  for index in range(4)]
+        for alloc in closed:
+            erase_after_columns(alloc, "flag")
+        normal = [env.make(Desc(nprb=6, layers=4, qm=6, group=4, avg=64, cap=256, alloc_num=170), snr_db=18),
+                  env.make(Desc(nprb=4, nsym=2, layers=2, qm=8, group=6, avg=32, cap=128, alloc_num=171), snr_db=20)]
+        allocs = [shorts, misorders] + closed + normal
+        view = apply_view(allocs, [beat for alloc in allocs for beat in alloc.beats])
+        erased_groups = shorts.desc.nsym + misorders.desc.nsym + len(closed)
+        assert view.short == shorts.desc.nsym and view.closed == len(closed) + 1
+        assert all(all(item is None for item in alloc.used) for alloc in allocs[:-2])
+        assert not normal[0].erased and not normal[1].erased
+        dut._log.info(f"{erased_groups} groups erased after their columns arrived, then "
+                      f"{sum(a.desc.num_re // a.desc.group for a in normal)} groups of normal traffic")
+        assert erased_groups > 16
+        await env.run(allocs)
+        env.finish()
+        err = await env.apb.read(REG_ERR)
+        assert err & ERR_SHORT and err & ERR_MISORDER, f"ERR 0x{err:02x}"
+    await bounded(dut, body(), 300_000)

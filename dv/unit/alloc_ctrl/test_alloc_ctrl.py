@@ -52,7 +52,7 @@ def desc_ok(d):
     return (1 <= d["layers"] <= 4 and d["qm"] in (2, 4, 6, 8) and d["group"] in (4, 6, 12)
             and d["num_prb"] >= 1 and d["first_prb"] + d["num_prb"] <= 273
             and 1 <= d["num_sym"] <= 14 and (12 * d["num_prb"]) % d["group"] == 0
-            and d["order_mode"] in (0, 1) and d["radius_mode"] in (0, 1)
+            and d["order_mode"] in (0, 1, 2) and 0 <= d["radius_mode"] <= 7
             and d["layers"] <= d["avg"] <= d["cap"] <= 512
             and 1 <= d["clip"] <= 127 and d["frac"] <= 3)
 
@@ -261,8 +261,7 @@ BAD_FIELDS = [
     dict(layers=0), dict(layers=5), dict(layers=7), dict(qm=0), dict(qm=3), dict(qm=10),
     dict(group=0), dict(group=5), dict(group=8), dict(group=15), dict(num_prb=0),
     dict(first_prb=222, num_prb=52), dict(first_prb=511, num_prb=1), dict(num_prb=274),
-    dict(num_sym=0), dict(num_sym=15), dict(order_mode=2), dict(order_mode=3),
-    dict(radius_mode=2), dict(radius_mode=3), dict(layers=4, avg=3, cap=64),
+    dict(num_sym=0), dict(num_sym=15), dict(order_mode=3), dict(layers=4, avg=3, cap=64),
     dict(avg=100, cap=99), dict(avg=64, cap=513), dict(avg=600, cap=700), dict(clip=0),
 ]
 
@@ -270,7 +269,8 @@ GOOD_EDGES = [
     dict(first_prb=221, num_prb=52), dict(first_prb=0, num_prb=273), dict(num_sym=14),
     dict(num_sym=1), dict(layers=1, avg=1, cap=1), dict(layers=4, avg=4, cap=4),
     dict(avg=512, cap=512), dict(clip=1), dict(frac=3, unlimited=1), dict(qm=2, group=6),
-    dict(group=12, num_prb=1), dict(order_mode=0, radius_mode=0),
+    dict(group=12, num_prb=1), dict(order_mode=0, radius_mode=0), dict(order_mode=2, radius_mode=4),
+    dict(radius_mode=7),
 ]
 
 
@@ -304,7 +304,7 @@ async def push_checks(dut):
             num_prb=random.choice([0, 1, 52, 273, random.getrandbits(9)]),
             num_sym=random.getrandbits(4), layers=random.getrandbits(3),
             qm=random.getrandbits(4), group=random.choice([4, 6, 12, random.getrandbits(4)]),
-            order_mode=random.getrandbits(2), radius_mode=random.getrandbits(2),
+            order_mode=random.getrandbits(2), radius_mode=random.getrandbits(3),
             unlimited=random.getrandbits(1), stat_en=random.getrandbits(1),
             frac=random.getrandbits(2), avg=random.getrandbits(10), cap=random.getrandbits(10),
             clip=random.getrandbits(7), alloc_num=random.getrandbits(8))
@@ -315,6 +315,20 @@ async def push_checks(dut):
             held += 1
         await apb.write(ERR, 0x7F)
     assert await apb.read(STATUS) == status(held, held)
+
+
+@cocotb.test()
+async def every_radius_and_order(dut):
+    apb = await start(dut)
+    codes = [((radius + shift) % 3, radius) for shift in (0, 1) for radius in range(8)]
+    for count, (order, radius) in enumerate(codes):
+        assert await apb.push(dict(GOOD, order_mode=order, radius_mode=radius, alloc_num=count)) == 0, \
+            f"ORDER {order} RADIUS {radius} refused"
+    assert await apb.read(ERR) == 0
+    for order, radius in codes:
+        desc = hsd_pack.unpack("desc_t", dut.ctrl_ingest_pend_desc.value)
+        assert (desc["order_mode"], desc["radius_mode"]) == (order, radius), desc
+        await pulse(dut, dut.ingest_ctrl_take)
 
 
 @cocotb.test()

@@ -1,0 +1,143 @@
+from dataclasses import replace
+
+import numpy as np
+
+import hsd_model as model
+from hsd_env import RECOMMENDED, Desc, Env, decode_nv, detect, hard_bits
+
+CYCLES_PER_RE_TARGET = 4.19
+LSB_TARGET = 0.99
+BER_MARGIN = 1.15
+
+# Sizes of the requirements' measurements
+FULL = dict(throughput_prb=52, exact_prb=20, ber_prb=84)
+REDUCED = dict(throughput_prb=12, exact_prb=2, ber_prb=16)
+
+SNRS = (10, 20, 30)
+GROUPS = (4, 12)
+EXACT_PLAN = [(4, 4, 8), (2, 6, 14), (2, 8, 20)]  # layers, Qm, SNR
+
+_throughput_cache = {}
+
+
+def size_note(nprb, full_prb):
+    return "full size" if nprb >= full_prb else f"REDUCED size, {nprb} of {full_prb} PRBs"
+
+
+def report(dut, name, value, target, met, note):
+    dut._log.info(f"{name}: {value} (target {target}) {'met' if met else 'MISSED'} [{note}]")
+
+
+async def throughput_runs(dut, nprb):
+    """Four back-to-back copies of a two-symbol allocation at 4 layers, 256-QAM and the recommended settings,
+    for each group size and SNR, with the source always valid and the sinks always ready."""
+    if nprb in _throughput_cache:
+        return _throughput_cache[nprb]
+    runs = []
+    for group in GROUPS:
+        for snr in SNRS:
+            env = Env(dut)
+            await env.start()
+            env.sb.check_latency = False
+            copies = [env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, group=group, alloc_num=index, **RECOMMENDED),
+                               snr_db=snr) for index in range(4)]
+            await env.run(copies)
+            env.finish()
+            per_copy = copies[0].desc.num_re
+            sustained = (copies[3].first_cycle - copies[1].first_cycle) / (2 * per_copy)
+            single = (copies[0].llr_cycles[-1] - copies[0].first_cycle) / per_copy
+            latencies = [record.latency for record in env.sb.records]
+            assert None not in latencies, "an RE without a latency"
+            runs.append(dict(group=group, snr=snr, sustained=sustained, single=single, latency=max(latencies),
+                             bound=4 * copies[0].desc.cap + 200))
+    _throughput_cache[nprb] = runs
+    return runs
+
+
+async def check_throughput(dut, nprb):
+    note = size_note(nprb, FULL["throughput_prb"])
+    missed = []
+    for run in await throughput_runs(dut, nprb):
+        met = run["sustained"] <= CYCLES_PER_RE_TARGET
+        report(dut, f"cycles per RE, group {run['group']}, {run['snr']} dB", f"{run['sustained']:.3f}",
+               f"<= {CYCLES_PER_RE_TARGET}", met, note)
+        dut._log.info(f"single copy: {run['single']:.3f} cycles per RE")
+        if not met:
+            missed.append((run["group"], run["snr"], round(run["sustained"], 3)))
+    assert not missed, f"throughput target missed at {missed} ({note})"
+
+
+async def check_latency(dut, nprb):
+    note = size_note(nprb, FULL["throughput_prb"])
+    missed = []
+    for run in await throughput_runs(dut, nprb):
+        met = run["latency"] <= run["bound"]
+        report(dut, f"worst latency, group {run['group']}, {run['snr']} dB", f"{run['latency']} cycles",
+               f"<= {run['bound']}", met, note)
+        if not met:
+            missed.append((run["group"], run["snr"], run["latency"]))
+    assert not missed, f"latency target missed at {missed} ({note})"
+
+
+async def check_exactness(dut, nprb):
+    """Unlimited search with radius 0: hard decisions equal exhaustive ML on every RE, and 99% of LLRs are within
+    one LSB of floating-point max-log."""
+    note = size_note(nprb, FULL["exact_prb"])
+    env = Env(dut)
+    await env.start()
+    settings = dict(RECOMMENDED, radius=model.RADIUS_NONE)
+    allocs = [env.make(Desc(nprb=nprb, nsym=2, layers=layers, qm=qm, unlimited=True, alloc_num=index, **settings),
+                       snr_db=snr) for index, (layers, qm, snr) in enumerate(EXACT_PLAN)]
+    await env.run(allocs)
+    env.finish()
+    missed = []
+    for alloc in allocs:
+        desc = alloc.desc
+        wrong = near = total = inner = 0
+        for index, re_rec in enumerate(alloc.res):
+            llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+            exact = model.maxlog_float(re_rec.H, re_rec.y, decode_nv(re_rec.nv), desc.qm, desc.layers)
+            ml = model.ml_exhaustive(re_rec.H, re_rec.y, desc.qm, desc.layers)
+            for bit, value in enumerate(llr):
+                tie = abs(exact[bit]) < 1e-9
+                if value == 0 and not tie or value != 0 and hard_bits([value])[0] != ml[bit]:
+                    wrong += 1
+            expected = np.clip(exact * (1 << desc.frac), -desc.clip, desc.clip)
+            error = np.abs(np.array(llr) - expected)
+            near += int((error <= 1).sum())
+            inner += int((np.abs(expected) < desc.clip).sum())
+            total += len(llr)
+        name = f"{desc.layers} layers, Qm {desc.qm}, {desc.num_re} REs"
+        report(dut, f"{name}: bits off the exhaustive ML point", wrong, "0", wrong == 0, note)
+        report(dut, f"{name}: LLRs within one LSB of max-log", f"{near / total:.4f}", f">= {LSB_TARGET}",
+               near / total >= LSB_TARGET, note)
+        dut._log.info(f"{name}: {inner / total:.2f} of the LLRs are below the clip level")
+        if wrong or near / total < LSB_TARGET:
+            missed.append(name)
+    assert not missed, f"exactness targets missed for {missed} ({note})"
+
+
+async def check_budgeted_ber(dut, nprb):
+    """Raw BER at 4 layers, 64-QAM, 20 dB and budget 64 at most 1.15 times that of the same REs searched without
+    a limit, which the model gives."""
+    note = size_note(nprb, FULL["ber_prb"])
+    env = Env(dut)
+    await env.start()
+    desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, alloc_num=1, **RECOMMENDED)
+    alloc = env.make(desc, snr_db=20)
+    await env.run([alloc])
+    env.finish()
+    unlimited = replace(desc, unlimited=True)
+    budget_errors = unlimited_errors = 0
+    for index, re_rec in enumerate(alloc.res):
+        llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+        budget_errors += sum(a != b for a, b in zip(hard_bits(llr), re_rec.bits))
+        det = detect(unlimited, alloc.used[index], alloc.pilot(index))
+        unlimited_errors += sum(a != b for a, b in zip(hard_bits(det.llr), re_rec.bits))
+    bits = desc.num_re * desc.re_bytes
+    ber_budget, ber_unlimited = budget_errors / bits, unlimited_errors / bits
+    met = budget_errors <= BER_MARGIN * unlimited_errors
+    report(dut, f"budgeted BER over {desc.num_re} REs", f"{ber_budget:.3e}",
+           f"<= {BER_MARGIN} x unlimited {ber_unlimited:.3e}", met, note)
+    assert unlimited_errors > 0 or budget_errors == 0, "no bit errors to compare against"
+    assert met, f"budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e} ({note})"
