@@ -40,41 +40,69 @@ plan.
 Formal proofs
 -------------
 
-We prove the reorder buffer and the budget pool at full size with
-SymbiYosys, by k-induction (smtbmc, Yices). The reorder harness tracks one
-slot, picked freely during reset, with its last record. The pool is proved on
-the whole dispatcher against a reference step taken from the Budget pool
-section of the algorithm note. That step applies a completion, a dispatch
-that lends nothing, and a top-up of ``min(32, need, P)``, in that order.
+We prove the reorder buffer and the budget pool with SymbiYosys, by
+k-induction (smtbmc, Yices). The reorder buffer is proved at full size. Its
+harness tracks one slot, picked freely during reset, with its last record.
+The pool is proved on the whole dispatcher at full width against a reference
+step taken from the Budget pool section of the algorithm note. That step
+applies a completion, a dispatch that lends nothing and gives the rest of A
+of a trimmed grant to P, and a top-up of ``min(32, need, P)``, in that order.
 
 Credits are matched to loads by count and lent sum only. Top-up requests and
 needs are free every cycle, so a request may be held, changed or withdrawn at
 any time. We assume that a need is 1 to 32 and that an asking engine holds an
-RE that is not credited in the same cycle. A need is not tied to its RE's
-cap, which enters only as a credit grant of at most 512. POOL_MAX changes only
-with its reload pulse, and the checker twin ``a_max_idle`` requires only that
-nothing is in flight.
+RE that is not credited in the same cycle. POOL_MAX changes only with its
+reload pulse, and the checker twin ``a_max_idle`` requires only that nothing
+is in flight.
+
+The harness lets POOL_MAX take any value from 64 to 4,095, below the
+register's lower limit of 512, while descriptors keep caps up to 512 and
+top-ups stay at 32 nodes. A pool of 64 empties after two top-ups, so the
+faults that show only on a nearly empty pool are found within the proof
+depth. A pool of 512 empties only after 16 top-ups, which takes a base case
+of more than 20 steps. The dispatcher has no width or constant that assumes
+a ceiling of 512 or more, and the proof covers every legal ceiling as well.
+The register's range itself is a check of allocation control, made in
+simulation by ``regs.test_pool_max_write``. Simulation also runs the pool at
+512 in the dispatcher testbench and at 1,024 and 4,095 in the top-level
+tests, with the checker twins on.
+
+The harness also tracks one budgeted RE, picked freely at its load, with its
+engine, A, C and grant g. While it lives its engine may ask for it when
+``A <= g < C``, with the need that an engine gives, ``min(32, C - g)``, and its
+credit carries its final grant. Every top-up served to it is added to g, and
+``a_topup_cap`` requires ``g + d <= C``. The other requests keep free needs,
+so the tracked RE stands for every RE.
 
 Every ``a_`` property and assumption is also a concurrent assertion of the
-same name in the bound checker, so simulation runs it too. Properties named
+same name in the bound checker, so simulation runs it too. The tracked RE is
+the exception, because the dispatcher's ports do not say which context asks.
+Its assumptions and ``a_topup_cap`` have no twin in the dispatcher checker,
+which holds every top-up to the need of its engine instead
+(``a_topup_within_need``, also proved). In simulation the engine checker
+keeps every context's grant within its cap, and the dispatcher testbench
+checks every top-up against the cap of the RE that asked. Properties named
 ``h_`` are induction invariants.
 
-======== ===== =========== ===== ================
-unit     task  method      depth result
-======== ===== =========== ===== ================
-rob      prove k-induction 4     pass
-rob      cover bmc         12    4 of 4 reached
-dispatch prove k-induction 10    pass
-dispatch cover bmc         30    10 of 10 reached
-======== ===== =========== ===== ================
+======== ===== =========== ===== ======================== ================
+unit     task  method      depth size                     result
+======== ===== =========== ===== ======================== ================
+rob      prove k-induction 4     full                     pass
+rob      cover bmc         12    full                     4 of 4 reached
+dispatch prove k-induction 10    POOL_MAX 64 to 4,095     pass
+dispatch cover bmc         30    POOL_MAX 64 to 4,095     15 of 15 reached
+======== ===== =========== ===== ======================== ================
 
-``make formal`` also plants nine faults in copies of the RTL, and each must
-fail: a read clash compared with ``!=``, a free that clears every slot, a
-top-up that leaves P unchanged, a top-up sized before the credit, a top-up
-from an empty pool, two engines served at once, a dispatch that grants the
-cap, a completion that keeps B and a credit clamp that ignores B. The dispatch
-faults run with a base case of depth 26, because a 512-node pool empties only
-after 16 top-ups. The trim limit beyond L and C, the cap table and the order
+``make formal`` also plants eleven faults in copies of the RTL, and each
+must fail: a read clash compared with ``!=``, a free that clears every slot,
+a top-up that leaves P unchanged, a top-up sized before the completion and
+the dispatch, a top-up from an empty pool, two engines served at once, a
+dispatch that grants the cap, a completion that keeps B, a credit clamp that
+ignores B, a trimmed dispatch that gives nothing to P, and a top-up of 32
+whatever the need. Each fault runs with the depth of its proof and counts
+as caught only when the base case finds a trace from reset, because a failed
+induction step alone may start from an unreachable state. Every one fails
+within nine steps. The trim limit beyond L and C, the cap table and the order
 in which engines are served are left to simulation.
 
 Coverage

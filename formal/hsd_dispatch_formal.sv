@@ -17,12 +17,18 @@ module hsd_dispatch_formal
     input logic                           ingest_cap_valid,
     input budget_t                        ingest_cap,
     input logic         [     POOL_W-1:0] ctrl_dispatch_pool_max,
-    input logic                           ctrl_dispatch_pool_load
+    input logic                           ctrl_dispatch_pool_load,
+    input logic                           track_load,
+    input logic                           track_asks,
+    input logic                           track_credit
 );
 
   localparam int unsigned CONTEXTS = NUM_ENGINES * NUM_CTX;
+  localparam int unsigned ENG_W = $clog2(NUM_ENGINES);
   localparam int unsigned CAP_MAX = 512;
-  localparam int unsigned POOL_MAX_MIN = 512;
+  // The ceiling may go below the register's 512, so that two top-ups empty
+  // the pool and a fault seen only near empty shows within the proof depth.
+  localparam int unsigned POOL_MAX_MIN = 64;
 
   // RESET
   logic rst_n = 1'b0;
@@ -155,6 +161,60 @@ module hsd_dispatch_formal
     end
   end
 
+  // TRACKED RE
+  // One budgeted RE, picked freely at its load, is kept with its grant and
+  // cap. Its engine may ask for it while it lives, with the need an engine
+  // gives, min(32, C - g), and its credit carries its final grant.
+  logic    [ ENG_W-1:0] load_engine;
+  logic                 track_valid_q;
+  logic    [ ENG_W-1:0] track_engine_q;
+  budget_t              track_avg_q;
+  budget_t              track_cap_q;
+  nodes_t               track_grant_q;
+  nodes_t               track_room;
+  topup_t               track_need;
+  logic    [POOL_W-1:0] track_over;
+  logic                 track_start;
+  logic                 track_served;
+  logic                 track_end;
+
+  always_comb begin
+    load_engine = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (dispatch_engine_load_valid[engine]) begin
+        load_engine = ENG_W'(engine);
+      end
+    end
+  end
+
+  assign track_start = track_load && load_budgeted && !track_valid_q;
+  assign track_served = track_valid_q && track_asks && dispatch_engine_topup_valid[track_engine_q];
+  assign track_end = track_valid_q && track_credit;
+  assign track_room = nodes_t'(track_cap_q) - track_grant_q;
+  assign track_need = (track_room > nodes_t'(TOPUP_MAX)) ? topup_t'(TOPUP_MAX) : topup_t'(track_room);
+  assign track_over = over_avg(track_grant_q, track_avg_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_valid_q <= 1'b0;
+    end else if (track_start) begin
+      track_valid_q <= 1'b1;
+    end else if (track_end) begin
+      track_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_start) begin
+      track_engine_q <= load_engine;
+      track_avg_q    <= load_cfg.avg;
+      track_cap_q    <= load_cfg.cap;
+      track_grant_q  <= dispatch_engine_load.grant;
+    end else if (track_served) begin
+      track_grant_q <= track_grant_q + nodes_t'(dispatch_engine_topup_nodes);
+    end
+  end
+
   // ENVIRONMENT
   // Descriptors keep L <= AVG <= CAP <= 512. A credit names a budgeted RE
   // still out, through the count and the sum of lent parts only, which admits
@@ -163,9 +223,8 @@ module hsd_dispatch_formal
   //
   // Top-up requests and their needs are free in every cycle, so a request may
   // be held, changed or withdrawn at will. A need is 1 to 32, and an asking
-  // engine holds a budgeted RE that is not credited in the same cycle. The
-  // need is not tied to the cap of its RE, because REs are counted, not kept.
-  // That rule enters only through the credit, whose grant is at most 512.
+  // engine holds a budgeted RE that is not credited in the same cycle. Only
+  // the tracked RE below ties a need to its own grant and cap.
   logic idle;
 
   assign idle = inside_q == '0 && loaded_q == '0 && !credit_q;
@@ -197,6 +256,19 @@ module hsd_dispatch_formal
       if (engine_dispatch_topup_req != '0) begin
         assume (loaded_q > 7'(credit_budgeted));
       end
+      if (track_asks) begin
+        assume (track_valid_q && engine_dispatch_topup_req[track_engine_q]);
+        assume (track_grant_q >= nodes_t'(track_avg_q) && track_grant_q < nodes_t'(track_cap_q));
+        assume (engine_dispatch_topup_need[track_engine_q] == track_need);
+      end
+      if (track_credit) begin
+        assume (track_valid_q && credit_budgeted && !track_asks);
+        assume (llr_dispatch_credit.avg == track_avg_q && llr_dispatch_credit.grant == track_grant_q);
+      end
+      if (track_valid_q && credit_budgeted && !track_credit) begin
+        assume (loaded_q > 7'd1);
+        assume ((POOL_W + 1)'(credit_over) + (POOL_W + 1)'(track_over) <= loaded_over_q);
+      end
       if (loaded_q == 7'(CONTEXTS)) begin
         assume (engine_dispatch_ready == '0);
       end
@@ -204,21 +276,24 @@ module hsd_dispatch_formal
   end
 
   // POOL MODEL
-  // A completion first, then the dispatch, which leaves the pool alone, then
-  // a top-up of d = min(32, need, P) from what the completion left free.
-  logic    [POOL_W:0] lent_credited;
-  logic    [POOL_W:0] free_credited;
-  logic    [POOL_W:0] free_room;
-  logic               reload;
-  logic               dispatching;
-  re_cfg_t            s1_cfg;
-  nodes_t             grant_expect;
-  logic               topup_asked;
-  logic               topup_served;
-  logic               topup_due;
-  topup_t             need_served;
-  logic    [POOL_W:0] topup_expect;
-  logic    [POOL_W:0] topup_moved;
+  // A completion first, then the dispatch, which lends nothing and gives the
+  // rest of A of a trimmed grant to P, then a top-up of d = min(32, need, P).
+  logic    [  POOL_W:0] lent_credited;
+  logic    [  POOL_W:0] free_credited;
+  logic    [  POOL_W:0] free_room;
+  logic                 trimmed;
+  logic    [POOL_W+1:0] free_returned;
+  logic    [  POOL_W:0] free_dispatched;
+  logic                 reload;
+  logic                 dispatching;
+  re_cfg_t              s1_cfg;
+  nodes_t               grant_expect;
+  logic                 topup_asked;
+  logic                 topup_served;
+  logic                 topup_due;
+  topup_t               need_served;
+  logic    [  POOL_W:0] topup_expect;
+  logic    [  POOL_W:0] topup_moved;
 
   assign lent_credited = credit_q ? {1'b0, pool_lent} - {1'b0, credit_over_q} : {1'b0, pool_lent};
   assign free_room = {1'b0, ctrl_dispatch_pool_max} - lent_credited;
@@ -230,6 +305,10 @@ module hsd_dispatch_formal
   assign dispatching = u_dut.s1_move && !u_dut.s1_re_q.tag.erased && !s1_cfg.unlimited;
   assign grant_expect = (u_dut.s1_limit_q < s1_cfg.avg) ? nodes_t'(u_dut.s1_limit_q)
                                                         : nodes_t'(s1_cfg.avg);
+  assign trimmed = dispatching && grant_expect < nodes_t'(s1_cfg.avg);
+  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect);
+  assign free_dispatched = !trimmed ? free_credited
+      : (free_returned < {1'b0, free_room}) ? free_returned[POOL_W:0] : free_room;
 
   always_comb begin
     need_served = '0;
@@ -242,12 +321,14 @@ module hsd_dispatch_formal
 
   assign topup_asked = engine_dispatch_topup_req != '0;
   assign topup_served = dispatch_engine_topup_valid != '0;
-  assign topup_due = topup_asked && !reload && free_credited != '0;
+  assign topup_due = topup_asked && !reload && free_dispatched != '0;
+
   always_comb begin
     topup_expect = (POOL_W + 1)'(TOPUP_MAX);
     if ((POOL_W + 1)'(need_served) < topup_expect) topup_expect = (POOL_W + 1)'(need_served);
-    if (free_credited < topup_expect) topup_expect = free_credited;
+    if (free_dispatched < topup_expect) topup_expect = free_dispatched;
   end
+
   assign topup_moved = topup_due ? topup_expect : '0;
 
   logic            step_q = 1'b0;
@@ -260,7 +341,7 @@ module hsd_dispatch_formal
       free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
       lent_expect_q <= lent_credited;
     end else begin
-      free_expect_q <= free_credited - topup_moved;
+      free_expect_q <= free_dispatched - topup_moved;
       lent_expect_q <= lent_credited + topup_moved;
     end
   end
@@ -274,7 +355,7 @@ module hsd_dispatch_formal
               && lent_credited + (POOL_W + 1)'(topup_lent) <= {1'b0, ceiling_q});
       a_free_no_wrap :
       assert (lent_credited <= {1'b0, ctrl_dispatch_pool_max}
-              && (reload || (POOL_W + 1)'(topup_lent) <= free_credited));
+              && (reload || (POOL_W + 1)'(topup_lent) <= free_dispatched));
       a_lent_sum :
       assert ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q)
               + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0));
@@ -288,6 +369,10 @@ module hsd_dispatch_formal
       a_topup_waits_on_empty : assert (topup_served == topup_due);
       a_topup_amount :
       assert (!topup_served || (POOL_W + 1)'(dispatch_engine_topup_nodes) == topup_expect);
+      a_topup_within_need : assert (!topup_served || dispatch_engine_topup_nodes <= need_served);
+      a_topup_cap :
+      assert (!track_served
+              || track_grant_q + nodes_t'(dispatch_engine_topup_nodes) <= nodes_t'(track_cap_q));
     end
     if (step_q) begin
       a_pool_step :
@@ -301,14 +386,21 @@ module hsd_dispatch_formal
       c_topup : cover (topup_served);
       c_topup_full : cover (topup_served && topup_lent == POOL_W'(TOPUP_MAX));
       c_topup_short :
-      cover (topup_served && topup_lent < POOL_W'(need_served) && topup_lent == free_credited);
-      c_topup_wait : cover (topup_asked && !reload && free_credited == '0);
+      cover (topup_served && topup_lent < POOL_W'(need_served) && topup_lent == free_dispatched);
+      c_topup_wait : cover (topup_asked && !reload && free_dispatched == '0);
       c_topup_turn :
       cover (topup_served && (engine_dispatch_topup_req & ~dispatch_engine_topup_valid) != '0);
       c_credit_and_topup : cover (credit_q && topup_served && topup_lent > pool_free);
       c_credit_dispatch_topup : cover (credit_q && dispatching && topup_served);
       c_credit_clamp : cover (credit_q && {1'b0, pool_free} + {1'b0, credit_return_q} > free_room);
       c_trimmed : cover (dispatching && u_dut.s1_short_q);
+      c_trimmed_clamp : cover (trimmed && free_returned > {1'b0, free_room});
+      c_credit_trimmed_topup : cover (credit_q && trimmed && topup_served);
+      c_track_topup : cover (track_served);
+      c_track_to_cap :
+      cover (track_served && track_need < topup_t'(TOPUP_MAX)
+             && track_grant_q + nodes_t'(dispatch_engine_topup_nodes) == nodes_t'(track_cap_q));
+      c_track_credit : cover (track_end && track_grant_q > nodes_t'(track_avg_q));
       c_reload : cover (ctrl_dispatch_pool_load && ctrl_dispatch_pool_max != pool_max_q);
     end
   end
@@ -335,6 +427,10 @@ module hsd_dispatch_formal
       h_loaded : assert (loaded_q != '0 || loaded_over_q == '0);
       h_contexts : assert (loaded_q <= 7'(CONTEXTS));
       h_ceiling : assert (first_q || ceiling_q == pool_max_q);
+      h_track :
+      assert (!track_valid_q || (track_avg_q <= track_cap_q && track_cap_q <= budget_t'(CAP_MAX)
+                                 && track_grant_q <= nodes_t'(track_cap_q) && loaded_q != '0
+                                 && (POOL_W + 1)'(track_over) <= loaded_over_q));
     end
   end
 

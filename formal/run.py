@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import os
-import re
 import shutil
 import subprocess
 import sys
@@ -20,13 +19,13 @@ MUTANTS = [
      "end else if (egress_rob_free && (egress_rob_free_slot == SLOT_W'(slot))) begin",
      "end else if (egress_rob_free) begin"),
     ("dispatch", "rtl/hsd_dispatch.sv",
-     "pool_free_q <= free_after_credit - POOL_W'(topup_nodes);",
-     "pool_free_q <= free_after_credit;"),
+     "pool_free_q <= free_after_dispatch - POOL_W'(topup_nodes);",
+     "pool_free_q <= free_after_dispatch;"),
     ("dispatch", "rtl/hsd_dispatch.sv",
-     "assign topup_nodes = (POOL_W'(topup_need) < free_after_credit)",
+     "assign topup_nodes = (POOL_W'(topup_need) < free_after_dispatch)",
      "assign topup_nodes = (POOL_W'(topup_need) < pool_free_q)"),
     ("dispatch", "rtl/hsd_dispatch.sv",
-     "&& !pool_reload && free_after_credit != '0;",
+     "&& !pool_reload && free_after_dispatch != '0;",
      "&& !pool_reload;"),
     ("dispatch", "rtl/hsd_dispatch.sv",
      ": (engine_dispatch_topup_req & (~engine_dispatch_topup_req + NUM_ENGINES'(1)));",
@@ -40,11 +39,13 @@ MUTANTS = [
     ("dispatch", "rtl/hsd_dispatch.sv",
      "free_room = ctrl_dispatch_pool_max - lent_after_credit;",
      "free_room = ctrl_dispatch_pool_max;"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     "assign rest_nodes = dispatch_trimmed ? POOL_W'(s1_rest_q) : '0;",
+     "assign rest_nodes = '0;"),
+    ("dispatch", "rtl/hsd_dispatch.sv",
+     "< free_after_dispatch) ? topup_need",
+     "< free_after_dispatch) ? topup_t'(TOPUP_MAX)"),
 ]
-
-# A pool of 512 empties only after 16 top-ups, so faults that show on a nearly
-# empty pool need a deeper base case than the induction does.
-MUTANT_DEPTH = {"dispatch": 26}
 
 
 def run_sby(sby_file, workdir, task):
@@ -73,8 +74,6 @@ def make_mutant(build, label, job, rtl, old, new):
     if sby.count(f"\n{rtl}\n") != 1:
         return None
     sby = sby.replace(f"\n{rtl}\n", f"\n{mutant.resolve()}\n")
-    if job in MUTANT_DEPTH:
-        sby = re.sub(r"\nprove: depth \d+\n", f"\nprove: depth {MUTANT_DEPTH[job]}\n", sby)
     sby_file = folder / f"{job}.sby"
     sby_file.write_text(sby)
     return sby_file
@@ -96,9 +95,16 @@ def main():
         run = None if sby_file is None else (sby_file, sby_file.parent / "prove", "prove")
         runs.append((f"{job} mutant {number}", "FAIL", run))
 
-    # Mutants that no longer match the RTL text count as failures of the flow
+    # Mutants that no longer match the RTL text count as failures of the flow.
+    # A mutant is caught only by a base-case trace, because a failed induction
+    # step alone may start from a state that reset never reaches.
     def status(run):
-        return "NOT APPLIED" if run is None else run_sby(*run)
+        if run is None:
+            return "NOT APPLIED"
+        got = run_sby(*run)
+        if run[2] == "prove" and got == "FAIL" and not (run[1] / "engine_0" / "trace.vcd").exists():
+            return "NO TRACE"
+        return got
 
     with ThreadPoolExecutor(max_workers=os.cpu_count() or 1) as pool:
         statuses = list(pool.map(status, [run for _, _, run in runs]))

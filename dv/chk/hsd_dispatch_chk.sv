@@ -289,21 +289,25 @@ module hsd_dispatch_chk
   ) |-> idle)
   else fail("a_max_idle");
 
-  // Pool step: the completion, then the dispatch, which lends nothing, then
-  // a top-up of min(32, need, P) from what the completion left free
-  logic              reload;
-  logic              dispatching;
-  logic   [POOL_W:0] lent_credited;
-  logic   [POOL_W:0] free_credited;
-  logic   [POOL_W:0] free_room;
-  nodes_t            grant_expect;
-  logic              topup_due;
-  topup_t            need_served;
-  logic   [POOL_W:0] topup_expect;
-  logic   [POOL_W:0] topup_moved;
-  logic              step_q;
-  logic   [POOL_W:0] free_expect_q;
-  logic   [POOL_W:0] lent_expect_q;
+  // Pool step: the completion, then the dispatch, which lends nothing and
+  // gives the rest of A of a trimmed grant to P, then a top-up of
+  // min(32, need, P)
+  logic                reload;
+  logic                dispatching;
+  logic                trimmed;
+  logic   [  POOL_W:0] lent_credited;
+  logic   [  POOL_W:0] free_credited;
+  logic   [  POOL_W:0] free_room;
+  logic   [POOL_W+1:0] free_returned;
+  logic   [  POOL_W:0] free_dispatched;
+  nodes_t              grant_expect;
+  logic                topup_due;
+  topup_t              need_served;
+  logic   [  POOL_W:0] topup_expect;
+  logic   [  POOL_W:0] topup_moved;
+  logic                step_q;
+  logic   [  POOL_W:0] free_expect_q;
+  logic   [  POOL_W:0] lent_expect_q;
 
   assign reload = ceiling_init_q || ctrl_dispatch_pool_load;
   assign dispatching = s1_move && !s1_erased && !s1_cfg.unlimited;
@@ -314,6 +318,10 @@ module hsd_dispatch_chk
       : ({1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} < free_room)
       ? {1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} : free_room;
   assign grant_expect = (s1_limit_q < s1_cfg.avg) ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg);
+  assign trimmed = dispatching && grant_expect < nodes_t'(s1_cfg.avg);
+  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect);
+  assign free_dispatched = !trimmed ? free_credited
+      : (free_returned < {1'b0, free_room}) ? free_returned[POOL_W:0] : free_room;
 
   always_comb begin
     need_served = '0;
@@ -324,12 +332,12 @@ module hsd_dispatch_chk
     end
   end
 
-  assign topup_due = engine_dispatch_topup_req != '0 && !reload && free_credited != '0;
+  assign topup_due = engine_dispatch_topup_req != '0 && !reload && free_dispatched != '0;
 
   always_comb begin
     topup_expect = (POOL_W + 1)'(TOPUP_MAX);
     if ((POOL_W + 1)'(need_served) < topup_expect) topup_expect = (POOL_W + 1)'(need_served);
-    if (free_credited < topup_expect) topup_expect = free_credited;
+    if (free_dispatched < topup_expect) topup_expect = free_dispatched;
   end
 
   assign topup_moved = topup_due ? topup_expect : '0;
@@ -347,7 +355,7 @@ module hsd_dispatch_chk
       free_expect_q <= {1'b0, ctrl_dispatch_pool_max} - lent_credited;
       lent_expect_q <= lent_credited;
     end else begin
-      free_expect_q <= free_credited - topup_moved;
+      free_expect_q <= free_dispatched - topup_moved;
       lent_expect_q <= lent_credited + topup_moved;
     end
   end
@@ -376,7 +384,7 @@ module hsd_dispatch_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
   ) !== 1'b1) lent_credited <= {1'b0, ctrl_dispatch_pool_max} &&
-      (reload || (POOL_W + 1)'(topup_lent) <= free_credited))
+      (reload || (POOL_W + 1)'(topup_lent) <= free_dispatched))
   else fail("a_free_no_wrap");
 
   a_lent_sum :
@@ -413,6 +421,14 @@ module hsd_dispatch_chk
       rst_n
   ) !== 1'b1) topup_served |-> (POOL_W + 1)'(dispatch_engine_topup_nodes) == topup_expect)
   else fail("a_topup_amount");
+
+  // The ports do not say which context asks, so a top-up is held to the need
+  // of its engine, which is min(32, C - g) of the asking RE.
+  a_topup_within_need :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) topup_served |-> dispatch_engine_topup_nodes <= need_served)
+  else fail("a_topup_within_need");
 
 endmodule
 
