@@ -107,11 +107,17 @@ Babai residuals, k = L-1 down to 0
    ``f_k = u_k - sum_{j>k} R[k][j] t_j`` (exact), ``t_k`` is the slice of
    ``f_k`` with ``r = R[k][k]`` (section on slicing below) and
    ``Q_k = Q_{k+1} + DI_k(t_k)`` with ``Q_L = 0``, all as in the first descent.
+   The rows that are not decided yet keep the residual
+   ``g_m = u_m - sum_{j>=k} R[m][j] t_j`` for m < k (exact), and the
+   residual of the partial Babai solution down to level k is
+   ``rho_k = Q_k + sum_{m<k} (min(DMAX, g_m.re^2 >> 16) + min(DMAX, g_m.im^2 >> 16))``,
+   summed exactly.
 
 Score
-   ``S(pi) = Q_0 + Q_1 + ... + Q_{L-1}``, each ``Q_k`` already saturated at
-   DMAX and the sum exact (34 bits). This is the residual of every partial
-   Babai solution from level L-1 down, added up.
+   ``S(pi) = rho_0 + rho_1 + ... + rho_{L-1}`` (exact, 36 bits), the residual
+   of every partial Babai solution from level L-1 down, added up. The
+   residuals are formed column by column from the right, as the first
+   reference document's Fig. 8 does.
 
 The order with the smallest score wins, ties to the lowest order index. QR
 then computes R and W for that order exactly as for a fixed order. Row k of R
@@ -134,7 +140,9 @@ Rotation of one RE
   ``LSH = 2 sh + nv_e + bn - F``, where F is the descriptor's LLR fraction
   bits.
 * Fixed clip radius, in metric units:
-  ``RCLIP = min(2^32 - 1, (clip * nv_m * 2^(nv_e + 2 sh)) >> (16 + F))``.
+  ``RCLIP = max(1, min(2^32 - 1, (clip * nv_m * 2^(nv_e + 2 sh)) >> (16 + F)))``.
+  The floor of 1 keeps a clip level finer than one metric unit from clipping
+  every counter distance to D, which would give zero LLRs that are no ties.
 
 Distances
 ---------
@@ -373,12 +381,15 @@ before it:
   every other sphere is armed. Under scheme 1 the others keep their state.
 * Any other leaf gives every armed sphere in which some ``lam[b]`` went down
   the radius ``rho = x - D``, where x is the smallest new ``lam[b]`` among
-  the sphere's bits that went down, and disarms it. That leaf is the
-  sphere's counter-Babai point.
+  the sphere's bits that went down, and disarms it, but only when
+  ``x > D``. That leaf is the sphere's counter-Babai point. A leaf at the ML
+  distance leaves the sphere armed, because a radius of 0 would clip every
+  counter distance of the sphere to D and give zero LLRs that are no ties.
 
 Under scheme 1 a sphere is therefore armed only from the first leaf until its
 first counter-Babai point. Under scheme 2 every new ML point arms the spheres
-that it did not set.
+that it did not set. With one sphere over all bits every new ML point sets
+the sphere itself, so codes 2 and 3 give the same results.
 
 Ending
 ------

@@ -54,7 +54,9 @@ QR and ordering             ``hsd_qr``        1         pipeline registers
 Rotation                    ``hsd_rotate``    1         W FIFO of two groups
 R store                     ``hsd_rstore``    1         16 entries, 1R1W RAM
 Dispatcher and budget pool  ``hsd_dispatch``  1         pool registers
-Search engine               ``hsd_engine``    16        four contexts in flops
+Search engine               ``hsd_engine``    16        level lists and completion records in 1R1W
+                                                        register files, the rest of four contexts
+                                                        in flops
 Leaf processor              ``hsd_leaf``      16        inside each engine
 LLR unit                    ``hsd_llr``       1         pipeline registers
 Reorder buffer              ``hsd_rob``       1         2 x 256 x 256 and 2 x 256 x 128 single-port RAMs
@@ -86,11 +88,41 @@ of a group frees the group's R store entry whether it was searched or erased.
 Each engine runs four contexts in strict rotation on a four-stage node
 pipeline, so a context gets one turn every four cycles and a turn visits one
 node. The slow parts stay out of the loop: the first child of a level is a
-threshold slice, the next candidate of a level is prepared while the context
-works below it, the pruning test compares the candidate with every relevant
-counter distance in parallel, and R times each odd amplitude is formed at
-load. A finished RE moves to the engine's completion register, and the
-context takes a new RE at its next turn.
+threshold slice, the pruning test compares the pending node with every
+relevant counter distance in parallel, and R times each odd amplitude is
+formed at load.
+
+Every turn at a level above the leaves also runs that level's selection with
+the thresholds as they stand. The level's distance lists in zigzag order
+(``AZ``, ``BZ`` and the amplitude of each position) are written once, by the
+turn that enters the level, into a register file of 16 entries, one per
+context and level, and a turn reads its own level in stage 1. In stages 1
+and 2 the bound unit forms ``base_k`` and the thresholds of the level's own
+bits from the clipped counter distances, and the enumeration forms the
+minimum of every column and row from the counts ``c_i``. Stage 3 tests each
+minimum against ``base_k`` and its own threshold and runs two minimum
+searches side by side, one over every valid minimum and one over those that
+pass their own threshold. While some minimum lies below ``base_k`` the first
+is the answer, so the base decides late, and stage 4 finishes the minimum
+and its partial distance, where a failed pending node takes it at once.
+
+The leaf processor forms the counter-symbol distances of the leaf level in
+stage 2, updates D, the ML bits and the counter distances in stage 3 and the
+radius state in stage 4. It keeps ``D + RCLIP`` and, for each sphere, the
+bound ``D + rho`` rather than ``rho``, so the bound unit clips a counter
+distance with compares alone. A new ML point lowers the bound of a sphere
+that it does not set by the drop in D, which keeps that sphere's ``rho``.
+
+A loaded context spends ``L - 1`` set-up turns on the levels of the first
+descent (level 1 is set up beside the first leaf), which count no nodes, and
+one turn to move the finished RE into the completion register file. A
+finished RE leaves from there to the LLR unit, and the context takes a new
+RE at its next turn.
+
+The completion record carries the ML distance, the ML bits and the counter
+distances. With an adaptive radius each counter distance below DMAX is
+already clipped to ``D + rho`` of its sphere, and the LLR unit applies
+``D + RCLIP`` for every radius mode but none, so it needs no sphere state.
 
 The LLR unit takes one completion per cycle from the 16 engines and the
 erasure path, forms the LLRs, restores the original layer order and NR bit
@@ -120,12 +152,18 @@ The pool lends nodes from REs that finish early to REs that need more, within
 ``P + B <= POOL_MAX``. An RE starts with its own average budget. A context
 that has nearly spent its grant asks for a top-up of up to 32 nodes, and the
 dispatcher serves one such request per cycle, engines in turn, so the pool
-goes to the REs that run short rather than to the first ones dispatched. Each budgeted RE also has a finish-by time,
-``arrival + 4 C' + 128``. Ingest broadcasts the cap of every budgeted
-allocation that starts, and every RE already accepted takes the smaller cap,
-so an RE ahead ends in time for the REs behind it. The time base stops while
-an output is stalled, so a sink stall does not eat the search time of REs
-that wait behind it.
+goes to the REs that run short rather than to the first ones dispatched.
+When the finish-by time trims a grant below the average budget, the rest of
+that budget goes to P at dispatch, as far as the ceiling allows, and the RE
+never asks for a top-up. A completion, a dispatch and a top-up in one cycle
+are applied in that order. The completion and the dispatch share one clamp,
+because B does not change between them.
+
+Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 128``. Ingest
+broadcasts the cap of every budgeted allocation that starts, and every RE
+already accepted takes the smaller cap, so an RE ahead ends in time for the
+REs behind it. The time base stops while an output is stalled, so a sink
+stall does not eat the search time of REs that wait behind it.
 
 Errors on the input stream
 --------------------------
@@ -146,13 +184,22 @@ figure                           value
 ================================ ==============================================
 cycles per RE at line rate       384 MHz / 91.728 M = 4.186
 engine turns per RE              16 x 4.186 = 67.0
-turns needed at budget 64, L = 4 64 - 3 (first descent in rotation) + 1 (context change) = 62
-QR                               one group per 16 cycles, 4 cycles per RE at G = 4
+turns needed at budget 64, L = 4 64 - 3 (first descent) + 3 (set-up) + 1 (completion) = 65
+QR                               one group per 16 cycles in every order mode,
+                                 4 cycles per RE at G = 4
+QR latency from the pilot beat   64 cycles in natural and sorted order,
+                                 97 in minimum-residual order
 ingest                           one beat per cycle, 2 cycles per RE at G = 4, L = 4
 rotation, LLR unit               one RE per 2 cycles
 egress at L = 4, 256-QAM         2 beats per RE
 reorder depth                    512 slots; a cap-512 RE holds its context 2,048 cycles
 ================================ ==============================================
+
+QR takes a group with its first received vector, the pilot. Groups leave QR
+in order, two cycles apart at least, so a natural or sorted group that
+follows a minimum-residual group by 16 cycles leaves up to 83 cycles after
+its pilot. QR and the 15 stages of rotation stay within the 134 cycles that
+the admission limit of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. The finish-by time leaves 128 cycles for the path behind
@@ -164,20 +211,14 @@ Timing
 
 The engine's loop is the block's critical timing. Each context's next
 operands are picked a cycle ahead, because the rotation of contexts is fixed,
-so no context multiplexer sits in front of the stage-1 products. The
-enumeration selects its level's list in stage 1, looks up and adds the column
-heads in stage 2 and compares them in stage 3.
+so no context multiplexer sits in front of the stage-1 products. The worst
+engine path now lies in the set-up of a new level, from its center to the
+zigzag order of its lists, outside the selection.
 
 ============================= ========= ============================================= ==================================
 synthesis at the ASAP7 SS     slack     worst path                                    run
 corner, 2.604 ns
 ============================= ========= ============================================= ==================================
-one engine                    +75 ps    ``u_enum.word_q_s2`` to ``u_enum.dist_q_s3``  ``make synth-unit UNIT=hsd_engine``
+one engine                    +24 ps    ``u_level.center_s2`` to ``u_level.diff_i_s3`` ``make synth-unit UNIT=hsd_engine``
 whole block                   -2 ps     ``u_diag.delta_q3`` to ``corr_q4`` in QR      ``make synth``
 ============================= ========= ============================================= ==================================
-
-Not built yet
--------------
-
-* Tightened pruning, column and row skipping, and adaptive radius scaling.
-* Minimum-residual ordering (descriptors that select it are refused).

@@ -223,8 +223,8 @@ Software that has no reason to choose otherwise uses these settings, which
 ====== ===== ==================================================================
 field  value reason
 ====== ===== ==================================================================
-ORDER  2     minimum-residual order needs the fewest nodes for soft output at
-             low SNR (first reference document, Section V)
+ORDER  2     minimum-residual order, which fits the layer order to the
+             received signal (first reference document, Section V)
 RADIUS 4     one sphere per layer keeps at least one exact LLR per layer, and
              scheme 1 saves the most nodes, which a budgeted search needs
 F      3     steps of 1/8 keep the LLR quantization far below the noise
