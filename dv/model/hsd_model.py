@@ -343,7 +343,7 @@ def rotate(qr, y, nv, qm, frac, clip):
     bn = nv_m.bit_length()
     invn = (1 << (16 + bn)) // nv_m
     lsh = 2 * sh + nv_e + bn - frac
-    rclip = min(DMAX, (clip * nv_m * (1 << (nv_e + 2 * sh))) >> (16 + frac))
+    rclip = max(1, min(DMAX, (clip * nv_m * (1 << (nv_e + 2 * sh))) >> (16 + frac)))
     return RotResult(yh, syms, centers, peds[:size], invn, lsh, rclip, nv_m, nv_e)
 
 

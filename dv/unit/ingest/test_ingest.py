@@ -100,6 +100,13 @@ class Model:
         record = dict(tag=tag)
         if not erased:
             record.update(y=hsd_pack.unpack("ant_vec_t", item["data"]), nv=item["user"] >> 8)
+        if state["sub"] == 0 and state["grp_ok"]:
+            # QR takes the group with its first RE, whose vector is the pilot
+            pilot = record["y"] if not erased else hsd_pack.zero("ant_vec_t")
+            self.groups.append(dict(grp=self.grp, layers=desc["layers"], qm=desc["qm"],
+                                    order_mode=desc["order_mode"],
+                                    h=[hsd_pack.unpack("ant_vec_t", col) for col in state["h"]],
+                                    pilot=pilot))
         self.res.append(record)
         self.erased += int(erased)
         self.pending += 1
@@ -185,10 +192,6 @@ class Model:
             state["h"][kind] = item["data"]
             state["col"] += 1
             if state["col"] == desc["layers"]:
-                self.groups.append(dict(grp=self.grp, layers=desc["layers"],
-                                        order_mode=desc["order_mode"],
-                                        h=[hsd_pack.unpack("ant_vec_t", col) for col in state["h"]]))
-                state["h"] = [0, 0, 0, 0]
                 state["col"] = None
                 state["grp_ok"] = True
         else:
@@ -630,6 +633,9 @@ async def early_tlast_column(dut):
     assert tb.shorts == 2 and tb.drops == 0
     # Three groups of the first allocation and two of the second reached QR
     assert [group["grp"] for group in tb.groups] == [0, 1, 2, 3, 4]
+    assert tb.groups[3]["pilot"] == tb.res[24]["y"] and tb.groups[3]["qm"] == 2
+    # The second group's first RE is erased, so its pilot is zero
+    assert tb.groups[4]["pilot"] == hsd_pack.zero("ant_vec_t")
     assert tb.res[24]["tag"]["grp"] == 3 and tb.res[31]["tag"]["grp"] == 4
 
 

@@ -48,7 +48,7 @@ def random_done(rng, seq, erased=False):
     cfg.update(
         layers=layers,
         qm=qm,
-        radius_mode=rng.randint(0, 1),
+        radius_mode=rng.randint(0, 7),
         unlimited=int(rng.random() < 0.2),
         stat_en=rng.randint(0, 1),
         frac=rng.randint(0, 3),
@@ -92,7 +92,7 @@ def random_done(rng, seq, erased=False):
         lam=[random_lam(rng, d_ml, invn, lsh) for _ in range(MAX_BITS)],
         invn=invn,
         lsh=lsh,
-        rclip=rng.choice([rng.randint(0, 1 << 16), rng.randint(0, DMAX)]),
+        rclip=rng.choice([rng.randint(1, 1 << 16), rng.randint(1, DMAX)]),
     )
     return done
 
@@ -333,13 +333,13 @@ async def corner_values(dut):
     rng = bench.rng
     cases = []
     for lsh, invn, d_ml, deltas, radius, rclip in (
-        (20, 1 << 17, 1000, [0, 1, 2, 3, 4, 5, 1 << 20, DMAX], 0, 0),
-        (0, 1 << 17, 5, [0, 1, 7, DMAX], 0, 0),
+        (20, 1 << 17, 1000, [0, 1, 2, 3, 4, 5, 1 << 20, DMAX], 0, 1),
+        (0, 1 << 17, 5, [0, 1, 7, DMAX], 0, 1),
         (-3, 99999, 0, [0, 1, DMAX, 12], 1, 4),
         (57, (1 << 18) - 1, DMAX - 10, [0, 1, 10, DMAX], 1, DMAX),
-        (1, 1, 0, [1, 2, 3, 253, 254, 255, 256, 1 << 31], 0, 0),
+        (1, 1, 0, [1, 2, 3, 253, 254, 255, 256, 1 << 31], 0, 1),
         (12, 65537, 100, [4096 * k for k in range(8)], 1, 20000),
-        (30, 70000, 0, [DMAX, DMAX - 1, 1 << 31, 1 << 30], 1, 0),
+        (30, 70000, 0, [DMAX, DMAX - 1, 1 << 31, 1 << 30], 1, 1),
     ):
         done = random_done(rng, len(cases))
         cfg = done["tag"]["cfg"]
@@ -348,6 +348,41 @@ async def corner_values(dut):
         lam = [min(DMAX, d_ml + deltas[b % len(deltas)]) for b in range(MAX_BITS)]
         done.update(lsh=lsh, invn=invn, d_ml=d_ml, lam=lam, rclip=rclip)
         cases.append(done)
+    for index, done in enumerate(cases):
+        bench.add(index % NUM_ENGINES, done)
+    await bench.drain()
+    assert bench.records == len(cases)
+
+
+@cocotb.test()
+async def radius_codes(dut):
+    """Code 0 leaves the counter distances unclipped, and every other code clips them to D + RCLIP."""
+    bench = await start(dut, 41)
+    rng = bench.rng
+    d_ml, rclip, clip = 5000, 40, 127
+    deltas = [0, 1, 39, 40, 41, 100, 126, 127, 128, 1000, None]  # None is a bit never reached
+    # With INVN = 2^17 and LSH = 17 the scaled magnitude equals the distance difference
+    invn, lsh = 1 << 17, 17
+    cases = []
+    for code in range(8):
+        for _ in range(2):
+            done = random_done(rng, len(cases))
+            cfg = done["tag"]["cfg"]
+            cfg.update(layers=4, qm=8, radius_mode=code, clip=clip)
+            done["order"] = [0, 1, 2, 3]
+            picks = [rng.choice(deltas) for _ in range(MAX_BITS)]
+            lam = [DMAX if delta is None else d_ml + delta for delta in picks]
+            done.update(lsh=lsh, invn=invn, d_ml=d_ml, lam=lam, rclip=rclip)
+            want = []
+            for b, delta in enumerate(picks):
+                if delta is None:
+                    mag = clip
+                else:
+                    mag = min(clip, delta if code == 0 else min(delta, rclip))
+                want.append(-mag if (done["ml_bits"] >> b) & 1 else mag)
+            assert expected_record(done)["llr"] == want, f"radius code {code}"
+            assert any(delta is not None and delta > rclip for delta in picks)
+            cases.append(done)
     for index, done in enumerate(cases):
         bench.add(index % NUM_ENGINES, done)
     await bench.drain()

@@ -416,3 +416,37 @@ async def reset_in_traffic(dut):
     cocotb.start_soon(after.drive_groups(groups))
     cocotb.start_soon(after.drive_res(res))
     await after.wait_done(len(res), 40 * len(res))
+
+
+@cocotb.test()
+async def rclip_floor(dut):
+    """A clip level finer than one metric unit gives RCLIP = 1."""
+    rng = random.Random(cocotb.RANDOM_SEED + 4)
+    nrng = np.random.default_rng(rng.randrange(1 << 32))
+    layers, qm, clip, frac = 1, 2, 127, 1
+    nv_m, nv_e = 1, 0
+    nv = nv_e << 12 | nv_m
+    H = [[(30000, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
+    group = Group(grp=0, layers=layers, qm=qm)
+    group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
+    group.value = group_value(rng, group.grp, group.qr, False)
+    assert group.qr.sh == 1
+    unfloored = (clip * nv_m * (1 << (nv_e + 2 * group.qr.sh))) >> (16 + frac)
+    assert unfloored == 0
+
+    res = []
+    count = 6
+    for index in range(count):
+        y = received(nrng, H, random_symbols(nrng, layers, qm), 1.0)
+        value = re_value(rng, index, group.grp, layers, qm, index == 0, index == count - 1, False, y, nv)
+        value["tag"]["cfg"].update(clip=clip, frac=frac, radius_mode=1)
+        re = Re(value, expected_out(group, value))
+        assert re.expected["rclip"] == 1
+        res.append(re)
+
+    harness = Harness(dut, rng)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups([group]))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
