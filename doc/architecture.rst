@@ -195,10 +195,12 @@ egress at L = 4, 256-QAM         2 beats per RE
 reorder depth                    512 slots; a cap-512 RE holds its context 2,048 cycles
 ================================ ==============================================
 
-QR takes a group with its first received vector, the pilot. Groups leave QR
-in order, two cycles apart at least, so a natural or sorted group that
-follows a minimum-residual group by 16 cycles leaves up to 83 cycles after
-its pilot. QR and the 15 stages of rotation stay within the 134 cycles that
+QR takes a group with its first received vector, the pilot, in the cycle
+after the pilot beat. Groups leave QR in order and at least two cycles
+apart, so each group leaves at the later of its pilot beat plus its mode's
+latency from the table and two cycles after the group ahead of it. A natural
+or sorted group that follows a minimum-residual group by 16 cycles therefore
+leaves 83 cycles after its pilot, and no group leaves later than 97. QR and the 15 stages of rotation stay within the 134 cycles that
 the admission limit of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
