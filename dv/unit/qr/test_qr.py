@@ -15,7 +15,11 @@ MAX_LAYERS = hp.param("MAX_LAYERS")
 NUM_ANT = hp.param("NUM_ANT")
 GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
 SPACING = 16
-LATENCY_TARGET = 64
+PILOT_TO_ACCEPT = 1  # ingest offers the group in the cycle after its pilot beat
+LATENCY_FIXED_ORDER = 64  # from the pilot beat, natural and sorted order
+LATENCY_MIN_RESIDUAL = 97
+LATENCY_CEILING = 97  # any group, any mode, from the pilot beat
+LEAVE_SPACING = 2  # least cycles between groups leaving QR
 IN_MIN = -(1 << 15)
 IN_MAX = (1 << 15) - 1
 QMS = (2, 4, 6, 8)
@@ -237,12 +241,12 @@ class Bench:
         self.rstore_seen = []
         self.rotate_seen = []
         self.accept_cycles = []
-        self.latencies = []
+        self.rstore_cycles = []
+        self.rotate_cycles = []
         self.in_gap = 0.0
         self.rstore_ready_p = 1.0
         self.rotate_ready_p = 1.0
         self.drop = False
-        self.latency_by_mode = {mode: [] for mode in MODES}
 
     async def start(self):
         dut = self.dut
@@ -292,16 +296,12 @@ class Bench:
             dut.rstore_qr_ready.value = int(self.rng.random() < self.rstore_ready_p)
             dut.rotate_qr_ready.value = int(self.rng.random() < self.rotate_ready_p)
             await ReadOnly()
-            rs_valid = int(dut.qr_rstore_valid.value)
-            ro_valid = int(dut.qr_rotate_valid.value)
-            completed = min(len(self.rstore_seen), len(self.rotate_seen))
-            if (rs_valid or ro_valid) and len(self.latencies) == completed and completed < len(self.sent):
-                self.latencies.append(self.cycle - self.sent[completed].accepted)
-                self.latency_by_mode[self.sent[completed].mode].append(self.latencies[-1])
-            if rs_valid and int(dut.rstore_qr_ready.value):
+            if int(dut.qr_rstore_valid.value) and int(dut.rstore_qr_ready.value):
                 self.rstore_seen.append(hp.unpack("rentry_t", dut.qr_rstore_entry.value))
-            if ro_valid and int(dut.rotate_qr_ready.value):
+                self.rstore_cycles.append(self.cycle)
+            if int(dut.qr_rotate_valid.value) and int(dut.rotate_qr_ready.value):
                 self.rotate_seen.append(hp.unpack("qr_out_t", dut.qr_rotate_group.value))
+                self.rotate_cycles.append(self.cycle)
 
     async def run(self, cases, limit=None):
         for case in cases:
@@ -326,7 +326,46 @@ class Bench:
                 if bad <= 5:
                     self.dut._log.error(describe_mismatch(case, out))
         assert bad == 0, f"{bad} of {len(sent)} groups differ from the model"
-        return self.stats(sent)
+        counts = self.stats(sent)
+        if self.rstore_ready_p == 1.0 and self.rotate_ready_p == 1.0:
+            self.check_timing()
+        return counts
+
+    def check_timing(self):
+        """Each output leaves by its pilot plus its mode's latency, or two cycles after the group ahead as seen."""
+        sent = list(self.sent)
+        assert len(self.rstore_cycles) == len(self.rotate_cycles) == len(sent)
+        late = []
+        from_pilot = {mode: [] for mode in MODES}
+        held = 0
+        early = 0
+        gaps = []
+        for output, cycles in (("R store", self.rstore_cycles), ("rotation", self.rotate_cycles)):
+            for number, (case, leave) in enumerate(zip(sent, cycles)):
+                pilot = case.accepted - PILOT_TO_ACCEPT
+                latency = LATENCY_MIN_RESIDUAL if case.mode == model.ORDER_MIN_RESIDUAL else LATENCY_FIXED_ORDER
+                due = pilot + latency
+                if number:
+                    gaps.append(leave - cycles[number - 1])
+                    if cycles[number - 1] + LEAVE_SPACING > due:
+                        due = cycles[number - 1] + LEAVE_SPACING
+                        held += 1
+                early += leave < due
+                from_pilot[case.mode].append(leave - pilot)
+                after = f"after mode {sent[number - 1].mode}" if number else "first"
+                if leave > due:
+                    late.append(f"group {number} mode {case.mode} {after}, {output}: left {leave - pilot} cycles "
+                                f"from its pilot, rule allows {due - pilot}")
+                if leave - pilot > LATENCY_CEILING:
+                    late.append(f"group {number} mode {case.mode} {after}, {output}: left {leave - pilot} cycles "
+                                f"from its pilot, past the {LATENCY_CEILING}-cycle ceiling")
+        for mode, values in from_pilot.items():
+            if values:
+                self.dut._log.info(f"mode {mode}: {min(values)} to {max(values)} cycles from the pilot "
+                                   f"over {len(values) // 2} groups")
+        self.dut._log.info(f"outputs held by the group ahead {held}, ahead of the rule {early}, "
+                           f"leave gaps {sorted(set(gaps))}")
+        assert not late, f"{len(late)} late: " + " | ".join(late)
 
     def stats(self, sent):
         """Counts of the corner cases that the groups reach."""
@@ -397,14 +436,9 @@ async def run_rate(dut, name, modes):
              for i in range(40)]
     await bench.run(cases)
     gaps = [b - a for a, b in zip(bench.accept_cycles, bench.accept_cycles[1:])]
-    for mode, values in bench.latency_by_mode.items():
-        if values:
-            dut._log.info(f"mode {mode}: latency {min(values)} to {max(values)} cycles over {len(values)} groups")
     dut._log.info(f"accept gaps {sorted(set(gaps))} cycles")
     bench.check()
     assert max(gaps) <= SPACING, f"accept gaps {sorted(set(gaps))}"
-    latency = max(bench.latencies)
-    assert latency <= LATENCY_TARGET, f"latency {latency} cycles exceeds {LATENCY_TARGET}"
 
 
 @cocotb.test()
@@ -470,7 +504,8 @@ async def test_reset_mid_traffic(dut):
     bench.sent.clear()
     bench.rstore_seen.clear()
     bench.rotate_seen.clear()
-    bench.latencies.clear()
+    bench.rstore_cycles.clear()
+    bench.rotate_cycles.clear()
     dut.rst_n.value = 1
     cases = [make_case(bench.rng, i, "random", MAX_LAYERS, i % 2) for i in range(4)]
     await bench.run(cases)
