@@ -129,22 +129,48 @@ The last run measured 98.8% of lines and 98.1% of branches.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf``
-from a fixed seed across the units, half in control logic. Each is applied
-to a copy of the tree and run against the test named in its row. These are
-deliberate test bugs and never touch the product. A survivor gets a new
-test, or is proved equivalent with eqy (``equivalent.txt``), or is waived
+``dv/mutants/mutants.tsv`` holds 31 one-line faults, drawn with ``shuf``
+from a fixed seed across the units, 16 in control logic and 15 in data. Each
+is applied to a copy of the tree and run against the test named in its row.
+These are deliberate test bugs and never touch the product. A survivor gets a
+new test, or is proved equivalent with eqy (``equivalent.txt``), or is waived
 with its reason (``waived.txt``, at most two).
 
-* M10 survived the first run and is now caught by the small-RE stall tests
-  of ``test_flow.py``.
-* M25 is proved equivalent: the extra loop pass writes past the end of an
-  array, which is ignored.
-* M31 is waived. The remainder of the reciprocal estimate is never zero,
-  because no diagonal divides the numerator exactly except a power of two,
-  whose estimate is one low and corrected up, so the changed compare never
-  acts. eqy did not decide the unit.
-* M20 left the table because it does not elaborate.
+A row leaves the table only when it does not build or its line is gone.
+
+* M20 left because it does not elaborate. The loop bound it widens indexes
+  past the end of an array.
+* M01 left because its line is gone from the engine. M31 and M32 were drawn
+  in the places of M01 and M20.
+* The rework of the engine and the QR removed or rewrote the lines of M03,
+  M08, M16, M23, M25, M26 and M28, so these rows left. M25 was the one row
+  proved equivalent, and it is no longer in ``equivalent.txt``.
+* M33 to M40 were drawn after the rework with the same seed.
+
+Every row builds. The last run of ``make mutants`` killed 30 rows and left
+M31, which is waived, and it took 88 s of wall time on eight cores. The rows
+that have survived a run are these.
+
+===== ========== ===============================================================
+row   unit       outcome
+===== ========== ===============================================================
+M10   egress     killed by the small-RE stall tests of ``test_flow.py``
+M11   engine     killed by ``reset_in_mid_search`` in ``test_engine.py``
+M31   qr         waived
+===== ========== ===============================================================
+
+M11 inverts the reset branch of the engine's stage-2 flops, so no context
+advances after reset. The engine testbench waits for a free context without
+a bound, so the mutant hung until the 900 s wall-clock limit, which is no
+kill. ``reset_in_mid_search`` runs first in the module. It resets the engine
+with four REs in mid-search and offers a new load in the first cycle after
+reset. The four new REs must then match the model within 2,000 cycles, and
+none of the dropped REs may complete.
+
+M31 is waived. The remainder of the reciprocal estimate is never zero,
+because no diagonal divides the numerator exactly except a power of two,
+whose estimate is one low and corrected up, so the changed compare never
+acts. eqy did not decide the unit.
 
 Random start state
 ------------------

@@ -14,6 +14,7 @@ from hsd_channel import random_channel
 from hsd_pack import unpack
 
 PERIOD_NS = 2.604
+READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in cycles
 FLAGS = ("done", "exh", "capl", "cut", "nlim")
 
 
@@ -74,11 +75,13 @@ class Bench:
             for _ in range(gap):
                 await FallingEdge(dut.clk)
                 dut.dispatch_engine_load_valid.value = 0
-            while True:
+            for _ in range(READY_WAIT_LIMIT):
                 await FallingEdge(dut.clk)
                 if int(dut.engine_dispatch_ready.value):
                     break
                 dut.dispatch_engine_load_valid.value = 0
+            else:
+                raise AssertionError(f"no free context within {READY_WAIT_LIMIT} cycles")
             if case.finish_by == 0:
                 case.arrival = self.now
                 case.finish_by = (self.now + (1 << 22)) & TIME_MASK
@@ -212,6 +215,62 @@ async def run_directed(dut, entries, **options):
 
 
 # TESTS
+
+async def load_one(bench, case, cycles=64):
+    """Offers one load from the current falling edge and holds it until the engine takes it."""
+    dut = bench.dut
+    if case.finish_by == 0:
+        case.arrival = bench.now
+        case.finish_by = (bench.now + (1 << 22)) & TIME_MASK
+    dut.dispatch_engine_load.value = load_bits(case)
+    dut.dispatch_engine_load_valid.value = 1
+    for _ in range(cycles):
+        if int(dut.engine_dispatch_ready.value):
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"seq {case.seq} not taken within {cycles} cycles")
+    bench.sent[case.seq] = case
+    bench.load_time[case.seq] = bench.now
+    await FallingEdge(dut.clk)
+    dut.dispatch_engine_load_valid.value = 0
+
+
+@cocotb.test()
+async def reset_in_mid_search(dut):
+    """Reset drops the REs in flight, and REs loaded from the first cycle after it are searched."""
+    bench = Bench(dut, 21)
+    await bench.start()
+    rng = np.random.default_rng(21)
+    dropped = [make_case(rng, seq, 4, 8, seq % 8, 0.0, grant=512, cap=512, name="dropped")
+               for seq in range(4)]
+    shapes = [(4, 8, 48), (2, 6, 24), (3, 4, 32), (1, 2, 8)]
+    after = [make_case(rng, 4 + n, layers, qm, (2 * n + 1) % 8, 10.0, grant=grant, cap=grant,
+                       name="after reset")
+             for n, (layers, qm, grant) in enumerate(shapes)]
+
+    await FallingEdge(dut.clk)
+    for case in dropped:
+        await load_one(bench, case)
+    await ClockCycles(dut.clk, 60)
+    await FallingEdge(dut.clk)
+    assert not bench.done, "an RE of 512 nodes finished within 60 cycles"
+
+    # Reset in mid-search
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    bench.sent = {}
+    bench.done = []
+    dut.rst_n.value = 1
+
+    # The first load is offered in the first cycle after reset
+    for case in after:
+        await load_one(bench, case)
+    await bench.wait_all(len(after), limit=2000)
+    await ClockCycles(dut.clk, 100)
+    score(bench)
+
 
 @cocotb.test()
 async def first_leaf_only(dut):
