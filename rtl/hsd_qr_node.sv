@@ -30,18 +30,21 @@ module hsd_qr_node
     output logic      [RECIP_W-1:0] row_recip,  // exact M
     output logic      [SHIFT_W-1:0] row_shift,  // 18 minus the bit length of the diagonal
     output thr_t                    row_thr,    // slice thresholds of the diagonal
-    // Schur complement left, after the update step
+    // Schur complement left, after the update step, and v a step later
     output acc_t      [ SLOT_N-1:0] s_out,
     output acc_cplx_t [ PAIR_N-1:0] a_out,
     output vu_cplx_t  [ SLOT_N-1:0] v_out
 );
 
-  localparam int unsigned LAST = MR_UPDATE_STEP;
+  localparam int unsigned LAST = MR_V_STEP;
   localparam int unsigned EST_STEP = MR_SCALE_STEP + 1;  // reciprocal estimate ready
   localparam int unsigned ROOT_STEP = 8;  // root ready
   localparam int unsigned ROUND_STEP = MR_ROW_STEP - 1;
   localparam int unsigned UPROD_W = R_W + U_W;
   localparam int unsigned UHIGH_W = USCALED_W - LOW_W + RECIP_W + 1;
+  localparam int unsigned VLOW_W = VU_W / 2;  // v bits settled in the update step
+  localparam int unsigned VHIGH_W = VU_W - VLOW_W;
+  localparam int unsigned VPHIGH_W = UPROD_W - VLOW_W;
 
   function automatic int unsigned pair_of(int unsigned i, int unsigned j);
     return i * (2 * SLOTS - i - 1) / 2 + j - i - 1;
@@ -190,6 +193,10 @@ module hsd_qr_node
     logic [2*LOW_W-1:0] r_low_q[SLOTS][2];
     logic signed [PROD_W-1:0] sq_q[SLOTS][2];
     logic signed [UPROD_W-1:0] vprod_q[SLOTS][4];
+    logic signed [VLOW_W+1:0] vlow_q[SLOTS][2];  // low bits of v and their carry
+    logic signed [VHIGH_W-1:0] vin_high_q[SLOTS][2];
+    logic signed [VPHIGH_W-1:0] vprod_high_q[SLOTS][4];
+    logic [VHIGH_W-1:0] vhigh[SLOTS][2];
 
     always_ff @(posedge clk) begin
       if (en[MR_SCALE_STEP]) begin
@@ -236,7 +243,18 @@ module hsd_qr_node
     end
 
     // The row's entries and u are taken off the columns left, as for the
-    // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u.
+    // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u. The v update is split at
+    // its middle bit over the update step and the next, because one carry
+    // chain of 52 bits through three terms leaves too little of the period.
+    always_comb begin
+      for (int unsigned c = 0; c < SLOTS; c++) begin
+        vhigh[c][0] = vin_high_q[c][0] - VHIGH_W'(vprod_high_q[c][0])
+            - VHIGH_W'(vprod_high_q[c][1]) + VHIGH_W'($signed(vlow_q[c][0][VLOW_W+1:VLOW_W]));
+        vhigh[c][1] = vin_high_q[c][1] - VHIGH_W'(vprod_high_q[c][2])
+            + VHIGH_W'(vprod_high_q[c][3]) + VHIGH_W'($signed(vlow_q[c][1][VLOW_W+1:VLOW_W]));
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (en[MR_ROW_STEP]) begin
         for (int unsigned c = 0; c < SLOTS; c++) begin
@@ -251,8 +269,23 @@ module hsd_qr_node
       if (en[MR_UPDATE_STEP]) begin
         for (int unsigned c = 0; c < SLOTS; c++) begin
           s_out[c] <= s_in[c] - ACC_W'(sq_q[c][0]) - ACC_W'(sq_q[c][1]);
-          v_out[c].re <= v_in[c].re - VU_W'(vprod_q[c][0]) - VU_W'(vprod_q[c][1]);
-          v_out[c].im <= v_in[c].im - VU_W'(vprod_q[c][2]) + VU_W'(vprod_q[c][3]);
+          vlow_q[c][0] <= (VLOW_W + 2)'({2'b00, v_in[c].re[VLOW_W-1:0]})
+              - (VLOW_W + 2)'({2'b00, vprod_q[c][0][VLOW_W-1:0]})
+              - (VLOW_W + 2)'({2'b00, vprod_q[c][1][VLOW_W-1:0]});
+          vlow_q[c][1] <= (VLOW_W + 2)'({2'b00, v_in[c].im[VLOW_W-1:0]})
+              - (VLOW_W + 2)'({2'b00, vprod_q[c][2][VLOW_W-1:0]})
+              + (VLOW_W + 2)'({2'b00, vprod_q[c][3][VLOW_W-1:0]});
+          vin_high_q[c][0] <= v_in[c].re[VU_W-1:VLOW_W];
+          vin_high_q[c][1] <= v_in[c].im[VU_W-1:VLOW_W];
+          for (int unsigned k = 0; k < 4; k++) begin
+            vprod_high_q[c][k] <= vprod_q[c][k][UPROD_W-1:VLOW_W];
+          end
+        end
+      end
+      if (en[MR_V_STEP]) begin
+        for (int unsigned c = 0; c < SLOTS; c++) begin
+          v_out[c].re <= {vhigh[c][0], vlow_q[c][0][VLOW_W-1:0]};
+          v_out[c].im <= {vhigh[c][1], vlow_q[c][1][VLOW_W-1:0]};
         end
       end
     end

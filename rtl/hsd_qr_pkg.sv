@@ -35,6 +35,7 @@ package hsd_qr_pkg;
   localparam int unsigned MR_SCALE_STEP = 9;  // operands of the scaled products
   localparam int unsigned MR_ROW_STEP = 13;  // row ready
   localparam int unsigned MR_UPDATE_STEP = 14;  // Schur complement update
+  localparam int unsigned MR_V_STEP = MR_UPDATE_STEP + 1;  // forward substitution update
   localparam int unsigned MR_BABAI_STEP = MR_START + 3 * MR_LEVEL_STEPS + MR_ROW_STEP;
   localparam int unsigned MR_BABAI_STAGES = 12;  // first slice to the best order
   localparam int unsigned MR_CHAIN_STEP = MR_BABAI_STEP + MR_NODES - 1 + MR_BABAI_STAGES;

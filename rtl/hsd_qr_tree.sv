@@ -144,6 +144,7 @@ module hsd_qr_tree
   logic [ROOTS-1:0] root_win9;
   logic [ROOTS-1:0] root_win14;
   logic [ROOTS-1:0] root_win15;
+  logic [ROOTS-1:0] root_win16;
 
   always_comb begin
     for (int unsigned i = 0; i < ROOTS; i++) begin
@@ -151,6 +152,7 @@ module hsd_qr_tree
       root_win9[i]  = step_q[MR_START+MR_ROOT_SPACING*i+MR_SCALE_STEP];
       root_win14[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_UPDATE_STEP];
       root_win15[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_UPDATE_STEP+1];
+      root_win16[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_V_STEP+1];
     end
   end
 
@@ -213,15 +215,21 @@ module hsd_qr_tree
   vu_cplx_t [3:0] root_v_q[2][ROOTS];
   logic root_done_par;
   logic [1:0] root_done_p;
+  logic root_v_par;
+  logic [1:0] root_v_p;
 
   assign root_done_p   = root_at(root_win15);
   assign root_done_par = step_slot_q[MR_START+MR_ROOT_SPACING*root_done_p+MR_UPDATE_STEP+1][0];
+  assign root_v_p      = root_at(root_win16);
+  assign root_v_par    = step_slot_q[MR_START+MR_ROOT_SPACING*root_v_p+MR_V_STEP+1][0];
 
   always_ff @(posedge clk) begin
     if (adv && (|root_win15)) begin
       root_s_q[root_done_par][root_done_p] <= root_out.s;
       root_a_q[root_done_par][root_done_p] <= root_out.a;
-      root_v_q[root_done_par][root_done_p] <= root_out.v;
+    end
+    if (adv && (|root_win16)) begin
+      root_v_q[root_v_par][root_v_p] <= root_out.v;
     end
   end
 
@@ -316,8 +324,9 @@ module hsd_qr_tree
   );
 
   // Level-1 Schur complements wait in delay lines for the two siblings below.
+  // v leaves a node a step after s, so its line is a step shorter.
   acc_t [1:0] l1_s_q[MR_UPDATE_STEP];
-  vu_cplx_t [1:0] l1_v_q[MR_UPDATE_STEP];
+  vu_cplx_t [1:0] l1_v_q[MR_UPDATE_STEP-1];
   acc_cplx_t l1_a_q[MR_SCALE_STEP];
 
   always_ff @(posedge clk) begin
@@ -327,6 +336,8 @@ module hsd_qr_tree
       l1_a_q[0] <= l1_out_a[0];
       for (int unsigned i = 1; i < MR_UPDATE_STEP; i++) begin
         l1_s_q[i] <= l1_s_q[i-1];
+      end
+      for (int unsigned i = 1; i < MR_UPDATE_STEP - 1; i++) begin
         l1_v_q[i] <= l1_v_q[i-1];
       end
       for (int unsigned i = 1; i < MR_SCALE_STEP; i++) begin
@@ -354,7 +365,7 @@ module hsd_qr_tree
     logic l2_valid;
     acc_t [0:0] l2_out_s;
     vu_cplx_t [0:0] l2_out_v;
-    vu_cplx_t l2_v_q[MR_SCALE_STEP];
+    vu_cplx_t l2_v_q[MR_SCALE_STEP-1];
     logic l3_valid;
 
     assign l2_valid = l2_on && meta_mr[l2_slot] && order_ok(
@@ -370,10 +381,10 @@ module hsd_qr_tree
         .in_valid (l2_valid),
         .d        (l1_out_s[j]),
         .n_op     (conj_if(l1_a_q[MR_SCALE_STEP-1], 1'(j))),
-        .v_op     (l1_v_q[MR_SCALE_STEP-1][j]),
+        .v_op     (l1_v_q[MR_SCALE_STEP-2][j]),
         .s_in     (l1_s_q[MR_UPDATE_STEP-1][1-j]),
         .a_in     ('0),
-        .v_in     (l1_v_q[MR_UPDATE_STEP-1][1-j]),
+        .v_in     (l1_v_q[MR_UPDATE_STEP-2][1-j]),
         .row_r    (l2_row_r[j]),
         .row_u    (l2_row[j].u),
         .row_rdiag(l2_row[j].rdiag),
@@ -397,7 +408,7 @@ module hsd_qr_tree
         .in_valid (l3_valid),
         .d        (l2_out_s[0]),
         .n_op     ('0),
-        .v_op     (l2_v_q[MR_SCALE_STEP-1]),
+        .v_op     (l2_v_q[MR_SCALE_STEP-2]),
         .s_in     ('0),
         .a_in     ('0),
         .v_in     ('0),
@@ -416,7 +427,7 @@ module hsd_qr_tree
     always_ff @(posedge clk) begin
       if (adv) begin
         l2_v_q[0] <= l2_out_v[0];
-        for (int unsigned i = 1; i < MR_SCALE_STEP; i++) begin
+        for (int unsigned i = 1; i < MR_SCALE_STEP - 1; i++) begin
           l2_v_q[i] <= l2_v_q[i-1];
         end
       end
