@@ -129,8 +129,8 @@ The last run measured 98.8% of lines and 98.1% of branches.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 31 one-line faults, drawn with ``shuf``
-from a fixed seed across the units, 16 in control logic and 15 in data. Each
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf``
+from a fixed seed across the units, 16 in control logic and 14 in data. Each
 is applied to a copy of the tree and run against the test named in its row.
 These are deliberate test bugs and never touch the product. A survivor gets a
 new test, or is proved equivalent with eqy (``equivalent.txt``), or is waived
@@ -146,8 +146,10 @@ A row leaves the table only when it does not build or its line is gone.
   M08, M16, M23, M25, M26 and M28, so these rows left. M25 was the one row
   proved equivalent, and it is no longer in ``equivalent.txt``.
 * M33 to M40 were drawn after the rework with the same seed.
+* A later timing change to QR's order tree rewrote the line of M36, so it
+  left too.
 
-Every row builds. The last run of ``make mutants`` killed 30 rows and left
+Every row builds. The run before M36 left killed 30 of 31 rows and left
 M31, which is waived, and it took 88 s of wall time on eight cores. The rows
 that have survived a run are these.
 
@@ -160,9 +162,9 @@ M31   qr         waived
 ===== ========== ===============================================================
 
 M11 inverts the reset branch of the engine's stage-2 flops, so no context
-advances after reset. The engine testbench waits for a free context without
-a bound, so the mutant hung until the 900 s wall-clock limit, which is no
-kill. ``reset_in_mid_search`` runs first in the module. It resets the engine
+advances after reset. The engine testbench then waited for a free context
+without a bound, so the mutant hung until the 900 s wall-clock limit, which
+is no kill. The wait is now bounded by the longest RE a context can hold. ``reset_in_mid_search`` runs first in the module. It resets the engine
 with four REs in mid-search and offers a new load in the first cycle after
 reset. The four new REs must then match the model within 2,000 cycles, and
 none of the dropped REs may complete.
