@@ -117,6 +117,16 @@ async def check_exactness(dut, nprb):
     assert not missed, f"exactness targets missed for {missed} ({note})"
 
 
+def ml_found_at(res, layers):
+    # Node count at the leaf that set the final ML point
+    nodes, best, found = layers - 1, None, layers
+    for turn in res.trace:
+        nodes += 1
+        if turn.rule == "leaf" and (best is None or turn.ped < best):
+            best, found = turn.ped, nodes
+    return found
+
+
 async def check_budgeted_ber(dut, nprb):
     """Raw BER at 4 layers, 64-QAM, 20 dB and budget 64 at most 1.15 times that of the same REs searched without
     a limit, which the model gives."""
@@ -129,12 +139,25 @@ async def check_budgeted_ber(dut, nprb):
     env.finish()
     unlimited = replace(desc, unlimited=True)
     budget_errors = unlimited_errors = 0
+    unlimited_nodes, ml_nodes, differ = [], [], 0
     for index, re_rec in enumerate(alloc.res):
         llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
         budget_errors += sum(a != b for a, b in zip(hard_bits(llr), re_rec.bits))
         det = detect(unlimited, alloc.used[index], alloc.pilot(index))
         unlimited_errors += sum(a != b for a, b in zip(hard_bits(det.llr), re_rec.bits))
+        differ += hard_bits(llr) != hard_bits(det.llr)
+        unlimited_nodes.append(det.res.nodes)
+        ml_nodes.append(ml_found_at(det.res, desc.layers))
     bits = desc.num_re * desc.re_bytes
+
+    # Node statistics of the unlimited search behind the comparison
+    within = sum(n <= desc.avg for n in ml_nodes) / len(ml_nodes)
+    dut._log.info(f"unlimited search nodes per RE: mean {np.mean(unlimited_nodes):.0f}, median "
+                  f"{np.median(unlimited_nodes):.0f}, 90th percentile {np.percentile(unlimited_nodes, 90):.0f}")
+    dut._log.info(f"unlimited search reaches its final ML point within {desc.avg} nodes on {within:.3f} of "
+                  f"the REs; 90th / 99th percentile {np.percentile(ml_nodes, 90):.0f} / "
+                  f"{np.percentile(ml_nodes, 99):.0f} nodes")
+    dut._log.info(f"budgeted hard decisions differ from unlimited on {differ} of {desc.num_re} REs")
     ber_budget, ber_unlimited = budget_errors / bits, unlimited_errors / bits
     met = budget_errors <= BER_MARGIN * unlimited_errors
     report(dut, f"budgeted BER over {desc.num_re} REs", f"{ber_budget:.3e}",
