@@ -213,14 +213,19 @@ Timing
 
 The engine's loop is the block's critical timing. Each context's next
 operands are picked a cycle ahead, because the rotation of contexts is fixed,
-so no context multiplexer sits in front of the stage-1 products. The worst
-engine path now lies in the set-up of a new level, from its center to the
-zigzag order of its lists, outside the selection.
+so no context multiplexer sits in front of the stage-1 products. The leaf
+processor keeps each context's ML point, counter distances and radius state
+in the entry of the stage that holds the context, and the entries move on
+with the contexts, so the bound unit and the completion record read them
+without a context select. The cost is that this state, about 1,300 bits a
+context, switches every cycle. The worst engine path now lies in the set-up
+of a new level, from its center to the zigzag order of its lists, outside
+the selection.
 
 ============================= ========= ============================================= ==================================
 synthesis at the ASAP7 SS     slack     worst path                                    run
 corner, 2.604 ns
 ============================= ========= ============================================= ==================================
-one engine                    +24 ps    ``u_level.center_s2`` to ``u_level.diff_i_s3`` ``make synth-unit UNIT=hsd_engine``
+one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3`` ``make synth-unit UNIT=hsd_engine``
 whole block                   -2 ps     ``u_diag.delta_q3`` to ``corr_q4`` in QR      ``make synth``
 ============================= ========= ============================================= ==================================

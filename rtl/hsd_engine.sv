@@ -115,18 +115,29 @@ module hsd_engine
   end
 
   // LEAF STATE
-  level_dist_t [NUM_CTX-1:0] leaf_lam;
-  level_bits_t [NUM_CTX-1:0] leaf_ml_bits;
-  dist_t [NUM_CTX-1:0] leaf_ml_dist, leaf_clip;
-  dist_t [NUM_CTX-1:0][MAX_SPHERES-1:0] leaf_sphere;
+  logic [NUM_CTX-1:0] load_stage;
+  level_dist_t leaf_lam1, leaf_lam2;
+  level_bits_t leaf_ml_bits1, leaf_ml_bits2;
+  dist_t leaf_ml_dist1, leaf_clip1, leaf_clip2;
+  dist_t [MAX_SPHERES-1:0] leaf_sphere1, leaf_sphere2;
+
+  assign load_stage = {
+    load_take && load_ctx == ctx4,
+    load_take && load_ctx == ctx3,
+    load_take && load_ctx == ctx2,
+    load_take && load_ctx == ctx1
+  };
 
   // STAGE 1
-  // Each stage reads only the record fields it needs.
+  // Each stage reads only the record fields it needs. The position and the
+  // configuration are picked in the cycle ahead.
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_re_t re1;
-  re_cfg_t cfg1;
+  ctx_re_t  re1;
+  re_cfg_t  cfg1;
   ctx_pos_t pos1;
   /* verilator lint_on UNUSEDSIGNAL */
+  level_bits_t path_bits1, bit_valid1;
+  logic [MAX_LAYERS-1:0] below1, above1;
   logic run1, setup1, finish1, cut1, turn1, flush1, late1, job1, select1;
   time_t late_by1;
   logic [LEVEL_W-1:0] target1;
@@ -138,8 +149,6 @@ module hsd_engine
   logic [DIAG_W-1:0] diag1;
 
   assign re1 = re_q[ctx1];
-  assign cfg1 = re1.tag.cfg;
-  assign pos1 = pos_q[ctx1];
   assign run1 = mode_q[ctx1] == CTX_RUN;
   assign setup1 = mode_q[ctx1] == CTX_SETUP;
   assign finish1 = mode_q[ctx1] == CTX_FINISH;
@@ -226,11 +235,17 @@ module hsd_engine
   // Stage 1 to 2
   logic turn2, setup2, cut2, job2;
   logic [LEVEL_W-1:0] target2;
+
+  // Stage-2 fields of a turn, taken from the context state in stage 1
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_re_t re2;
-  re_cfg_t cfg2;
-  ctx_pos_t pos2;
+  ctx_pos_t pos_turn1;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LEVEL_W-1:0] level2;
+  logic none2;
+  logic [2:0] mode2;
+  logic [3:0] qm2;
+  dist_t above2, parent2, pend_ped2;
+  logic [LEVEL_BITS-1:0] pend_bits2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,9 +267,20 @@ module hsd_engine
     end
   end
 
-  assign re2  = re_q[ctx2];
-  assign cfg2 = re2.tag.cfg;
-  assign pos2 = pos_q[ctx2];
+  assign pos_turn1 = pos_q[ctx1];
+
+  always_ff @(posedge clk) begin
+    if (turn1) begin
+      level2 <= pos_turn1.level;
+      none2 <= pos_turn1.none;
+      mode2 <= re1.tag.cfg.radius_mode;
+      qm2 <= re1.tag.cfg.qm;
+      above2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, pos_turn1.level);
+      parent2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, '0);
+      pend_ped2 <= pos_turn1.pend_ped;
+      pend_bits2 <= symbol_bits(re1.tag.cfg.qm, pos_turn1.pend_i, pos_turn1.pend_q);
+    end
+  end
 
   // THRESHOLDS
   dist_t [LEVEL_BITS-1:0] rel_bit3;
@@ -266,24 +292,26 @@ module hsd_engine
   hsd_engine_bound u_bound (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .leaf_bound_lam           (leaf_lam),
-      .leaf_bound_ml_bits       (leaf_ml_bits),
-      .leaf_bound_clip          (leaf_clip),
-      .leaf_bound_sphere        (leaf_sphere),
+      .leaf_bound_lam_s1        (leaf_lam1),
+      .leaf_bound_ml_bits_s1    (leaf_ml_bits1),
+      .leaf_bound_clip_s1       (leaf_clip1),
+      .leaf_bound_sphere_s1     (leaf_sphere1),
       .engine_bound_valid_s1    (turn1),
-      .engine_bound_ctx_s1      (ctx1),
-      .engine_bound_level_s1    (pos1.level),
-      .engine_bound_layers_s1   (cfg1.layers),
-      .engine_bound_qm_s1       (cfg1.qm),
+      .engine_bound_below_s1    (below1),
+      .engine_bound_above_s1    (above1),
+      .engine_bound_bit_valid_s1(bit_valid1),
       .engine_bound_mode_s1     (cfg1.radius_mode),
-      .engine_bound_path_bits_s1(path_bits(pos1.path_i, pos1.path_q, cfg1.qm)),
-      .engine_bound_ctx_s2      (ctx2),
-      .engine_bound_level_s2    (pos2.level),
-      .engine_bound_qm_s2       (cfg2.qm),
-      .engine_bound_mode_s2     (cfg2.radius_mode),
-      .engine_bound_above_s2    (ped_above(pos2.path_ped, cfg2.layers, pos2.level)),
-      .engine_bound_ped_s2      (pos2.pend_ped),
-      .engine_bound_pend_bits_s2(symbol_bits(cfg2.qm, pos2.pend_i, pos2.pend_q)),
+      .engine_bound_path_bits_s1(path_bits1),
+      .leaf_bound_lam_s2        (leaf_lam2),
+      .leaf_bound_ml_bits_s2    (leaf_ml_bits2),
+      .leaf_bound_clip_s2       (leaf_clip2),
+      .leaf_bound_sphere_s2     (leaf_sphere2),
+      .engine_bound_level_s2    (level2),
+      .engine_bound_qm_s2       (qm2),
+      .engine_bound_mode_s2     (mode2),
+      .engine_bound_above_s2    (above2),
+      .engine_bound_ped_s2      (pend_ped2),
+      .engine_bound_pend_bits_s2(pend_bits2),
       .bound_engine_rel_bit_s3  (rel_bit3),
       .bound_engine_rel_clip_s3 (rel_clip3),
       .bound_engine_rel_base_s3 (rel_base3),
@@ -309,8 +337,8 @@ module hsd_engine
   hsd_engine_enum u_enum (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .engine_enum_valid_s2    (turn2 && pos2.level != '0 && !pos2.none),
-      .engine_enum_qm_s2       (cfg2.qm),
+      .engine_enum_valid_s2    (turn2 && level2 != '0 && !none2),
+      .engine_enum_qm_s2       (qm2),
       .engine_enum_az_s2       (entry2.az),
       .engine_enum_bz_s2       (entry2.bz),
       .engine_enum_zi_s2       (entry2.zi),
@@ -379,17 +407,15 @@ module hsd_engine
   hsd_leaf u_leaf (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .engine_leaf_load_valid(load_take),
-      .engine_leaf_load_ctx  (load_ctx),
-      .engine_leaf_valid_s2  (turn2 && pos2.level == '0),
+      .engine_leaf_load_stage(load_stage),
+      .engine_leaf_valid_s2  (turn2 && level2 == '0),
       .engine_leaf_az_s2     (entry2.az),
       .engine_leaf_bz_s2     (entry2.bz),
       .engine_leaf_flip_s2   (entry2.flip),
-      .engine_leaf_parent_s2 (ped_above(pos2.path_ped, cfg2.layers, '0)),
-      .engine_leaf_qm_s2     (cfg2.qm),
+      .engine_leaf_parent_s2 (parent2),
+      .engine_leaf_qm_s2     (qm2),
       .engine_leaf_valid_s3  (leaf3),
       .engine_leaf_pass_s3   (pass3),
-      .engine_leaf_ctx_s3    (ctx3),
       .engine_leaf_first_s3  (!pos3.started),
       .engine_leaf_bits_s3   (leaf_bits3),
       .engine_leaf_dist_s3   (pos3.pend_ped),
@@ -397,11 +423,15 @@ module hsd_engine
       .engine_leaf_qm_s3     (cfg3.qm),
       .engine_leaf_mode_s3   (cfg3.radius_mode),
       .engine_leaf_rclip_s3  (re3.rclip),
-      .leaf_engine_lam       (leaf_lam),
-      .leaf_engine_ml_bits   (leaf_ml_bits),
-      .leaf_engine_ml_dist   (leaf_ml_dist),
-      .leaf_engine_clip      (leaf_clip),
-      .leaf_engine_sphere    (leaf_sphere)
+      .leaf_engine_lam_s1    (leaf_lam1),
+      .leaf_engine_ml_bits_s1(leaf_ml_bits1),
+      .leaf_engine_ml_dist_s1(leaf_ml_dist1),
+      .leaf_engine_clip_s1   (leaf_clip1),
+      .leaf_engine_sphere_s1 (leaf_sphere1),
+      .leaf_engine_lam_s2    (leaf_lam2),
+      .leaf_engine_ml_bits_s2(leaf_ml_bits2),
+      .leaf_engine_clip_s2   (leaf_clip2),
+      .leaf_engine_sphere_s2 (leaf_sphere2)
   );
 
   // Stage 3 to 4
@@ -475,7 +505,7 @@ module hsd_engine
   // Stage 4 always holds the context that reaches stage 1 in the next cycle,
   // so that turn's operands are picked from the state as stage 4 or a load
   // writes it. This keeps the context select out of the stage-1 products.
-  logic load0, setup0;
+  logic load0, setup0, live0;
   ctx_pos_t pos0;
   // The operands need the configuration, R and the rotated vector
   /* verilator lint_off UNUSEDSIGNAL */
@@ -492,6 +522,24 @@ module hsd_engine
       pos0 = load_pos;
       re0 = load_re;
       setup0 = 1'b1;
+    end
+  end
+
+  // Stage 1 reads the position and configuration only in setup and run
+  assign live0 = load0 || mode_q[ctx4] == CTX_SETUP || mode_q[ctx4] == CTX_RUN;
+
+  always_ff @(posedge clk) begin
+    if (live0) begin
+      pos1 <= pos0;
+      cfg1 <= re0.tag.cfg;
+      path_bits1 <= path_bits(pos0.path_i, pos0.path_q, re0.tag.cfg.qm);
+      for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+        below1[k] <= k < int'(pos0.level) || (k == 0 && pos0.level == '0);
+        above1[k] <= k > int'(pos0.level);
+        for (int q = 0; q < int'(LEVEL_BITS); q++) begin
+          bit_valid1[k][q] <= q < int'(re0.tag.cfg.qm) && k < int'(re0.tag.cfg.layers);
+        end
+      end
     end
   end
 
@@ -644,7 +692,7 @@ module hsd_engine
     flush_record.cut = cut_q[ctx1];
     flush_record.nlim = nlim_q[ctx1];
     flush_record.done = done_q[ctx1];
-    flush_record.d_ml = leaf_ml_dist[ctx1];
+    flush_record.d_ml = leaf_ml_dist1;
     flush_record.invn = re1.invn;
     flush_record.lsh = re1.lsh;
     flush_record.rclip = re1.rclip;
@@ -657,9 +705,9 @@ module hsd_engine
       .done_engine_flush_ready(flush_ready1),
       .engine_done_ctx        (ctx1),
       .engine_done_record     (flush_record),
-      .engine_done_lam        (leaf_lam[ctx1]),
-      .engine_done_ml_bits    (leaf_ml_bits[ctx1]),
-      .engine_done_sphere     (leaf_sphere[ctx1]),
+      .engine_done_lam        (leaf_lam1),
+      .engine_done_ml_bits    (leaf_ml_bits1),
+      .engine_done_sphere     (leaf_sphere1),
       .engine_llr_valid       (engine_llr_valid),
       .llr_engine_ready       (llr_engine_ready),
       .engine_llr_done        (engine_llr_done)

@@ -6,29 +6,29 @@ module hsd_engine_bound
     input logic clk,
     input logic rst_n,
 
-    // Counter distances and radius state of every context
-    input level_dist_t [NUM_CTX-1:0]                  leaf_bound_lam,
-    input level_bits_t [NUM_CTX-1:0]                  leaf_bound_ml_bits,
-    input dist_t       [NUM_CTX-1:0]                  leaf_bound_clip,     // D + RCLIP
-    input dist_t       [NUM_CTX-1:0][MAX_SPHERES-1:0] leaf_bound_sphere,   // D + rho
-
     // Stage 1
-    input logic                      engine_bound_valid_s1,
-    input logic        [  CTX_W-1:0] engine_bound_ctx_s1,
-    input logic        [LEVEL_W-1:0] engine_bound_level_s1,
-    input logic        [        2:0] engine_bound_layers_s1,
-    input logic        [        3:0] engine_bound_qm_s1,
-    input logic        [        2:0] engine_bound_mode_s1,
-    input level_bits_t               engine_bound_path_bits_s1,
+    input level_dist_t                   leaf_bound_lam_s1,
+    input level_bits_t                   leaf_bound_ml_bits_s1,
+    input dist_t                         leaf_bound_clip_s1,         // D + RCLIP
+    input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s1,       // D + rho
+    input logic                          engine_bound_valid_s1,
+    input logic        [ MAX_LAYERS-1:0] engine_bound_below_s1,      // levels wholly in the base
+    input logic        [ MAX_LAYERS-1:0] engine_bound_above_s1,      // levels above the pending one
+    input level_bits_t                   engine_bound_bit_valid_s1,  // bits of the RE's layers
+    input logic        [            2:0] engine_bound_mode_s1,
+    input level_bits_t                   engine_bound_path_bits_s1,
 
     // Stage 2
-    input logic  [     CTX_W-1:0] engine_bound_ctx_s2,
-    input logic  [   LEVEL_W-1:0] engine_bound_level_s2,
-    input logic  [           3:0] engine_bound_qm_s2,
-    input logic  [           2:0] engine_bound_mode_s2,
-    input dist_t                  engine_bound_above_s2,     // partial distance above
-    input dist_t                  engine_bound_ped_s2,       // pending node
-    input logic  [LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
+    input level_dist_t                   leaf_bound_lam_s2,
+    input level_bits_t                   leaf_bound_ml_bits_s2,
+    input dist_t                         leaf_bound_clip_s2,
+    input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s2,
+    input logic        [    LEVEL_W-1:0] engine_bound_level_s2,
+    input logic        [            3:0] engine_bound_qm_s2,
+    input logic        [            2:0] engine_bound_mode_s2,
+    input dist_t                         engine_bound_above_s2,     // partial distance above
+    input dist_t                         engine_bound_ped_s2,       // pending node
+    input logic        [ LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
 
     // Stage 3
     output dist_t [LEVEL_BITS-1:0] bound_engine_rel_bit_s3,
@@ -52,34 +52,53 @@ module hsd_engine_bound
   // STAGE 1: largest counter distance of each group in the base, clipped
   dist_t [GROUPS-1:0] group_s1;
 
+  // The largest of each group and its clip are picked in one compare step.
+  // The compares take the counter distances straight from the leaf, and the
+  // base masks only the pick, which keeps the level decode beside them.
   always_comb begin
-    level_dist_t lam;
-    level_bits_t ml;
-    lam = leaf_bound_lam[engine_bound_ctx_s1];
-    ml  = leaf_bound_ml_bits[engine_bound_ctx_s1];
     for (int k = 0; k < int'(MAX_LAYERS); k++) begin
       for (int dim = 0; dim < 2; dim++) begin
-        dist_t largest;
-        largest = '0;
+        dist_t [DIM_BITS-1:0] member;
+        logic [DIM_BITS-1:0] in_base, win, clip_below, sphere_below;
+        dist_t largest, sphere;
+        logic clip_cut, sphere_cut;
+        sphere = leaf_bound_sphere_s1[sphere_of(engine_bound_mode_s1, k, dim)];
         for (int d = 0; d < int'(DIM_BITS); d++) begin
-          int   q;
-          logic in_base;
+          int q;
           q = 2 * d + dim;
-          in_base = k < int'(engine_bound_level_s1) || (k == 0 && engine_bound_level_s1 == '0)
-              || (k > int'(engine_bound_level_s1) && engine_bound_path_bits_s1[k][q] != ml[k][q]);
-          if (q < int'(engine_bound_qm_s1) && k < int'(engine_bound_layers_s1) && in_base) begin
-            largest = dist_max(largest, lam[k][q]);
+          member[d] = leaf_bound_lam_s1[k][q];
+          in_base[d] = engine_bound_bit_valid_s1[k][q] && (engine_bound_below_s1[k]
+              || (engine_bound_above_s1[k]
+                  && engine_bound_path_bits_s1[k][q] != leaf_bound_ml_bits_s1[k][q]));
+        end
+        largest = '0;
+        clip_cut = 1'b0;
+        sphere_cut = 1'b0;
+        for (int a = 0; a < int'(DIM_BITS); a++) begin
+          win[a] = in_base[a];
+          for (int b = 0; b < int'(DIM_BITS); b++) begin
+            if (b < a) win[a] &= !in_base[b] || member[a] > member[b];
+            if (b > a) win[a] &= !in_base[b] || member[a] >= member[b];
+          end
+          clip_below[a]   = leaf_bound_clip_s1 < member[a];
+          sphere_below[a] = sphere < member[a];
+          if (win[a]) begin
+            largest |= member[a];
+            clip_cut |= clip_below[a];
+            sphere_cut |= sphere_below[a];
           end
         end
-        group_s1[2*k+dim] = dist_min(
-          largest,
-          group_clip(
-            engine_bound_mode_s1,
-            leaf_bound_clip[engine_bound_ctx_s1],
-            leaf_bound_sphere[engine_bound_ctx_s1],
-            k,
-            dim)
-        );
+        case (engine_bound_mode_s1)
+          RADIUS_NONE:  group_s1[2*k+dim] = largest;
+          RADIUS_FIXED: group_s1[2*k+dim] = clip_cut ? leaf_bound_clip_s1 : largest;
+          default: begin
+            if (sphere < leaf_bound_clip_s1) begin
+              group_s1[2*k+dim] = sphere_cut ? sphere : largest;
+            end else begin
+              group_s1[2*k+dim] = clip_cut ? leaf_bound_clip_s1 : largest;
+            end
+          end
+        endcase
       end
     end
   end
@@ -126,8 +145,8 @@ module hsd_engine_bound
     level_dist_t lam;
     level_bits_t ml;
     dist_t [LEVEL_BITS-1:0] row;
-    lam = leaf_bound_lam[engine_bound_ctx_s2];
-    ml = leaf_bound_ml_bits[engine_bound_ctx_s2];
+    lam = leaf_bound_lam_s2;
+    ml = leaf_bound_ml_bits_s2;
     row = lam[engine_bound_level_s2];
     ml_level_s2 = ml[engine_bound_level_s2];
     own_s2 = 1'b0;
@@ -135,8 +154,8 @@ module hsd_engine_bound
       rel_clip_s2[dim] = dist_above(
         group_clip(
           engine_bound_mode_s2,
-          leaf_bound_clip[engine_bound_ctx_s2],
-          leaf_bound_sphere[engine_bound_ctx_s2],
+          leaf_bound_clip_s2,
+          leaf_bound_sphere_s2,
           int'(engine_bound_level_s2),
           dim
         ),
@@ -149,8 +168,8 @@ module hsd_engine_bound
           && engine_bound_pend_bits_s2[q] != ml_level_s2[q] && engine_bound_ped_s2 < row[q]
           && engine_bound_ped_s2 < group_clip(
               engine_bound_mode_s2,
-              leaf_bound_clip[engine_bound_ctx_s2],
-              leaf_bound_sphere[engine_bound_ctx_s2],
+              leaf_bound_clip_s2,
+              leaf_bound_sphere_s2,
               int'(engine_bound_level_s2),
               q % 2
           )) begin

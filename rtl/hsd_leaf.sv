@@ -6,9 +6,8 @@ module hsd_leaf
     input logic clk,
     input logic rst_n,
 
-    // A context takes a new RE
-    input logic             engine_leaf_load_valid,
-    input logic [CTX_W-1:0] engine_leaf_load_ctx,
+    // A context takes a new RE, one-hot by the stage that holds it
+    input logic [NUM_CTX-1:0] engine_leaf_load_stage,
 
     // Stage 2: level-0 lists of the leaf
     input logic                    engine_leaf_valid_s2,
@@ -19,26 +18,34 @@ module hsd_leaf
     input logic   [           3:0] engine_leaf_qm_s2,
 
     // Stage 3: the leaf, applied when it passes
-    input logic                    engine_leaf_valid_s3,
-    input logic                    engine_leaf_pass_s3,
-    input logic        [CTX_W-1:0] engine_leaf_ctx_s3,
-    input logic                    engine_leaf_first_s3,
-    input level_bits_t             engine_leaf_bits_s3,
-    input dist_t                   engine_leaf_dist_s3,
-    input logic        [      2:0] engine_leaf_layers_s3,
-    input logic        [      3:0] engine_leaf_qm_s3,
-    input logic        [      2:0] engine_leaf_mode_s3,
-    input dist_t                   engine_leaf_rclip_s3,
+    input logic              engine_leaf_valid_s3,
+    input logic              engine_leaf_pass_s3,
+    input logic              engine_leaf_first_s3,
+    input level_bits_t       engine_leaf_bits_s3,
+    input dist_t             engine_leaf_dist_s3,
+    input logic        [2:0] engine_leaf_layers_s3,
+    input logic        [3:0] engine_leaf_qm_s3,
+    input logic        [2:0] engine_leaf_mode_s3,
+    input dist_t             engine_leaf_rclip_s3,
 
-    // State of every context
-    output level_dist_t [NUM_CTX-1:0]                  leaf_engine_lam,
-    output level_bits_t [NUM_CTX-1:0]                  leaf_engine_ml_bits,
-    output dist_t       [NUM_CTX-1:0]                  leaf_engine_ml_dist,
-    output dist_t       [NUM_CTX-1:0]                  leaf_engine_clip,     // D + RCLIP
-    output dist_t       [NUM_CTX-1:0][MAX_SPHERES-1:0] leaf_engine_sphere    // D + rho
+    // State of the contexts in stages 1 and 2
+    output level_dist_t                   leaf_engine_lam_s1,
+    output level_bits_t                   leaf_engine_ml_bits_s1,
+    output dist_t                         leaf_engine_ml_dist_s1,
+    output dist_t                         leaf_engine_clip_s1,     // D + RCLIP
+    output dist_t       [MAX_SPHERES-1:0] leaf_engine_sphere_s1,   // D + rho
+    output level_dist_t                   leaf_engine_lam_s2,
+    output level_bits_t                   leaf_engine_ml_bits_s2,
+    output dist_t                         leaf_engine_clip_s2,
+    output dist_t       [MAX_SPHERES-1:0] leaf_engine_sphere_s2
 );
 
+  localparam int unsigned LEAF_ENTRY = 2;  // stage 3
+  localparam int unsigned RADIUS_ENTRY = 3;  // stage 4
+
   // CONTEXT STATE
+  // Entry s holds the context in stage s + 1. The state moves on with its
+  // context every cycle, so no stage reads it through a context select.
   level_dist_t [NUM_CTX-1:0] lam_q;
   level_bits_t [NUM_CTX-1:0] ml_q;
   dist_t [NUM_CTX-1:0] dml_q, clip_q;
@@ -80,9 +87,9 @@ module hsd_leaf
   logic new_ml_s3, commit_s3;
 
   assign commit_s3 = engine_leaf_valid_s3 && engine_leaf_pass_s3;
-  assign lam_s3 = lam_q[engine_leaf_ctx_s3];
-  assign ml_s3 = ml_q[engine_leaf_ctx_s3];
-  assign dml_s3 = dml_q[engine_leaf_ctx_s3];
+  assign lam_s3 = lam_q[LEAF_ENTRY];
+  assign ml_s3 = ml_q[LEAF_ENTRY];
+  assign dml_s3 = dml_q[LEAF_ENTRY];
   assign leaf_s3 = engine_leaf_dist_s3;
 
   // The first leaf of an RE is its ML point even at DMAX
@@ -146,7 +153,6 @@ module hsd_leaf
 
   // STAGE 4: radius update
   logic radius_s4, first_s4, new_ml_s4;
-  logic [CTX_W-1:0] ctx_s4;
   logic [2:0] mode_s4;
   dist_t leaf_s4, dml_old_s4, gain_s4;
   logic [GROUPS-1:0] group_differs_s4, group_leaf_down_s4;
@@ -165,7 +171,6 @@ module hsd_leaf
     if (commit_s3) begin
       first_s4 <= engine_leaf_first_s3;
       new_ml_s4 <= new_ml_s3;
-      ctx_s4 <= engine_leaf_ctx_s3;
       mode_s4 <= engine_leaf_mode_s3;
       leaf_s4 <= leaf_s3;
       dml_old_s4 <= dml_s3;
@@ -213,9 +218,9 @@ module hsd_leaf
     scheme2 = mode_s4[0];
     for (int s = 0; s < int'(MAX_SPHERES); s++) begin
       sphere_bound_s4[s] = sphere_leaf_down_s4[s] ? leaf_s4 : sphere_counter_low_s4[s];
-      sphere_new_s4[s] = sphere_q[ctx_s4][s];
-      sphere_set_new_s4[s] = sphere_set_q[ctx_s4][s];
-      armed_new_s4[s] = armed_q[ctx_s4][s];
+      sphere_new_s4[s] = sphere_q[RADIUS_ENTRY][s];
+      sphere_set_new_s4[s] = sphere_set_q[RADIUS_ENTRY][s];
+      armed_new_s4[s] = armed_q[RADIUS_ENTRY][s];
       if (first_s4) begin
         armed_new_s4[s] = 1'b1;
       end else if (new_ml_s4) begin
@@ -224,10 +229,10 @@ module hsd_leaf
           sphere_set_new_s4[s] = 1'b1;
           armed_new_s4[s] = 1'b0;
         end else begin
-          sphere_new_s4[s] = sphere_set_q[ctx_s4][s] ? sphere_q[ctx_s4][s] - gain_s4 : DMAX;
+          sphere_new_s4[s] = sphere_set_q[RADIUS_ENTRY][s] ? sphere_q[RADIUS_ENTRY][s] - gain_s4 : DMAX;
           if (scheme2) armed_new_s4[s] = 1'b1;
         end
-      end else if (armed_q[ctx_s4][s]
+      end else if (armed_q[RADIUS_ENTRY][s]
                    && (sphere_leaf_down_s4[s] || sphere_counter_down_s4[s])
                    && sphere_bound_s4[s] > dml_old_s4) begin
         sphere_new_s4[s] = sphere_bound_s4[s];
@@ -243,46 +248,58 @@ module hsd_leaf
       sphere_set_q <= '0;
       armed_q <= '0;
     end else begin
-      for (int c = 0; c < int'(NUM_CTX); c++) begin
-        if (engine_leaf_load_valid && engine_leaf_load_ctx == CTX_W'(c)) begin
-          sphere_set_q[c] <= '0;
-          armed_q[c] <= '0;
-        end else if (radius_s4 && ctx_s4 == CTX_W'(c)) begin
-          sphere_set_q[c] <= sphere_set_new_s4;
-          armed_q[c] <= armed_new_s4;
+      for (int s = 0; s < int'(NUM_CTX); s++) begin
+        if (engine_leaf_load_stage[s]) begin
+          sphere_set_q[(s+1)%NUM_CTX] <= '0;
+          armed_q[(s+1)%NUM_CTX] <= '0;
+        end else if (s == int'(RADIUS_ENTRY) && radius_s4) begin
+          sphere_set_q[(s+1)%NUM_CTX] <= sphere_set_new_s4;
+          armed_q[(s+1)%NUM_CTX] <= armed_new_s4;
+        end else begin
+          sphere_set_q[(s+1)%NUM_CTX] <= sphere_set_q[s];
+          armed_q[(s+1)%NUM_CTX] <= armed_q[s];
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < int'(NUM_CTX); c++) begin
-      if (engine_leaf_load_valid && engine_leaf_load_ctx == CTX_W'(c)) begin
-        lam_q[c] <= {(MAX_LAYERS * LEVEL_BITS) {DMAX}};
-        ml_q[c] <= '0;
-        dml_q[c] <= DMAX;
-        clip_q[c] <= DMAX;
-        sphere_q[c] <= {MAX_SPHERES{DMAX}};
+    for (int s = 0; s < int'(NUM_CTX); s++) begin
+      if (engine_leaf_load_stage[s]) begin
+        lam_q[(s+1)%NUM_CTX] <= {(MAX_LAYERS * LEVEL_BITS) {DMAX}};
+        ml_q[(s+1)%NUM_CTX] <= '0;
+        dml_q[(s+1)%NUM_CTX] <= DMAX;
+        clip_q[(s+1)%NUM_CTX] <= DMAX;
+        sphere_q[(s+1)%NUM_CTX] <= {MAX_SPHERES{DMAX}};
       end else begin
-        if (commit_s3 && engine_leaf_ctx_s3 == CTX_W'(c)) begin
-          lam_q[c] <= lam_new_s3;
-          ml_q[c]  <= ml_new_s3;
+        lam_q[(s+1)%NUM_CTX] <= lam_q[s];
+        ml_q[(s+1)%NUM_CTX] <= ml_q[s];
+        dml_q[(s+1)%NUM_CTX] <= dml_q[s];
+        clip_q[(s+1)%NUM_CTX] <= clip_q[s];
+        sphere_q[(s+1)%NUM_CTX] <= sphere_q[s];
+        if (s == int'(LEAF_ENTRY) && commit_s3) begin
+          lam_q[(s+1)%NUM_CTX] <= lam_new_s3;
+          ml_q[(s+1)%NUM_CTX]  <= ml_new_s3;
           if (new_ml_s3) begin
-            dml_q[c]  <= leaf_s3;
-            clip_q[c] <= add_sat(leaf_s3, engine_leaf_rclip_s3);
+            dml_q[(s+1)%NUM_CTX]  <= leaf_s3;
+            clip_q[(s+1)%NUM_CTX] <= add_sat(leaf_s3, engine_leaf_rclip_s3);
           end
         end
-        if (radius_s4 && ctx_s4 == CTX_W'(c)) begin
-          sphere_q[c] <= sphere_new_s4;
+        if (s == int'(RADIUS_ENTRY) && radius_s4) begin
+          sphere_q[(s+1)%NUM_CTX] <= sphere_new_s4;
         end
       end
     end
   end
 
-  assign leaf_engine_lam = lam_q;
-  assign leaf_engine_ml_bits = ml_q;
-  assign leaf_engine_ml_dist = dml_q;
-  assign leaf_engine_clip = clip_q;
-  assign leaf_engine_sphere = sphere_q;
+  assign leaf_engine_lam_s1 = lam_q[0];
+  assign leaf_engine_ml_bits_s1 = ml_q[0];
+  assign leaf_engine_ml_dist_s1 = dml_q[0];
+  assign leaf_engine_clip_s1 = clip_q[0];
+  assign leaf_engine_sphere_s1 = sphere_q[0];
+  assign leaf_engine_lam_s2 = lam_q[1];
+  assign leaf_engine_ml_bits_s2 = ml_q[1];
+  assign leaf_engine_clip_s2 = clip_q[1];
+  assign leaf_engine_sphere_s2 = sphere_q[1];
 
 endmodule

@@ -31,7 +31,7 @@ module hsd_engine_chk
     input logic                                     first_turn3,
     input logic      [        1:0]                  first_level3,
     input logic                                     first_none3,
-    input dist_t     [NUM_CTX-1:0]                  ml_dist,
+    input dist_t     [NUM_CTX-1:0]                  ml_dist,                      // by leaf entry
     input logic      [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set,
     input dist_t     [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound
 );
@@ -131,11 +131,12 @@ module hsd_engine_chk
   assert property (first_turn3 |-> first_level3 == '0 && !first_none3);
 
   // RADIUS
-  // A set sphere keeps a radius above zero, so a tie leaf never sets one
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_radius
+  // A set sphere keeps a radius above zero, so a tie leaf never sets one.
+  // The leaf keeps a context's state in the entry of its stage.
+  for (genvar e = 0; e < NUM_CTX; e++) begin : g_radius
     for (genvar s = 0; s < MAX_SPHERES; s++) begin : g_sphere
       sphere_above_ml :
-      assert property (sphere_set[c][s] |-> sphere_bound[c][s] > ml_dist[c]);
+      assert property (sphere_set[e][s] |-> sphere_bound[e][s] > ml_dist[e]);
     end
   end
 
