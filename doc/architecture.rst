@@ -45,23 +45,22 @@ in the detection algorithm note and the ports in the interface note.
 Units
 -----
 
-=========================== ================= ========= =======================================
-unit                        module            instances storage
-=========================== ================= ========= =======================================
-Allocation control          ``hsd_alloc_ctrl`` 1        16 descriptors in flops
-Ingest                      ``hsd_ingest``    1         64-RE staging RAM, column staging
-QR and ordering             ``hsd_qr``        1         pipeline registers
-Rotation                    ``hsd_rotate``    1         W FIFO of two groups
-R store                     ``hsd_rstore``    1         16 entries, 1R1W RAM
-Dispatcher and budget pool  ``hsd_dispatch``  1         pool registers
-Search engine               ``hsd_engine``    16        level lists and completion records in 1R1W
-                                                        register files, the rest of four contexts
-                                                        in flops
-Leaf processor              ``hsd_leaf``      16        inside each engine
-LLR unit                    ``hsd_llr``       1         pipeline registers
-Reorder buffer              ``hsd_rob``       1         2 x 256 x 256 and 2 x 256 x 128 single-port RAMs
-Egress                      ``hsd_egress``    1         one partial beat
-=========================== ================= ========= =======================================
+=========================== ================== ========= ==================================================
+unit                        module             instances storage
+=========================== ================== ========= ==================================================
+Allocation control          ``hsd_alloc_ctrl`` 1         16 descriptors in flops
+Ingest                      ``hsd_ingest``     1         64-RE staging RAM, column staging
+QR and ordering             ``hsd_qr``         1         pipeline registers
+Rotation                    ``hsd_rotate``     1         W FIFO of two groups
+R store                     ``hsd_rstore``     1         16 entries, 1R1W RAM
+Dispatcher and budget pool  ``hsd_dispatch``   1         pool registers
+Search engine               ``hsd_engine``     16        level lists and completion records in 1R1W
+                                                         register files, the rest of four contexts in flops
+Leaf processor              ``hsd_leaf``       16        inside each engine
+LLR unit                    ``hsd_llr``        1         pipeline registers
+Reorder buffer              ``hsd_rob``        1         2 x 256 x 256 and 2 x 256 x 128 single-port RAMs
+Egress                      ``hsd_egress``     1         one partial beat
+=========================== ================== ========= ==================================================
 
 RAMs sit behind ``hsd_ram_sp`` and ``hsd_ram_1r1w``. Each wrapper carries a
 behavioural model for simulation. With ``HSD_ASAP7_MACROS`` defined it maps
@@ -222,10 +221,11 @@ context, switches every cycle. The worst engine path now lies in the set-up
 of a new level, from its center to the zigzag order of its lists, outside
 the selection.
 
-============================= ========= ============================================= ==================================
-synthesis at the ASAP7 SS     slack     worst path                                    run
+============================= ========= ================================================ ==================================
+synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
-============================= ========= ============================================= ==================================
-one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3`` ``make synth-unit UNIT=hsd_engine``
-whole block                   -2 ps     ``u_diag.delta_q3`` to ``corr_q4`` in QR      ``make synth``
-============================= ========= ============================================= ==================================
+============================= ========= ================================================ ==================================
+one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3``   ``make synth-unit UNIT=hsd_engine``
+QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
+whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
+============================= ========= ================================================ ==================================
