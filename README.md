@@ -166,3 +166,11 @@ a probe, with its reason.
 - The engine testbench checks the node count of an RE cut at its finish-by
   time only through the state the model replays from it, and a count one too
   low was caught in only one of four trials.
+- The leaf state of a context, about 1,300 bits, moves with the context
+  through the engine's stages every cycle, so it switches more than state
+  held under an enable would.
+- The formal pool proof lets POOL_MAX range down to 64, below the register's
+  lower limit of 512, and allows caps above the ceiling. Simulation covers
+  the register's own range.
+- The mutant draw maps the dispatcher, R store, reorder buffer and egress to
+  top-level tests, although each now has a unit testbench.
