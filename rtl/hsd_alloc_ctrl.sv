@@ -271,6 +271,7 @@ module hsd_alloc_ctrl
   logic                       re_exh_q1;
   logic                       re_capl_q1;
   logic                       re_cut_q1;
+  logic                       re_tail_q1;
   nodes_t                     re_nodes_q1;
   logic                       alloc_done_q1;
   logic   [NODES_TOTAL_W-1:0] nodes_total_q;
@@ -278,6 +279,7 @@ module hsd_alloc_ctrl
   logic   [             31:0] exh_count_q;
   logic   [             31:0] cap_count_q;
   logic   [             31:0] cut_count_q;
+  logic   [             31:0] tail_count_q;
   logic   [             31:0] alloc_count_q;
   logic   [             31:0] err_count_q;
   logic   [              2:0] err_events;
@@ -298,6 +300,7 @@ module hsd_alloc_ctrl
       re_exh_q1   <= egress_ctrl_re_stat.exh;
       re_capl_q1  <= egress_ctrl_re_stat.capl;
       re_cut_q1   <= egress_ctrl_re_stat.cut;
+      re_tail_q1  <= egress_ctrl_re_stat.tail;
       re_nlim_q1  <= egress_ctrl_re_stat.nlim;
     end
   end
@@ -311,6 +314,7 @@ module hsd_alloc_ctrl
       exh_count_q   <= '0;
       cap_count_q   <= '0;
       cut_count_q   <= '0;
+      tail_count_q  <= '0;
       alloc_count_q <= '0;
       err_count_q   <= '0;
     end else begin
@@ -320,6 +324,7 @@ module hsd_alloc_ctrl
         exh_count_q   <= exh_count_q + 32'(re_exh_q1);
         cap_count_q   <= cap_count_q + 32'(re_capl_q1);
         cut_count_q   <= cut_count_q + 32'(re_cut_q1);
+        tail_count_q  <= tail_count_q + 32'(re_tail_q1);
       end
       if (alloc_done_q1) begin
         alloc_count_q <= alloc_count_q + 1'b1;
@@ -347,6 +352,7 @@ module hsd_alloc_ctrl
           prdata[POOL_W-1:0]     = dispatch_ctrl_pool_free;
           prdata[16+POOL_W-1:16] = dispatch_ctrl_pool_lent;
         end
+        REG_TAIL_COUNT:  prdata = tail_count_q;
         REG_NODES_LO:    prdata = nodes_total_q[31:0];
         REG_NODES_HI:    prdata[NODES_TOTAL_W-33:0] = nodes_total_q[NODES_TOTAL_W-1:32];
         REG_RE_COUNT:    prdata = re_count_q;

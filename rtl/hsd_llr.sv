@@ -179,7 +179,7 @@ module hsd_llr
     hold_meta_q0.qm = hold_done_q0.tag.cfg.qm;
     hold_meta_q0.order = hold_done_q0.order;
     hold_meta_q0.stat.index = hold_done_q0.tag.index;
-    hold_meta_q0.stat.rsvd = 1'b0;
+    hold_meta_q0.stat.tail = hold_done_q0.tail;
     hold_meta_q0.stat.done = hold_done_q0.done;
     hold_meta_q0.stat.nlim = hold_done_q0.nlim;
     hold_meta_q0.stat.zdiag = |(hold_done_q0.zdiag & hold_level_mask_q0);

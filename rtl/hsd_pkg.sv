@@ -69,6 +69,7 @@ package hsd_pkg;
   localparam logic [11:0] REG_ERR_EN = 12'h010;
   localparam logic [11:0] REG_POOL_MAX = 12'h014;
   localparam logic [11:0] REG_POOL = 12'h018;
+  localparam logic [11:0] REG_TAIL_COUNT = 12'h01C;
   localparam logic [11:0] REG_NODES_LO = 12'h020;
   localparam logic [11:0] REG_NODES_HI = 12'h024;
   localparam logic [11:0] REG_RE_COUNT = 12'h028;
@@ -255,6 +256,7 @@ package hsd_pkg;
     logic cut;
     logic nlim;
     logic done;
+    logic tail;
     dist_t d_ml;
     logic [MAX_BITS-1:0] ml_bits;  // level-indexed, bit k*Qm+q
     dist_t [MAX_BITS-1:0] lam;  // level-indexed
@@ -274,7 +276,7 @@ package hsd_pkg;
   // STATUS BEAT
   typedef struct packed {
     logic [INDEX_W-1:0] index;
-    logic rsvd;
+    logic tail;
     logic done;
     logic nlim;
     logic zdiag;

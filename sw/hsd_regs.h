@@ -11,6 +11,7 @@
 #define HSD_ERR_EN      0x010u
 #define HSD_POOL_MAX    0x014u
 #define HSD_POOL        0x018u
+#define HSD_TAIL_COUNT  0x01Cu
 #define HSD_NODES_LO    0x020u
 #define HSD_NODES_HI    0x024u
 #define HSD_RE_COUNT    0x028u
@@ -131,6 +132,25 @@
 #define HSD_DESC3_CLIP_MASK       0x0000007Fu
 #define HSD_DESC3_ALLOC_NUM_SHIFT 8
 #define HSD_DESC3_ALLOC_NUM_MASK  0x0000FF00u
+
+/* Status beat, one 64-bit word per RE */
+#define HSD_STAT_NODES_SHIFT 0
+#define HSD_STAT_NODES_MASK  0x000000000003FFFFull
+#define HSD_STAT_GRANT_SHIFT 18
+#define HSD_STAT_GRANT_MASK  0x0000000FFFFC0000ull
+#define HSD_STAT_TAG_SHIFT   36
+#define HSD_STAT_TAG_MASK    0x000000F000000000ull
+#define HSD_STAT_EXH         (1ull << 40)
+#define HSD_STAT_CAPL        (1ull << 41)
+#define HSD_STAT_CUT         (1ull << 42)
+#define HSD_STAT_ERAS        (1ull << 43)
+#define HSD_STAT_ZDIAG       (1ull << 44)
+#define HSD_STAT_NLIM        (1ull << 45)
+#define HSD_STAT_DONE        (1ull << 46)
+#define HSD_STAT_TAIL        (1ull << 47)
+#define HSD_STAT_INDEX_SHIFT 48
+#define HSD_STAT_INDEX_MASK  0xFFFF000000000000ull
+#define HSD_STAT_GET(word, name) (((uint64_t)(word) & name##_MASK) >> name##_SHIFT)
 
 /* Descriptor limits checked at PUSH */
 #define HSD_MAX_PRB_END 273u

@@ -11,7 +11,7 @@ import hsd_pack
 CLK_NS = 2.604
 
 ID, CTRL, STATUS, ERR, ERR_EN = 0x000, 0x004, 0x008, 0x00C, 0x010
-POOL_MAX, POOL = 0x014, 0x018
+POOL_MAX, POOL, TAIL_COUNT = 0x014, 0x018, 0x01C
 NODES_LO, NODES_HI, RE_COUNT, EXH_COUNT = 0x020, 0x024, 0x028, 0x02C
 CAP_COUNT, CUT_COUNT, ALLOC_COUNT, ERR_COUNT = 0x030, 0x034, 0x038, 0x03C
 DESC0, DESC1, DESC2, DESC3, PUSH = 0x040, 0x044, 0x048, 0x04C, 0x050
@@ -21,7 +21,7 @@ BADDESC, QFULL, MISORDER, SHORT, NOTLAST, NLIM, POOLWR = (1 << bit for bit in ra
 RESET_VALUES = {
     ID: 0x48534401, CTRL: 0, STATUS: 0, ERR: 0, ERR_EN: 0, POOL_MAX: 1024,
     NODES_LO: 0, NODES_HI: 0, RE_COUNT: 0, EXH_COUNT: 0, CAP_COUNT: 0,
-    CUT_COUNT: 0, ALLOC_COUNT: 0, ERR_COUNT: 0,
+    CUT_COUNT: 0, TAIL_COUNT: 0, ALLOC_COUNT: 0, ERR_COUNT: 0,
     DESC0: 0, DESC1: 0, DESC2: 0, DESC3: 0, PUSH: 0,
 }
 
@@ -152,7 +152,7 @@ async def reset_values(dut):
     for addr, value in RESET_VALUES.items():
         assert await apb.read(addr) == value, f"reset value of {addr:#x}"
     assert await apb.read(POOL) == 0x04560123
-    for addr in (0x01C, 0x054, 0x100, 0xFFC):
+    for addr in (0x054, 0x100, 0xFFC):
         assert await apb.read(addr) == 0
     assert int(dut.ctrl_ingest_enable.value) == 0
     assert int(dut.ctrl_ingest_pend_valid.value) == 0
@@ -186,7 +186,7 @@ async def register_access(dut):
         assert await apb.read(addr) == value & RW_MASKS[addr]
 
     # Read-only and undefined addresses ignore writes without an error
-    for addr in (ID, STATUS, POOL, NODES_LO, RE_COUNT, ERR_COUNT, 0x01C, 0x054, 0x800):
+    for addr in (ID, STATUS, POOL, NODES_LO, RE_COUNT, TAIL_COUNT, ERR_COUNT, 0x054, 0x800):
         assert await apb.write(addr, 0xFFFFFFFF) == 0
     assert await apb.read(ID) == 0x48534401
     assert await apb.read(STATUS) == 0
@@ -465,12 +465,12 @@ async def irq_and_enables(dut):
 @cocotb.test()
 async def counters(dut):
     apb = await start(dut)
-    expect = dict(nodes=0, re=0, exh=0, capl=0, cut=0, errors=0)
+    expect = dict(nodes=0, re=0, exh=0, capl=0, cut=0, tail=0, errors=0)
     random.seed(5)
     for _ in range(200):
         stat = hsd_pack.zero("stat_beat_t")
         stat.update(nodes=random.getrandbits(18), exh=random.getrandbits(1),
-                    capl=random.getrandbits(1), cut=random.getrandbits(1),
+                    capl=random.getrandbits(1), cut=random.getrandbits(1), tail=random.getrandbits(1),
                     nlim=int(random.random() < 0.05), grant=random.getrandbits(18),
                     index=random.getrandbits(16), alloc=random.getrandbits(4))
         valid = random.random() < 0.7
@@ -483,6 +483,7 @@ async def counters(dut):
             expect["exh"] += stat["exh"]
             expect["capl"] += stat["capl"]
             expect["cut"] += stat["cut"]
+            expect["tail"] += stat["tail"]
             expect["errors"] += stat["nlim"]
     await FallingEdge(dut.clk)
     dut.egress_ctrl_re_valid.value = 0
@@ -493,6 +494,7 @@ async def counters(dut):
     assert await apb.read(EXH_COUNT) == expect["exh"]
     assert await apb.read(CAP_COUNT) == expect["capl"]
     assert await apb.read(CUT_COUNT) == expect["cut"]
+    assert await apb.read(TAIL_COUNT) == expect["tail"]
     assert await apb.read(ERR_COUNT) == expect["errors"]
     assert await apb.read(ERR) == (NLIM if expect["errors"] else 0)
 

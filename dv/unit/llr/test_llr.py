@@ -117,7 +117,7 @@ def expected_record(done):
     zdiag = any((done["zdiag"] >> level) & 1 for level in range(layers))
     stat = dict(
         index=tag["index"],
-        rsvd=0,
+        tail=done["tail"],
         done=done["done"],
         nlim=done["nlim"],
         zdiag=int(zdiag),

@@ -12,7 +12,6 @@ ROB_SLOTS = 512
 def random_record(rng, slot):
     rec = hp.unpack("rob_rec_t", rng.getrandbits(hp.width("rob_rec_t")))
     rec["slot"] = slot
-    rec["stat"]["rsvd"] = 0
     return rec
 
 
