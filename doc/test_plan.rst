@@ -337,6 +337,9 @@ asserts it.
   (``test_dr6_erased_groups_free_entries``).
 * A refused push on a full queue counted twice in ERR_COUNT
   (``test_counters_after_errors``).
+* A top-up request waiting on an empty pool and a trimmed grant, as the
+  dispatcher's checker sees them (``c_topup_refused_empty``,
+  ``c_grant_trimmed``, ``make unit-dispatch``).
 
 Readings of the specification
 -----------------------------

@@ -430,6 +430,15 @@ module hsd_dispatch_chk
   ) !== 1'b1) topup_served |-> dispatch_engine_topup_nodes <= need_served)
   else fail("a_topup_within_need");
 
+  // COVER
+  c_topup_refused_empty :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) engine_dispatch_topup_req != '0 && !reload && free_dispatched == '0);
+
+  c_grant_trimmed :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) trimmed);
+
 endmodule
 
 bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
