@@ -118,8 +118,8 @@ module hsd_engine
   logic [NUM_CTX-1:0] load_stage;
   level_dist_t leaf_lam1, leaf_lam2;
   level_bits_t leaf_ml_bits1, leaf_ml_bits2;
-  dist_t leaf_ml_dist1, leaf_clip1, leaf_clip2;
-  dist_t [MAX_SPHERES-1:0] leaf_sphere1, leaf_sphere2;
+  dist_t leaf_ml_dist1, leaf_clip1;
+  dist_t [MAX_SPHERES-1:0] leaf_sphere1;
 
   assign load_stage = {
     load_take && load_ctx == ctx4,
@@ -242,7 +242,6 @@ module hsd_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LEVEL_W-1:0] level2;
   logic none2;
-  logic [2:0] mode2;
   logic [3:0] qm2;
   dist_t above2, parent2, pend_ped2;
   logic [LEVEL_BITS-1:0] pend_bits2;
@@ -273,7 +272,6 @@ module hsd_engine
     if (turn1) begin
       level2 <= pos_turn1.level;
       none2 <= pos_turn1.none;
-      mode2 <= re1.tag.cfg.radius_mode;
       qm2 <= re1.tag.cfg.qm;
       above2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, pos_turn1.level);
       parent2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, '0);
@@ -304,11 +302,8 @@ module hsd_engine
       .engine_bound_path_bits_s1(path_bits1),
       .leaf_bound_lam_s2        (leaf_lam2),
       .leaf_bound_ml_bits_s2    (leaf_ml_bits2),
-      .leaf_bound_clip_s2       (leaf_clip2),
-      .leaf_bound_sphere_s2     (leaf_sphere2),
       .engine_bound_level_s2    (level2),
       .engine_bound_qm_s2       (qm2),
-      .engine_bound_mode_s2     (mode2),
       .engine_bound_above_s2    (above2),
       .engine_bound_ped_s2      (pend_ped2),
       .engine_bound_pend_bits_s2(pend_bits2),
@@ -404,6 +399,8 @@ module hsd_engine
   assign list_write3 = job3 && (setup3 || !pos3.started || pass3);
 
   // LEAF PROCESSOR
+  // The bound unit takes the radius state in stage 1 only
+  /* verilator lint_off PINCONNECTEMPTY */
   hsd_leaf u_leaf (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -430,9 +427,10 @@ module hsd_engine
       .leaf_engine_sphere_s1 (leaf_sphere1),
       .leaf_engine_lam_s2    (leaf_lam2),
       .leaf_engine_ml_bits_s2(leaf_ml_bits2),
-      .leaf_engine_clip_s2   (leaf_clip2),
-      .leaf_engine_sphere_s2 (leaf_sphere2)
+      .leaf_engine_clip_s2   (),
+      .leaf_engine_sphere_s2 ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Stage 3 to 4
   logic turn4, setup4, cut4, job4, pass4;

@@ -19,16 +19,13 @@ module hsd_engine_bound
     input level_bits_t                   engine_bound_path_bits_s1,
 
     // Stage 2
-    input level_dist_t                   leaf_bound_lam_s2,
-    input level_bits_t                   leaf_bound_ml_bits_s2,
-    input dist_t                         leaf_bound_clip_s2,
-    input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s2,
-    input logic        [    LEVEL_W-1:0] engine_bound_level_s2,
-    input logic        [            3:0] engine_bound_qm_s2,
-    input logic        [            2:0] engine_bound_mode_s2,
-    input dist_t                         engine_bound_above_s2,     // partial distance above
-    input dist_t                         engine_bound_ped_s2,       // pending node
-    input logic        [ LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
+    input level_dist_t                  leaf_bound_lam_s2,
+    input level_bits_t                  leaf_bound_ml_bits_s2,
+    input logic        [   LEVEL_W-1:0] engine_bound_level_s2,
+    input logic        [           3:0] engine_bound_qm_s2,
+    input dist_t                        engine_bound_above_s2,     // partial distance above
+    input dist_t                        engine_bound_ped_s2,       // pending node
+    input logic        [LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
 
     // Stage 3
     output dist_t [LEVEL_BITS-1:0] bound_engine_rel_bit_s3,
@@ -37,17 +34,6 @@ module hsd_engine_bound
     output logic  [LEVEL_BITS-1:0] bound_engine_ml_bits_s3,
     output logic                   bound_engine_pass_s3
 );
-
-  // Radius of the sphere holding group (level, dimension)
-  function automatic dist_t group_clip(input logic [2:0] mode, input dist_t clip,
-                                       input dist_t [MAX_SPHERES-1:0] sphere, input int k,
-                                       input int dim);
-    case (mode)
-      RADIUS_NONE: return DMAX;
-      RADIUS_FIXED: return clip;
-      default: return dist_min(clip, sphere[sphere_of(mode, k, dim)]);
-    endcase
-  endfunction
 
   // STAGE 1: largest counter distance of each group in the base, clipped
   dist_t [GROUPS-1:0] group_s1;
@@ -103,7 +89,45 @@ module hsd_engine_bound
     end
   end
 
+  // Radius of each dimension of the pending level. The compares take the
+  // leaf state alone and the level only steers the pick, which keeps them
+  // beside the level decode.
+  logic [MAX_LAYERS-1:0] at_level_s1;
+  logic [MAX_SPHERES-1:0] sphere_below_clip_s1;
+  dist_t [1:0] clip_s1;
+
+  always_comb begin
+    at_level_s1[0] = engine_bound_above_s1[1];
+    for (int k = 1; k < int'(MAX_LAYERS); k++) begin
+      at_level_s1[k] = !engine_bound_below_s1[k] && !engine_bound_above_s1[k];
+    end
+    for (int s = 0; s < int'(MAX_SPHERES); s++) begin
+      sphere_below_clip_s1[s] = leaf_bound_sphere_s1[s] < leaf_bound_clip_s1;
+    end
+  end
+
+  always_comb begin
+    for (int dim = 0; dim < 2; dim++) begin
+      dist_t sphere;
+      logic  sphere_low;
+      sphere = '0;
+      sphere_low = 1'b0;
+      for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+        if (at_level_s1[k]) begin
+          sphere |= leaf_bound_sphere_s1[sphere_of(engine_bound_mode_s1, k, dim)];
+          sphere_low |= sphere_below_clip_s1[sphere_of(engine_bound_mode_s1, k, dim)];
+        end
+      end
+      case (engine_bound_mode_s1)
+        RADIUS_NONE:  clip_s1[dim] = DMAX;
+        RADIUS_FIXED: clip_s1[dim] = leaf_bound_clip_s1;
+        default:      clip_s1[dim] = sphere_low ? sphere : leaf_bound_clip_s1;
+      endcase
+    end
+  end
+
   logic valid_s2;
+  dist_t [1:0] clip_s2;
   dist_t [GROUPS-1:0] group_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,6 +141,7 @@ module hsd_engine_bound
   always_ff @(posedge clk) begin
     if (engine_bound_valid_s1) begin
       group_s2 <= group_s1;
+      clip_s2  <= clip_s1;
     end
   end
 
@@ -151,28 +176,13 @@ module hsd_engine_bound
     ml_level_s2 = ml[engine_bound_level_s2];
     own_s2 = 1'b0;
     for (int dim = 0; dim < 2; dim++) begin
-      rel_clip_s2[dim] = dist_above(
-        group_clip(
-          engine_bound_mode_s2,
-          leaf_bound_clip_s2,
-          leaf_bound_sphere_s2,
-          int'(engine_bound_level_s2),
-          dim
-        ),
-        engine_bound_above_s2
-      );
+      rel_clip_s2[dim] = dist_above(clip_s2[dim], engine_bound_above_s2);
     end
     for (int q = 0; q < int'(LEVEL_BITS); q++) begin
       rel_bit_s2[q] = dist_above(row[q], engine_bound_above_s2);
       if (q < int'(engine_bound_qm_s2) && engine_bound_level_s2 != '0
           && engine_bound_pend_bits_s2[q] != ml_level_s2[q] && engine_bound_ped_s2 < row[q]
-          && engine_bound_ped_s2 < group_clip(
-              engine_bound_mode_s2,
-              leaf_bound_clip_s2,
-              leaf_bound_sphere_s2,
-              int'(engine_bound_level_s2),
-              q % 2
-          )) begin
+          && engine_bound_ped_s2 < clip_s2[q%2]) begin
         own_s2 = 1'b1;
       end
     end
