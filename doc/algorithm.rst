@@ -250,7 +250,8 @@ Per RE the engine keeps:
   of the RE, start at 0) and the counter distances ``lam[b]`` (start at
   DMAX), for up to 32 bits;
 * the radius state of the section on the radius;
-* the node count n and the node limit g.
+* the node count n, the node limit g and, for a budgeted RE, its average
+  budget A and whether it is in its tail (section on the tail).
 
 Bits are indexed by level: bit q of the symbol at level k is coded bit
 ``k Qm + q``.
@@ -316,6 +317,39 @@ passes, even when its partial distance has saturated at DMAX. A candidate
 chosen by a selection passes at once if nothing changes before its turn,
 but ``N_{k+1}`` was chosen before the subtree below it was searched, so it
 is tested again when the search comes back to it.
+
+Tail
+----
+
+A budgeted RE searches with the tests above until it has counted its own
+average budget. It then keeps searching the same tree, from the same state,
+for its ML point alone, and only the REs that still run short draw from the
+pool.
+
+* The RE is in its tail from the start of the first turn at which
+  ``n >= A``, so the first tail node is node A + 1, and it stays in its tail
+  until the search ends. Unlimited REs never enter a tail.
+* In the tail every ``lam'[b]`` in the thresholds of the selection and in
+  the test of the pending node is replaced by D. A column or row keeps its
+  flag only when its minimum has a partial distance below D, and the
+  pending node passes when its partial distance is below D, at every level.
+  A leaf that passes in the tail is therefore always a new ML point.
+* The switch changes nothing else. The turn rules, the node count (one per
+  turn), the leaf update, the radius update and ``lam'`` for the LLRs are as
+  above, so a counter distance that a tail leaf reaches is lowered as
+  usual.
+* The first turn starts with ``n = L - 1 < A``, so the first leaf is never
+  a tail node and passes as always. With ``A = L`` the tail starts at node
+  L + 1. With L = 1 the tree is exhausted after the first leaf, so such an
+  RE never enters its tail. An RE whose grant was trimmed below A never
+  counts node A + 1.
+
+Every flag that was cleared before the switch had its minimum at or above
+``base_k``, which is at least D, and D only falls. Every node that failed
+before the switch had a partial distance at or above each relevant
+``lam'[b]``, and every ``lam'[b]`` is at least D. A tail that exhausts the
+tree therefore ends with the ML distance of the quantized inputs, under
+every radius code.
 
 Leaf update
 -----------
@@ -402,9 +436,10 @@ The search ends after the turn that
 * makes n equal to ``2^18 - 1`` in unlimited mode (node limit, an error);
 
 or at the finish-by time (cut). When a turn both exhausts the tree and
-reaches g, the RE is complete. The node order depends only on the RE's inputs,
-so the model, given the node count from the status stream, reproduces every
-RE, and predicts the count itself when the RE is complete.
+reaches g, the RE is complete. A tail ends in the same ways, and the status
+beat reports it with TAIL. The node order depends only on the RE's inputs
+and A, so the model, given A and the node count from the status stream,
+reproduces every RE, and predicts the count itself when the RE is complete.
 
 LLRs
 ----
@@ -417,6 +452,10 @@ For every coded bit b, with ``lam'[b]`` as in the section on the radius:
   or ``mag = clip`` if ``LSH < 1`` and ``delta > 0``. When ``delta > 0`` and
   the rounded value is 0, ``mag = 1``. ``delta = 0`` gives 0.
 * The LLR is ``+mag`` when ``m[b] = 0`` and ``-mag`` when ``m[b] = 1``.
+
+The tail changes which nodes are visited but not this rule, so a bit whose
+counter-hypothesis neither the search nor its tail reached keeps the clip
+level with the ML sign.
 
 LLR is ln P(b=0)/P(b=1) with F fraction bits, so ``delta`` stands for
 ``delta 2^(16 - 2 sh) / sigma^2`` in natural units. Erased REs leave all
@@ -431,8 +470,9 @@ Budget pool
 The pool holds P free nodes and B nodes lent out, with
 ``P + B <= POOL_MAX`` at all times, and P = POOL_MAX after reset or a write
 of POOL_MAX. Descriptors satisfy ``L <= A <= C <= 512``. An RE starts with
-its own average budget and draws more from the pool only when it runs short,
-so the pool goes to the REs that need it.
+its own average budget and draws more from the pool only when it runs short.
+Every node past A is a tail node, which can still change the hard decision,
+so the pool goes to the REs whose ML point is still open.
 
 * Dispatch of a budgeted RE: the grant is ``g = A``, trimmed to the turns
   that fit before the finish-by time and never below L. When the trimmed
@@ -440,7 +480,9 @@ so the pool goes to the REs that need it.
   allows: P becomes ``min(P + A - g, POOL_MAX - B)``.
 * Top-up: a searching context whose grant is at least A and below its cap,
   and that has at most 8 nodes of it left, asks its engine for a top-up, and keeps asking
-  until it is served or the RE ends. The dispatcher serves one request per
+  until it is served or the RE ends. The rule is the same in and out of
+  the tail, so the first top-up is asked for from node A - 8 on and the
+  nodes past A are tail nodes. The dispatcher serves one request per
   cycle, engines in turn, with ``d = min(32, C - g, P)`` nodes. A request
   with ``P = 0`` waits. The d nodes move from P to B and the grant becomes
   ``g + d``. The lent part of an RE is ``g - A`` for its final grant, or 0 when a trimmed

@@ -162,9 +162,22 @@ bits   name  meaning
 44     ZDIAG a layer had a zero diagonal
 45     NLIM  unlimited RE reached the node limit
 46     DONE  tree exhausted
-47     ---   zero
+47     TAIL  budgeted RE that counted a node past its average budget
 63:48  INDEX RE index within the allocation, from 0
 ====== ===== ===============================================================
+
+TAIL is set when a budgeted RE counts more nodes than AVG, which means
+that it searched in its tail (detection algorithm note, section on the
+tail). It combines with every ending of a budgeted RE:
+
+* DONE with TAIL: the tail exhausted the tree, so the hard decision is an
+  ML point of the quantized inputs.
+* EXH with TAIL: the grant ran out in the tail, because the pool could not
+  top it up in time. With CAPL as well, the tail used the whole cap.
+* CUT with TAIL: the finish-by time ended the tail.
+
+TAIL is zero for unlimited and erased REs, with L = 1, and for a grant
+trimmed below AVG.
 
 Registers
 ---------
@@ -179,6 +192,7 @@ ERR         0x00C  W1C  sticky error bits, table below
 ERR_EN      0x010  RW   interrupt enables, one per ERR bit (reset 0)
 POOL_MAX    0x014  RW   11:0, 512 to 4,095, reset 1,024, written only when idle
 POOL        0x018  RO   11:0 free nodes P, 27:16 lent nodes B
+TAIL_COUNT  0x01C  RO   REs sent with TAIL
 NODES_LO    0x020  RO   node total, bits 31:0
 NODES_HI    0x024  RO   node total, bits 47:32
 RE_COUNT    0x028  RO   REs sent
