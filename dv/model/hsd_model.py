@@ -371,6 +371,7 @@ class SearchResult:
     grant: int = NODE_LIMIT
     rho: list = field(default_factory=lambda: [DMAX] * SPHERES_MAX)
     armed: list = field(default_factory=lambda: [False] * SPHERES_MAX)
+    tail: bool = False  # counted a node past the average budget
 
 
 def sphere_of_bits(radius_mode, layers, qm):
@@ -506,7 +507,8 @@ class _Level:
         return cleared_cols, cleared_rows, skipped
 
 
-def search(qr, rot, qm, radius_mode, node_limit=None):
+def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
+    # avg is the average budget A of a budgeted RE, which starts its tail at node A + 1; None never does
     size = qr.layers
     half = qm // 2
     nbits = size * qm
@@ -575,6 +577,19 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
         path_pattern[k] = (index[sym[0]], index[sym[1]])
         peds[k] = ped
 
+    def refresh(lamp_old, m_old, d_ml, tail):
+        # New lam' after a leaf or the switch, and the levels whose thresholds change with it
+        lamp = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
+        if tail:
+            lamp = [v if v < d_ml else d_ml for v in lamp]
+        for k in range(size):
+            part = lamp[k * qm:(k + 1) * qm]
+            if part != lamp_old[k * qm:(k + 1) * qm] or ml[k * qm:(k + 1) * qm] != m_old[k * qm:(k + 1) * qm]:
+                level_version[k] += 1
+            top = max(part)
+            below[k + 1] = top if top > below[k] else below[k]
+        return lamp
+
     # Initial state from the first descent
     for k in range(size - 1, 0, -1):
         level = _Level(rot.e[k], diag[k], amps, patterns, peds[k + 1])
@@ -597,7 +612,14 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
     append = trace.append
     ending = None
 
+    tail = False
     while True:
+        # In the tail every test and selection compares with D alone
+        if avg is not None and not tail and nodes >= avg:
+            tail = True
+            version += 1
+            lamp = refresh(lamp, ml, d_ml, tail)
+
         nodes += 1
         turn_level = level
         turn_sym = pending
@@ -620,14 +642,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
                 if spheres is not None:
                     _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_old, d_ml, ml, lam)
                 version += 1
-                lamp_old = lamp
-                lamp = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
-                for k in range(size):
-                    part = lamp[k * qm:(k + 1) * qm]
-                    if part != lamp_old[k * qm:(k + 1) * qm] or ml[k * qm:(k + 1) * qm] != m_old[k * qm:(k + 1) * qm]:
-                        level_version[k] += 1
-                    top = max(part)
-                    below[k + 1] = top if top > below[k] else below[k]
+                lamp = refresh(lamp, m_old, d_ml, tail)
             else:
                 rule = "up"
         else:
@@ -688,7 +703,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
             ending = "nlim" if node_limit is None else "grant"
             break
 
-    return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant, rho, armed)
+    return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant, rho, armed, tail)
 
 
 def _leaf_update(e, r, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, amps, bits_of, first):
@@ -762,6 +777,11 @@ def _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_o
             armed[s] = False
 
 
+def tail_status(nodes, avg, unlimited=False):
+    # TAIL bit of the status beat
+    return int(not unlimited and avg is not None and nodes > avg)
+
+
 def engine_lam(res, qm, layers, radius_mode):
     # Counter distances of the completion record, bits indexed by level
     spheres = sphere_of_bits(radius_mode, layers, qm)
@@ -826,6 +846,7 @@ class Config:
     radius_mode: int = RADIUS_NONE
     frac: int = 0
     clip: int = LLR_MAX
+    avg: int = None  # average budget of a budgeted RE, None without a tail
 
 
 @dataclass
@@ -848,7 +869,8 @@ def detect(H, y, nv, cfg, node_limit=None, qr=None):
     if qr is None:
         qr = qr_group(H, layers, _cfg(cfg, "order_mode"))
     rot = rotate(qr, y, nv, qm, _cfg(cfg, "frac"), clip)
-    res = search(qr, rot, qm, radius_mode, node_limit)
+    avg = cfg.get("avg") if isinstance(cfg, dict) else getattr(cfg, "avg", None)
+    res = search(qr, rot, qm, radius_mode, node_limit, avg)
     return Detection(llrs(qr, rot, res, qm, clip, radius_mode), res, qr, rot)
 
 

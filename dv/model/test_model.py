@@ -478,14 +478,15 @@ def _increment(e, r, t, u):
     return min(m.DMAX, a + b)
 
 
-def _states(qr, rot, qm, radius_mode):
+def _states(qr, rot, qm, radius_mode, avg=None):
     # The result after every turn: states[t] after t turns, states[0] the loaded state
     size = qr.layers
-    full = m.search(qr, rot, qm, radius_mode)
+    full = m.search(qr, rot, qm, radius_mode, None, avg)
     nbits = size * qm
     start = SimpleNamespace(d_ml=m.DMAX, ml_bits=[0] * nbits, lam=[m.DMAX] * nbits, rho=[m.DMAX] * 8,
                             armed=[False] * 8)
-    states = [start] + [m.search(qr, rot, qm, radius_mode, grant) for grant in range(size, full.nodes)] + [full]
+    states = [start] + [m.search(qr, rot, qm, radius_mode, grant, avg) for grant in range(size, full.nodes)]
+    states.append(full)
     assert len(states) == len(full.trace) + 1
     return full, states
 
@@ -506,9 +507,10 @@ def _relevant_max(lamp, ml, path, sym, k, qm):
     return best
 
 
-def _check_turns(qr, rot, qm, radius_mode, full, states):
+def _check_turns(qr, rot, qm, radius_mode, full, states, avg=None):
     # Replays the trace: partial distances, the pass test of every pending node, the candidate of every
-    # selection against the thresholds at its turn, and single visits per level start
+    # selection against the thresholds at its turn, and single visits per level start. In the tail every
+    # threshold is D.
     size = qr.layers
     trace = full.trace
     path = list(rot.babai)
@@ -519,6 +521,8 @@ def _check_turns(qr, rot, qm, radius_mode, full, states):
         state = states[t]
         lamp = _clipped(state, rot, radius_mode, size, qm)
         assert all(value >= state.d_ml for value in lamp)
+        if avg is not None and size - 1 + t >= avg:
+            lamp = [state.d_ml] * len(lamp)
         k = turn.level
 
         # Candidates of the selections made on this state: the first descent's, then this turn's
@@ -850,6 +854,180 @@ def test_engine_lam_carries_the_sphere_clip():
                 assert m.output_bits(qr, unit, qm) == m.llrs(qr, rot, res, qm, 40 + 10 * i, radius_mode)
                 completion = SimpleNamespace(lam=record, d_ml=res.d_ml, ml_bits=res.ml_bits)
                 assert m.llrs(qr, rot, completion, qm, 40 + 10 * i, radius_mode) == m.output_bits(qr, unit, qm)
+
+
+# TAIL
+
+
+def _tail_case(rng, layers, qm, snr, radius_mode, order_mode=1):
+    H, _, y, nv, _ = random_re(rng, layers, qm, snr)
+    qr = m.qr_group(H, layers, order_mode)
+    rot = m.rotate(qr, y, nv, qm, 3, 60)
+    return qr, rot
+
+
+def _short_tail_cases(seed, layers, radius_mode, count, most):
+    # Cases at 16-QAM and 10 dB whose search without a tail takes at most `most` nodes, with that search
+    rng = np.random.default_rng(seed)
+    for _ in range(count):
+        qr, rot = _tail_case(rng, layers, 4, 10, radius_mode)
+        plain = m.search(qr, rot, 4, radius_mode)
+        if plain.nodes <= most:
+            yield qr, rot, plain
+
+
+def _leaf_distances(trace, layers):
+    # Node count and ML distance before every turn
+    d_ml = m.DMAX
+    out = []
+    for t, turn in enumerate(trace):
+        out.append((layers + t, d_ml))
+        if turn.rule == "leaf" and (t == 0 or turn.ped < d_ml):
+            d_ml = turn.ped
+    return out
+
+
+TAIL_CASES = [(2, 4, 8), (3, 4, 10), (4, 2, 5), (4, 4, 15), (2, 6, 15), (1, 4, 10)]
+
+
+@pytest.mark.parametrize("radius_mode", list(m.RADIUS_CODES))
+def test_tail_turns_follow_d(radius_mode):
+    # Thresholds and tests as replayed by the turn checker, switched to D from node A + 1, and an exhausted
+    # tail ends on the exhaustive ML distance
+    rng = np.random.default_rng(700 + radius_mode)
+    tails = exhausted = 0
+    for layers, qm, snr in TAIL_CASES:
+        for i in range(5):
+            qr, rot = _tail_case(rng, layers, qm, snr, radius_mode, i % 2)
+            plain = m.search(qr, rot, qm, radius_mode)
+            if plain.nodes > 300:
+                continue
+            avg = layers + int(rng.integers(0, max(1, plain.nodes // 2)))
+            full, states = _states(qr, rot, qm, radius_mode, avg)
+            _check_turns(qr, rot, qm, radius_mode, full, states, avg)
+            assert full.tail == (full.nodes > avg)
+            assert full.trace[:avg - layers + 1] == plain.trace[:avg - layers + 1]
+            tails += full.tail
+            if full.ending == "done":
+                d_min, points, _ = _brute_force(qr, rot, qm, full.ml_bits)
+                assert full.d_ml == d_min
+                assert full.ml_bits in points
+                exhausted += full.tail
+    print(f"{tails} tails, {exhausted} exhausted")
+    assert tails >= 10 and exhausted >= 10
+
+
+def test_tail_switch_node():
+    # Node A + 1 is the first that can differ from the search without a tail, and some RE differs there
+    rng = np.random.default_rng(710)
+    at_switch = 0
+    for _ in range(40):
+        qr, rot = _tail_case(rng, 4, 4, 10, m.RADIUS_PER_LAYER_S1)
+        plain = m.search(qr, rot, qm=4, radius_mode=m.RADIUS_PER_LAYER_S1)
+        for avg in range(4, min(plain.nodes, 60)):
+            res = m.search(qr, rot, 4, m.RADIUS_PER_LAYER_S1, None, avg)
+            first = next((t for t, (a, b) in enumerate(zip(res.trace, plain.trace)) if a != b), None)
+            if first is not None:
+                assert 4 + first >= avg + 1
+                at_switch += 4 + first == avg + 1
+            assert res.tail == (res.nodes > avg)
+            assert m.tail_status(res.nodes, avg) == int(res.tail)
+            assert m.tail_status(res.nodes, avg, unlimited=True) == 0
+    assert at_switch >= 20
+
+
+def test_tail_node_fails_the_new_test():
+    # A pending node below the largest relevant lam' but not below D passes without a tail and fails as the
+    # first tail node
+    found = 0
+    for qr, rot, plain in _short_tail_cases(720, 4, m.RADIUS_FIXED, 60, 200):
+        states = _states(qr, rot, 4, m.RADIUS_FIXED)[1]
+        for t, turn in enumerate(plain.trace[1:], start=1):
+            state = states[t]
+            if turn.sym is None or turn.rule not in ("descend", "leaf") or turn.ped < state.d_ml:
+                continue
+
+            # The same turn as the first of a tail
+            avg = 4 - 1 + t
+            res = m.search(qr, rot, 4, m.RADIUS_FIXED, avg + 1, avg)
+            assert res.trace[:t] == plain.trace[:t]
+            assert res.trace[t].sym == turn.sym and res.trace[t].ped == turn.ped
+            assert res.trace[t].rule == ("skip" if turn.level else "up")
+            assert res.tail and res.ending == "grant"
+            found += 1
+            break
+    assert found >= 5
+
+
+def test_tail_on_first_leaf():
+    # A = L: the first leaf passes as always and the tail starts at node L + 1
+    rng = np.random.default_rng(730)
+    for layers in (2, 3, 4):
+        qr, rot = _tail_case(rng, layers, 4, 10, m.RADIUS_PER_LAYER_S1)
+        res = m.search(qr, rot, 4, m.RADIUS_PER_LAYER_S1, None, layers)
+        assert res.trace[0] == m.Turn(0, "leaf", rot.babai[0], rot.ped[0], 0, 0, 0)
+        for node, d_ml in _leaf_distances(res.trace, layers)[1:]:
+            turn = res.trace[node - layers]
+            if turn.sym is not None:
+                assert (turn.rule in ("descend", "leaf")) == (turn.ped < d_ml)
+        assert res.tail == (res.nodes > layers)
+        full, states = _states(qr, rot, 4, m.RADIUS_PER_LAYER_S1, layers)
+        _check_turns(qr, rot, 4, m.RADIUS_PER_LAYER_S1, full, states, layers)
+
+
+def test_tail_finds_new_ml_point():
+    # A tail leaf is always a new ML point: the changed bits take the old D, the leaf bits their counter
+    # distances, and the exhausted tail ends on the ML distance of the quantized inputs
+    found = 0
+    for qr, rot, plain in _short_tail_cases(740, 3, m.RADIUS_NONE, 80, 300):
+        for avg in range(3, min(plain.nodes, 40)):
+            res = m.search(qr, rot, 4, m.RADIUS_NONE, None, avg)
+            leaves = [t for t, turn in enumerate(res.trace) if turn.rule == "leaf" and 3 + t > avg]
+            if not leaves:
+                continue
+            t = leaves[0]
+            before = m.search(qr, rot, 4, m.RADIUS_NONE, 3 + t - 1, avg)
+            after = m.search(qr, rot, 4, m.RADIUS_NONE, 3 + t, avg)
+            assert res.trace[t].ped < before.d_ml
+            assert after.d_ml == res.trace[t].ped
+            for b in range(4, 12):
+                changed = after.ml_bits[b] != before.ml_bits[b]
+                assert after.lam[b] == (before.d_ml if changed else before.lam[b])
+            for b in range(4):
+                assert res.trace[t].ped <= after.lam[b] <= max(before.d_ml, before.lam[b])
+            assert res.ending == "done"
+            d_min, points, _ = _brute_force(qr, rot, 4, res.ml_bits)
+            assert res.d_ml == d_min and res.ml_bits in points
+            found += 1
+            break
+    assert found >= 5
+
+
+def test_tail_with_one_layer():
+    # L = 1 ends on its first leaf, so it never counts node A + 1
+    rng = np.random.default_rng(750)
+    for qm in (2, 4, 6, 8):
+        qr, rot = _tail_case(rng, 1, qm, 10, m.RADIUS_PER_LAYER_S1)
+        for avg in (1, 2, 64):
+            res = m.search(qr, rot, qm, m.RADIUS_PER_LAYER_S1, avg, avg)
+            assert res.nodes == 1 and res.ending == "done" and not res.tail
+
+
+def test_tail_grant_gives_prefix():
+    # A budgeted RE replays from its node count and grant, in or out of the tail, as a cut or an exhausted
+    # grant leaves it
+    rng = np.random.default_rng(760)
+    for layers, qm, radius_mode in ((4, 4, 4), (4, 6, 1), (2, 8, 6), (3, 4, 0)):
+        H, _, y, nv, _ = random_re(rng, layers, qm, 10)
+        cfg = m.Config(layers, qm, m.ORDER_SORTED, radius_mode, 3, 127, avg=layers + 6)
+        full = m.detect(H, y, nv, cfg)
+        for grant in range(layers, full.res.nodes + 1):
+            part = m.detect(H, y, nv, cfg, node_limit=grant, qr=full.qr)
+            assert part.res.trace == full.res.trace[:grant - layers + 1]
+            assert part.res.tail == (grant > layers + 6)
+            _check_signs(part, radius_mode)
+        plain = m.detect(H, y, nv, m.Config(layers, qm, m.ORDER_SORTED, radius_mode, 3, 127))
+        assert plain.res.trace[:7] == full.res.trace[:7]
 
 
 # GRANT, ENDING AND SIGNS
