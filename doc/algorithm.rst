@@ -343,6 +343,9 @@ pool.
   L + 1. With L = 1 the tree is exhausted after the first leaf, so such an
   RE never enters its tail. An RE whose grant was trimmed below A never
   counts node A + 1.
+* The finish-by time cuts a tail like any other search, after its last
+  whole turn. The RE has searched in its tail when it counted node A + 1,
+  whatever ended it.
 
 Every flag that was cleared before the switch had its minimum at or above
 ``base_k``, which is at least D, and D only falls. Every node that failed
