@@ -14,7 +14,11 @@ Environment
 ``dv/top/hsd_env.py`` holds the testbench. The clock runs at 384 MHz and
 ``rst_n`` is driven by the test, asserted between clock edges. The
 simulator starts every flop from a random state. Every test body runs
-under a watchdog counted in clock cycles, so a hang fails the test.
+under a watchdog counted in clock cycles, so a hang fails the test. A test
+also fails when anything logged an error while it ran, and when it leaves
+its environment running. An environment stops its sinks, monitors and
+helper coroutines when it finishes, and its clock when the next one is
+built, so a test that builds several drives the ports from one at a time.
 
 The parts of the testbench are:
 

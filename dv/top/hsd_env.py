@@ -1,3 +1,4 @@
+import logging
 import math
 import os
 import random
@@ -576,13 +577,20 @@ class Sink:
     def set_ready(self, p_ready=1.0, hold=False):
         self.p_ready = p_ready
         self.hold = hold
+        if hold:
+            # Also while the loop sleeps waiting for tvalid
+            self.ready.value = 0
 
     def flush(self):
         self.pending = None
 
+    def error(self, text):
+        text = f"{self.prefix}: {text} at cycle {now()}"
+        self.errors.append(text)
+        self.env.log.error(text)
+
     async def run(self):
         clk = self.dut.clk
-        ready_now = 1
         while True:
             await RisingEdge(clk)
             if self.env.reset_seen and not self.env.in_reset:
@@ -595,8 +603,9 @@ class Sink:
                     beat = (int(self.data.value), int(self.keep.value) if self.keep is not None else 0,
                             int(self.last.value), int(self.user.value) if self.user is not None else 0)
                     if self.pending is not None and self.pending != beat:
-                        self.errors.append(f"{self.prefix}: beat changed while waiting for tready")
-                    if ready_now:
+                        self.error("beat changed while waiting for tready")
+                    # The driven value, which set_ready may have changed since the last edge
+                    if int(self.ready.value):
                         self.pending = None
                         self.beats.append((now(), *beat))
                         for listener in self.listeners:
@@ -604,10 +613,10 @@ class Sink:
                     else:
                         self.pending = beat
                 elif self.pending is not None:
-                    self.errors.append(f"{self.prefix}: tvalid dropped without a transfer")
+                    self.error("tvalid dropped without a transfer")
                     self.pending = None
-            ready_now = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
-            self.ready.value = ready_now
+            ready = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
+            self.ready.value = ready
 
 
 # SCOREBOARD
@@ -871,7 +880,16 @@ def decode_status(word):
 
 # ENVIRONMENT
 class Env:
+    live = None  # the environment of the running test, whose coroutines drive the ports
+
     def __init__(self, dut, seed=None):
+        previous = Env.live
+        if previous is not None:
+            previous.close()
+            assert previous.finished, "an earlier environment of this test was never finished"
+        Env.live = self
+        self.finished = False
+        self.tasks = []
         self.dut = dut
         self.log = dut._log
         self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -880,7 +898,8 @@ class Env:
         self.power_up_edge = True
         self.pool_max = POOL_MAX_RESET
         dut.rst_n.value = 1
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        self.clock = Clock(dut.clk, CLK_PS, unit="ps")
+        self.clock.start()
         self.apb = Apb(dut, self)
         self.driver = Driver(dut, self, self.seed + 1)
         self.source = Source(self.seed + 2)
@@ -889,12 +908,35 @@ class Env:
         self.sb = Scoreboard(self)
         self.llr.listeners.append(self.sb.on_llr)
         self.stat.listeners.append(self.sb.on_stat)
-        cocotb.start_soon(self.llr.run())
-        cocotb.start_soon(self.stat.run())
+        self.spawn(self.llr.run())
+        self.spawn(self.stat.run())
         self.pool_reads = []
         self.reset_violations = []
         self.reset_event = Event()
-        cocotb.start_soon(self._reset_monitor())
+        self.spawn(self._reset_monitor())
+
+    def spawn(self, coro):
+        """Starts a coroutine that lives as long as the environment."""
+        task = cocotb.start_soon(coro)
+        self.tasks.append(task)
+        return task
+
+    def stop_tasks(self):
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
+        self.tasks = []
+        self.dut.psel.value = 0
+        self.dut.penable.value = 0
+
+    def close(self):
+        """Stops every coroutine and the clock, so that a later environment drives the ports alone."""
+        self.stop_tasks()
+        if self.clock is not None:
+            self.clock.stop()
+            self.clock = None
+        if Env.live is self:
+            Env.live = None
 
     async def _reset_monitor(self):
         dut = self.dut
@@ -976,7 +1018,7 @@ class Env:
                 if gap_cycles:
                     await ClockCycles(self.dut.clk, gap_cycles)
 
-        task = cocotb.start_soon(sender())
+        task = self.spawn(sender())
         for alloc in allocs:
             while await self.queue_held() >= QUEUE_DEPTH - 1:
                 await ClockCycles(self.dut.clk, 32)
@@ -1049,7 +1091,10 @@ class Env:
         return wrong
 
     def finish(self):
-        """Runs the model over everything received and fails on any error seen."""
+        """Stops the sinks, monitors and helpers, runs the model over everything received and fails on any error
+        seen. The clock keeps running for register reads until the environment is closed."""
+        self.stop_tasks()
+        self.finished = True
         self.sb.check_all()
         errors = self.reset_violations + self.llr.errors + self.stat.errors + self.sb.errors
         self.log.info(f"{self.sb.checked_res} REs checked against the model, worst latency "
@@ -1125,6 +1170,28 @@ async def partial_flush(dut, pause_beat):
     return env
 
 
+class ErrorCount(logging.Handler):
+    def __init__(self):
+        super().__init__(logging.ERROR)
+        self.records = []
+
+    def emit(self, record):
+        self.records.append(record.getMessage())
+
+
 async def bounded(dut, coro, cycles):
-    """Runs a test body under a watchdog of simulated cycles."""
-    return await with_timeout(coro, cycles * CLK_PS, "ps")
+    """Runs a test body under a watchdog of simulated cycles. The test fails on any error logged while it ran,
+    and when it leaves an environment unfinished."""
+    Env.live = None
+    errors = ErrorCount()
+    logging.getLogger().addHandler(errors)
+    try:
+        result = await with_timeout(coro, cycles * CLK_PS, "ps")
+    finally:
+        logging.getLogger().removeHandler(errors)
+        left = Env.live
+        if left is not None:
+            left.close()
+    assert left is None or left.finished, "the test left its environment running without finish()"
+    assert not errors.records, f"{len(errors.records)} errors logged, first: " + "; ".join(errors.records[:3])
+    return result

@@ -18,7 +18,7 @@ async def test_reorder_full(dut):
         env.llr.set_ready(hold=True)
         env.stat.set_ready(hold=True)
         await env.submit(alloc)
-        sender = cocotb.start_soon(env.send(alloc))
+        sender = env.spawn(env.send(alloc))
 
         # Wait for the input to stop moving
         quiet = 0
@@ -56,7 +56,7 @@ async def test_backpressure(dut):
         allocs = [env.make(Desc(nprb=nprb, nsym=2, layers=layers, qm=qm, group=(12, 4, 6)[index % 3], avg=48,
                                 cap=192, stat_en=index != 2, alloc_num=index + 10), snr_db=snr)
                   for index, (layers, qm, snr) in enumerate(plan)]
-        cocotb.start_soon(env.pool_watch(250))
+        env.spawn(env.pool_watch(250))
         await env.run(allocs)
         env.finish()
     await bounded(dut, body(), 400_000)
@@ -139,7 +139,7 @@ async def stream(env, allocs, rng):
                 await ClockCycles(env.dut.clk, 8)
             await env.send(alloc, pause_after=source_pauses(rng, alloc))
 
-    task = cocotb.start_soon(sender())
+    task = env.spawn(sender())
     for alloc in allocs:
         while await env.queue_held() >= QUEUE_DEPTH - 1:
             await ClockCycles(env.dut.clk, 32)
@@ -160,7 +160,7 @@ async def small_re_phase(env, rng, name, monitors, count, llr_pattern=None, stat
     tasks = []
     for sink, pattern in ((env.llr, llr_pattern), (env.stat, stat_pattern)):
         if pattern is not None:
-            tasks.append(cocotb.start_soon(stall_pattern(dut, sink, random.Random(rng.random()), *pattern)))
+            tasks.append(env.spawn(stall_pattern(dut, sink, random.Random(rng.random()), *pattern)))
     await stream(env, small_allocs(env, rng, count, len(env.sb.expected) + 40), rng)
     for task in tasks:
         task.cancel()
@@ -185,7 +185,7 @@ async def test_small_re_one_sided_stall(dut):
         long_holds = ([(150, 450)], [(1, 8), (30, 200)])
         monitors = {"llr": StallMonitor(dut, env.llr), "stat": StallMonitor(dut, env.stat)}
         for monitor in monitors.values():
-            cocotb.start_soon(monitor.run())
+            env.spawn(monitor.run())
 
         # LLR held
         longest = await small_re_phase(env, rng, "LLR held", monitors, 10, llr_pattern=long_holds)
@@ -215,7 +215,7 @@ async def test_small_re_random_stalls(dut):
         mixed = [(1, 20), (100, 300)]
         monitors = {"llr": StallMonitor(dut, env.llr), "stat": StallMonitor(dut, env.stat)}
         for monitor in monitors.values():
-            cocotb.start_soon(monitor.run())
+            env.spawn(monitor.run())
 
         longest = await small_re_phase(env, rng, "random stalls", monitors, 12,
                                        llr_pattern=(mixed, mixed, 0.7), stat_pattern=(mixed, mixed, 0.7))

@@ -22,7 +22,7 @@ async def test_rank_interleave(dut):
         allocs = [env.make(Desc(nprb=nprb, layers=layers, qm=qm, group=(4, 6, 12)[index % 3], avg=max(layers, 32),
                                 cap=128, alloc_num=next(numbers)), snr_db=18)
                   for index, (layers, qm) in enumerate(plan)]
-        cocotb.start_soon(env.pool_watch(300))
+        env.spawn(env.pool_watch(300))
         await env.run(allocs)
         env.finish()
     await bounded(dut, body(), 300_000)

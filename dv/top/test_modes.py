@@ -44,7 +44,7 @@ async def test_radius_codes(dut):
             allocs.append(env.make(Desc(nprb=nprb, layers=layers, qm=qm, group=group, order=(radius + 1) % 2,
                                         radius=radius, frac=3 - radius % 4, clip=100, unlimited=True,
                                         alloc_num=2 * radius + 1), snr_db=snr))
-        cocotb.start_soon(env.pool_watch(200))
+        env.spawn(env.pool_watch(200))
         await env.run(allocs)
         env.finish()
 

@@ -38,6 +38,7 @@ async def test_register_map(dut):
             assert await apb.read(offset) == 0, f"undefined address 0x{offset:03x} does not read 0"
         assert apb.waits == 0, f"{apb.waits} APB wait states on a zero-wait slave"
         assert await apb.read(REG_STATUS) == 0
+        env.finish()
     await bounded(dut, body(), 20_000)
 
 
@@ -108,6 +109,7 @@ async def test_push_checks(dut):
         assert await apb.read(REG_ERR) & ERR_BADDESC
         await apb.write(REG_ERR, ERR_QFULL)
         assert await apb.read(REG_ERR) == ERR_BADDESC, "W1C of QFULL touched BADDESC"
+        env.finish()
     await bounded(dut, body(), 50_000)
 
 
@@ -133,7 +135,7 @@ async def test_pool_max_write(dut):
         alloc = env.make(Desc(nprb=4, layers=4, qm=8, avg=64, cap=256, alloc_num=1), snr_db=12)
         await env.submit(alloc)
         await apb.write(REG_POOL_MAX, 1024, expect_error=True)
-        sender = cocotb.start_soon(env.send(alloc))
+        sender = env.spawn(env.send(alloc))
         await ClockCycles(dut.clk, 300)
         await apb.write(REG_POOL_MAX, 1024, expect_error=True)
         assert await apb.read(REG_ERR) & ERR_POOLWR
@@ -173,6 +175,7 @@ async def test_irq(dut):
         await apb.write(REG_ERR_EN, 0)
         await ClockCycles(dut.clk, 2)
         assert int(dut.irq.value) == 0, "irq high after ERR_EN was cleared"
+        env.finish()
     await bounded(dut, body(), 20_000)
 
 
@@ -202,8 +205,8 @@ async def set_and_clear_trial(env, beat_delay, clear):
             if rise is None and int(dut.irq.value):
                 rise = now() - 1 - start
 
-    sender = cocotb.start_soon(stray())
-    watcher = cocotb.start_soon(watch())
+    sender = env.spawn(stray())
+    watcher = env.spawn(watch())
     write_edge = None
     if clear:
         await apb.write(REG_ERR, ERR_MISORDER)
@@ -230,4 +233,5 @@ async def test_w1c_set_wins(dut):
             assert bool(bit) == bool(expected), \
                 f"W1C {offset} cycles after the set edge left MISORDER at {int(bool(bit))}"
         assert 0 in offsets, f"no trial met the set edge, offsets {sorted(offsets)}"
+        env.finish()
     await bounded(dut, body(), 50_000)

@@ -38,7 +38,7 @@ async def test_reset_mid_traffic(dut):
         await env.send(first)
         await env.drain()
         await env.submit(busy)
-        sender = cocotb.start_soon(env.send(busy))
+        sender = env.spawn(env.send(busy))
         await ClockCycles(dut.clk, 700)
         assert len(busy.rx_cycle) > 0, "the allocation had not started when reset came"
         await env.reset()
@@ -70,7 +70,7 @@ async def test_access_first_cycle(dut):
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         env.in_reset = False
-        beat = cocotb.start_soon(env.send(alloc))
+        beat = env.spawn(env.send(alloc))
         data, error = await env.apb._access(REG_ID, False, first_edge=False)
         assert data == ID_VALUE and not error, f"first read after reset gave 0x{data:08x}, pslverr {error}"
         dut._log.info(f"first read after reset took {env.apb.last_waits} wait states")

@@ -28,7 +28,7 @@ async def test_dr1_pool_ceiling(dut):
         nprb = env_int("HSD_REVIEW_PRB", 4, 26)
         easy = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, avg=64, cap=512, alloc_num=1), snr_db=30)
         hard = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, avg=64, cap=512, alloc_num=2), snr_db=10)
-        cocotb.start_soon(env.pool_watch(64))
+        env.spawn(env.pool_watch(64))
         await env.run([easy, hard])
         env.finish()
         worst = max(latencies(hard))
@@ -147,7 +147,7 @@ async def test_dr9_budget_above_supply(dut):
         await env.start()
         nprb = env_int("HSD_REVIEW_PRB", 4, 26)
         alloc = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, avg=128, cap=128, alloc_num=10), snr_db=10)
-        cocotb.start_soon(env.pool_watch(128))
+        env.spawn(env.pool_watch(128))
         await env.run([alloc])
         env.finish()
         cut = sum(stat["cut"] for stat in alloc.stat)
@@ -168,7 +168,7 @@ async def test_dr10_settings_per_descriptor(dut):
         allocs = [env.make(Desc(nprb=2, layers=4, qm=6, frac=frac, stat_en=stat, clip=100, avg=64, cap=256,
                                 alloc_num=20 + index), snr_db=14)
                   for index, (frac, stat) in enumerate(plan)]
-        task = cocotb.start_soon(env.run(allocs, drain=False))
+        task = env.spawn(env.run(allocs, drain=False))
         await ClockCycles(dut.clk, 400)
         await env.apb.write(REG_POOL_MAX, 2048, expect_error=True)
         await task
@@ -192,7 +192,7 @@ async def test_pool_borrowing_hard_res(dut):
         hard = set(range(7, desc.num_re, 20))
         alloc = env.make(desc, snr_db=22,
                          re_fn=lambda index, re: env.source.renoise(desc, re, 6) if index in hard else re)
-        cocotb.start_soon(env.pool_watch(100))
+        env.spawn(env.pool_watch(100))
         await env.run([alloc])
         env.finish()
         # The pool goes to whichever RE is dispatched while it holds credit, so borrowing is looked for over
@@ -254,7 +254,7 @@ async def test_long_stall_then_search(dut):
         env.llr.set_ready(hold=True)
         env.stat.set_ready(hold=True)
         await env.submit(alloc)
-        sender = cocotb.start_soon(env.send(alloc))
+        sender = env.spawn(env.send(alloc))
         await ClockCycles(dut.clk, 6000)
         env.llr.set_ready()
         env.stat.set_ready()
