@@ -106,9 +106,15 @@ that the descriptor announces leaves the block exactly once, searched or
 erased, so the output always carries the allocation's full RE count. An
 erased RE leaves in its place with all-zero LLRs and the ERAS status flag.
 
-* A flagged first beat inside an allocation closes it. Its REs not yet
-  received are erased (MISORDER), and the flagged beat is handled as the
-  start of the next allocation.
+* A flagged first beat inside an allocation closes it. The REs not yet
+  received are erased, and the flagged beat is then handled as the start
+  of the next allocation, with its own skip or drop events. An allocation
+  is open from its first beat until its last symbol ends, also while
+  beats are being dropped. A close is one MISORDER event when the
+  allocation was taking beats in order. A close while beats are being
+  dropped is no further event, because the loss behind it has already
+  been counted beat by beat, so a lost beat counts the same in the last
+  symbol as in any other.
 * ``tlast`` on a beat that is not the symbol's last sets SHORT. The symbol's
   REs not yet received are erased, and the next beat is expected to be the
   first of the next symbol. After the allocation's last symbol the
@@ -119,6 +125,11 @@ erased RE leaves in its place with all-zero LLRs and the ERAS status flag.
   index) sets MISORDER and is dropped, and so is every beat after it until
   channel column 0 of a later symbol of the allocation, whose REs in between
   are erased, or a flagged first beat.
+
+A dropped beat is a MISORDER event and nothing else. Its ``tlast`` is
+ignored, so it neither ends a symbol nor sets SHORT or NOTLAST. When the
+beats dropped after a misordered beat run to the end of the last symbol,
+the allocation stays open until the next flagged beat closes it.
 
 A group whose channel columns all arrived has an R store entry and a W, and
 its last RE carries ``last_in_group`` whether it is searched or erased. The
@@ -199,9 +210,14 @@ STATUS.BUSY is set while at least one queue entry is held. DESC0 to DESC3
 reset to 0 and read back only their defined fields. CTRL.ENABLE at 0 holds
 ``s_axis_tready`` low, also in the middle of an allocation.
 
-Counters wrap and are cleared only by reset. ERR_COUNT adds one for every
-error bit set in a cycle, so a bad push on a full queue counts two. NODES_HI is the upper part of
-the total at the time of the read of NODES_HI itself.
+Counters wrap (the node total modulo 2^48, the others modulo 2^32) and are
+cleared only by reset. ERR_COUNT adds one for every error event, and the
+events of one cycle add up. A bad push on a full queue counts two. A flagged
+beat that closes an allocation taking beats in order and skips k pending
+descriptors counts 1 + k, and one that closes such an allocation and
+matches no descriptor counts two. ERR_COUNT changes on the same clock edge as the ERR bits of its events.
+NODES_HI is the upper part of the total at the time of the read of NODES_HI
+itself.
 
 A push copies DESC0 to DESC3 into the queue. It is refused with ``pslverr``
 and ERR.BADDESC when any check fails, and with ``pslverr`` and ERR.QFULL when
@@ -247,8 +263,9 @@ bit   name      set by
 ===== ========= ========================================================
 0     BADDESC   a refused push with a bad field
 1     QFULL     a push with 16 entries held
-2     MISORDER  a dropped beat, before a matching flagged beat or inside an
-                allocation; every dropped beat is one event
+2     MISORDER  a dropped beat, an allocation closed by a flagged beat
+                while taking beats in order, or a skipped descriptor, each
+                one event
 3     SHORT     ``tlast`` before a symbol's last beat
 4     NOTLAST   a symbol's last beat without ``tlast``
 5     NLIM      an unlimited RE reached the node limit
@@ -271,6 +288,26 @@ Where requests meet
   broadcast cap too.
 * A push and a flagged beat in one cycle: the beat is compared with the
   descriptors pending before the push.
+* A push on a full queue in the cycle of a completion: the push is refused
+  with QFULL. A push is checked against the count that a read of STATUS in
+  the same cycle returns, so the freed entry can be taken from the next
+  cycle on.
+* A read in the cycle in which a register, counter or ERR bit changes,
+  wraps included: the read returns the value before the change. Reset is
+  the only clear of the counters, and no access completes in reset, so a
+  read never meets a clear.
+* Several error events in one cycle, of one kind or of several (a dropped
+  beat and a refused push, say): ERR_COUNT adds them all, and each ERR bit
+  is set once.
+* An error event and the assertion of ``rst_n``: reset wins, and an event
+  of the cycles before it that has not yet reached ERR is lost with it.
+  The first access after the block has left reset is checked and counted
+  as usual.
+* A write of CTRL and an input beat in the same cycle: the new ENABLE
+  takes effect from the next cycle. A beat transferred in the cycle of the
+  write is taken and checked under the old setting, and its error events
+  count, and with ENABLE set to 1 the first beat can be taken in the next
+  cycle.
 
 Reset
 -----

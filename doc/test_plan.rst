@@ -258,6 +258,43 @@ Tests
        descriptor. Every counter and ERR are compared, and B must be 0
        at the end.
      - counters, ERR_COUNT, SHORT, NOTLAST, MISORDER, skip
+   * - ``counters.test_dropped_tlast``
+     - a stray beat with ``tlast`` before any flagged beat, a misordered
+       beat with ``tlast`` in place of a symbol's last beat, and a symbol
+       whose ``tlast`` beat is dropped after a misordered beat. ERR_COUNT is
+       read after each and ERR must hold MISORDER alone.
+     - a dropped beat's ``tlast``
+   * - ``counters.test_close_after_dropping``
+     - dropping runs through the ``tlast`` of an allocation's last symbol,
+       and the next flagged beat closes it with no further event
+     - close of an allocation that is dropping beats
+   * - ``counters.test_close_by_later_descriptor``
+     - a flagged beat closes an open allocation and skips one descriptor
+     - close and skip in one cycle
+   * - ``counters.test_skip_several``
+     - three descriptors skipped by one flagged beat, an open allocation
+       closed with three skipped, and one closed by a flagged beat that
+       matches nothing, ERR_COUNT read after each
+     - several skips in one cycle, close and drop in one cycle
+   * - ``counters.test_errors_meet_in_one_cycle``
+     - a bad push on a full queue among 300 stray beats dropped one a
+       cycle
+     - events of several kinds in one cycle
+   * - ``counters.test_push_meets_completion``
+     - a full queue whose oldest allocation's ``tlast`` beat is held and
+       released, with a push or a STATUS read placed from 3 cycles before
+       to 8 after the transfer. A push must be refused exactly where
+       STATUS still reads 16.
+     - push on a full queue meeting a completion
+   * - ``counters.test_enable_meets_beat``
+     - stray beats every cycle while CTRL.ENABLE is cleared and set again.
+       The last beat must be taken in the cycle of the clearing write and
+       the next one in the cycle after the setting write, each counted.
+     - CTRL write meeting an input beat
+   * - ``counters.test_count_read_meets_event``
+     - a read of ERR_COUNT lands from before to after the edge on which a
+       stray beat sets MISORDER, found from ``irq``
+     - counter read in the cycle of its increment
    * - ``targets.test_reduced_*``
      - the four measurements below at reduced size, in ``make test``
      - throughput, latency, exactness, budgeted accuracy
@@ -341,6 +378,16 @@ asserts it.
   (``test_dr6_erased_groups_free_entries``).
 * A refused push on a full queue counted twice in ERR_COUNT
   (``test_counters_after_errors``).
+* A dropped beat with ``tlast``, before a flagged beat and inside an
+  allocation (``test_dropped_tlast``).
+* A close with one skip, with three skips, with a drop, and after dropping
+  (``test_close_by_later_descriptor``, ``test_skip_several``,
+  ``test_close_after_dropping``).
+* A push, a STATUS read and an ERR_COUNT read in the cycle of the change
+  they meet (``test_push_meets_completion``,
+  ``test_count_read_meets_event``).
+* A beat in the cycle of each CTRL.ENABLE write
+  (``test_enable_meets_beat``).
 
 Readings of the specification
 -----------------------------
@@ -356,14 +403,19 @@ below.
   then are erased, and REs already received keep the data they got,
   even when a lost beat shifted it.
 * A flagged beat inside an allocation ends it, with the rest erased.
-* The specification does not say whether a dropped beat's ``tlast``
-  counts as SHORT or NOTLAST, or whether a flagged beat that closes an
-  allocation is a MISORDER event. ``test_counters_after_errors`` drops no
-  beat with ``tlast`` and closes no allocation that way, so its
-  ERR_COUNT does not depend on either.
 * The descriptors of a test are all pending before its first flagged
   beat, so a flagged beat may skip any of them.
 * A beat dropped before the first flagged beat after reset sets
   MISORDER.
 * Bits of a register that the map does not name read as 0.
 * ``irq`` follows ERR in the same cycle.
+
+Not covered
+-----------
+
+* A counter wrap. The smallest, ERR_COUNT, wraps after 2^32 events,
+  which no simulation reaches, and the testbench does not force internal
+  state. The read rule for a wrap is the one that
+  ``test_count_read_meets_event`` checks for an increment.
+* Two NLIM events in one cycle. An unlimited RE takes about 2^18 nodes to
+  reach the limit, which is too long for the top-level tests.

@@ -324,14 +324,15 @@ class View:
     used: list  # per descriptor, per RE the (H, y, nv) that ingest takes, or None when erased
     started: list
     skipped: list
-    dropped: int = 0  # each one a MISORDER event
+    dropped: int = 0
     short: int = 0
     notlast: int = 0
     closed: int = 0  # allocations ended by a flagged beat
+    closed_running: int = 0  # of those, closed while taking beats in order, each a MISORDER event
 
     @property
     def misorder_events(self):
-        return self.dropped + sum(self.skipped)
+        return self.dropped + sum(self.skipped) + self.closed_running
 
 
 def ingest_view(descs, beats):
@@ -372,6 +373,7 @@ def ingest_view(descs, beats):
         if flag:
             if cur is not None:
                 view.closed += 1
+                view.closed_running += state == "run"
             cur = None
             match = None
             if kind == 0 and sym == 0:
@@ -568,6 +570,7 @@ class Sink:
         self.user = getattr(dut, prefix + "_tuser", None) if has_keep else None
         self.p_ready = 1.0
         self.hold = False
+        self.hold_last = False  # ready only for a seen beat without tlast
         self.beats = []
         self.pending = None
         self.listeners = []
@@ -615,7 +618,10 @@ class Sink:
                 elif self.pending is not None:
                     self.error("tvalid dropped without a transfer")
                     self.pending = None
-            ready = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
+            if self.hold_last:
+                ready = int(self.pending is not None and not self.pending[2])
+            else:
+                ready = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
             self.ready.value = ready
 
 
@@ -1177,6 +1183,46 @@ class ErrorCount(logging.Handler):
 
     def emit(self, record):
         self.records.append(record.getMessage())
+
+
+async def misorder_trial(env, beat_delay, access=None, settle=0):
+    """After a reset, offers one stray beat beat_delay cycles after a start edge, and runs access() settle cycles
+    after it. Returns the edge at which MISORDER was set (seen on irq) and the edge at which the access completed,
+    both counted from the start, and the access's result."""
+    dut = env.dut
+    apb = env.apb
+    await env.reset()
+    await apb.write(REG_ERR_EN, ERR_MISORDER)
+    await apb.write(REG_CTRL, 1)
+    await env.push(Desc(alloc_num=1))
+    await ClockCycles(dut.clk, 20)
+    await RisingEdge(dut.clk)
+    start = now()
+    rise = None
+
+    async def stray():
+        if beat_delay:
+            await ClockCycles(dut.clk, beat_delay)
+        await env.driver.send([Beat(0, KIND_RX, 0)])
+
+    async def watch():
+        nonlocal rise
+        for _ in range(60):
+            await RisingEdge(dut.clk)
+            if rise is None and int(dut.irq.value):
+                rise = now() - 1 - start
+
+    sender = env.spawn(stray())
+    watcher = env.spawn(watch())
+    result = access_edge = None
+    if access is not None:
+        if settle:
+            await ClockCycles(dut.clk, settle)
+        result = await access()
+        access_edge = apb.last_edge - start
+    await sender
+    await watcher
+    return rise, access_edge, result
 
 
 async def bounded(dut, coro, cycles):

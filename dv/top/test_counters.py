@@ -1,9 +1,11 @@
 from dataclasses import replace
 
 import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
 
-from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_QFULL, ERR_SHORT, KIND_RX, QUEUE_DEPTH, REG_STATUS,
-                     Beat, Desc, Env, apply_view, bounded)
+from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_QFULL, ERR_SHORT, QUEUE_DEPTH, REG_CTRL,
+                     REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_PUSH, REG_STATUS, Alloc,
+                     Beat, Desc, Env, apply_view, bounded, ingest_view, misorder_trial)
 
 
 def position_of(alloc, index):
@@ -113,3 +115,323 @@ async def test_counters_after_errors(dut):
         assert held == 0, f"{held} queue entries still held"
         assert counts["exh"] and counts["cap"], "no RE ended by the grant or the cap"
     await bounded(dut, body(), 300_000)
+
+
+# CASES WHERE EVENTS MEET
+async def read_errors(env):
+    return await env.apb.read(REG_ERR), await env.apb.read(REG_ERR_COUNT)
+
+
+async def expect_errors(env, bits, events, where):
+    err, count = await read_errors(env)
+    assert (err, count) == (bits, events), \
+        f"{where}: ERR 0x{err:02x}, ERR_COUNT {count}, expected 0x{bits:02x} and {events}"
+
+
+def stray_beats(count, user=1 << 3):
+    """Column beats without the flag, which ingest drops one a cycle outside an allocation."""
+    return [Beat(0x5A5A0000 + index, user, 0) for index in range(count)]
+
+
+@cocotb.test()
+async def test_dropped_tlast(dut):
+    """Dropped beats that carry tlast count as MISORDER alone and end no symbol."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+
+        # The symbol's last beat replaced by a misordered beat with tlast
+        cut_end = env.make(Desc(nprb=1, nsym=2, layers=2, qm=4, avg=16, cap=32, alloc_num=30), snr_db=18)
+        end = symbol_end(cut_end, 0)
+        cut_end.beats[end] = Beat(cut_end.beats[end].data, 5, 1)
+
+        # A misordered beat in symbol 0, so the symbol's tlast beat is dropped with the rest
+        cut_mid = env.make(Desc(nprb=1, nsym=2, layers=3, qm=2, group=6, avg=16, cap=32, alloc_num=31), snr_db=18)
+        position = position_of(cut_mid, 2)
+        cut_mid.beats.insert(position, Beat(cut_mid.beats[position].data, 5, 0))
+
+        allocs = [cut_end, cut_mid]
+        stray = [Beat(0x1234, 1 << 3, 1)]
+        view = apply_view(allocs, stray + [beat for alloc in allocs for beat in alloc.beats])
+        assert (view.short, view.notlast, view.closed) == (0, 0, 0)
+        assert not any(view.skipped) and all(view.started)
+        dut._log.info(f"{view.dropped} beats dropped, three of them with tlast")
+
+        for alloc in allocs:
+            await env.submit(alloc)
+        steps = [("a stray beat with tlast", None, stray)] + [
+            (f"allocation {alloc.desc.alloc_num}", alloc, alloc.beats) for alloc in allocs]
+        await send_steps(env, allocs, steps)
+        await finish_with_misorder(env, view.misorder_events)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_close_after_dropping(dut):
+    """Dropping after a misordered beat runs through the tlast of the last symbol, so the allocation stays open
+    and the next flagged beat closes it with no further MISORDER event."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        open_end = env.make(Desc(nprb=1, layers=1, qm=6, avg=8, cap=16, alloc_num=32), snr_db=18)
+        position = position_of(open_end, 7)
+        open_end.beats.insert(position, Beat(open_end.beats[position].data, 5, 0))
+        after = env.make(Desc(nprb=1, layers=2, qm=2, avg=8, cap=16, alloc_num=33), snr_db=18)
+        allocs = [open_end, after]
+        view = apply_view(allocs, [beat for alloc in allocs for beat in alloc.beats])
+        assert (view.short, view.notlast, view.closed, view.closed_running, view.dropped) == (0, 0, 1, 0, 7)
+
+        for alloc in allocs:
+            await env.submit(alloc)
+        await send_steps(env, allocs, [(f"allocation {alloc.desc.alloc_num}", alloc, alloc.beats)
+                                       for alloc in allocs])
+        await finish_with_misorder(env, view.misorder_events)
+    await bounded(dut, body(), 100_000)
+
+
+async def send_steps(env, allocs, steps):
+    """Sends each step's beats and compares ERR_COUNT after it with the ingest view of the beats so far."""
+    descs = [alloc.desc for alloc in allocs]
+    sent, wrong = [], []
+    for name, alloc, beats in steps:
+        await env.driver.send(beats, alloc)
+        sent += beats
+        await ClockCycles(env.dut.clk, 50)
+        expected = ingest_view(descs, sent).misorder_events
+        _, count = await read_errors(env)
+        if count != expected:
+            wrong.append(f"after {name} ERR_COUNT {count}, expected {expected}")
+    assert not wrong, "; ".join(wrong)
+
+
+async def finish_with_misorder(env, events):
+    """Drains, checks every output and compares the counters, with MISORDER the only ERR bit."""
+    await env.drain()
+    env.finish()
+    await env.check_counters(err_events=events, err_bits=ERR_MISORDER)
+
+
+def cut_after(alloc, index):
+    """Keeps the beats up to the received vector of RE index, so the allocation stays open."""
+    del alloc.beats[position_of(alloc, index) + 1:]
+
+
+@cocotb.test()
+async def test_close_by_later_descriptor(dut):
+    """A flagged beat that closes an open allocation and matches the descriptor after next: the close and the
+    skip are one MISORDER event each."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        opened = env.make(Desc(nprb=2, nsym=2, layers=4, qm=4, avg=32, cap=64, alloc_num=40), snr_db=16)
+        skipped = env.make(Desc(nprb=1, layers=2, qm=6, avg=16, cap=32, alloc_num=41), snr_db=16)
+        matched = env.make(Desc(nprb=1, layers=3, qm=4, group=6, avg=24, cap=48, alloc_num=42), snr_db=16)
+        normal = env.make(Desc(nprb=1, layers=1, qm=8, group=12, avg=8, cap=16, alloc_num=43), snr_db=16)
+        cut_after(opened, 9)
+        skipped.beats = []
+        allocs = [opened, skipped, matched, normal]
+        view = apply_view(allocs, [beat for alloc in allocs for beat in alloc.beats])
+        assert view.closed_running == 1 and view.skipped == [False, True, False, False] and view.dropped == 0
+        assert view.misorder_events == 2
+
+        for alloc in allocs:
+            await env.submit(alloc)
+        for alloc in allocs:
+            await env.send(alloc)
+        await finish_with_misorder(env, view.misorder_events)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_skip_several(dut):
+    """Three descriptors skipped by one flagged beat, then an open allocation closed with three skipped, then one
+    closed by a flagged beat that matches nothing. ERR_COUNT is read after each step."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        small = dict(nprb=1, layers=2, qm=4, avg=16, cap=32)
+        steps = []
+
+        def step(count, open_until=None, skipped=0):
+            """count allocations; the first is cut after RE open_until when given, and the next skipped are
+            never sent."""
+            first = 50 + sum(len(allocs) for allocs in steps)
+            allocs = [env.make(Desc(alloc_num=first + index, **small), snr_db=15) for index in range(count)]
+            if open_until is not None:
+                cut_after(allocs[0], open_until)
+            for alloc in allocs[1:1 + skipped]:
+                alloc.beats = []
+            steps.append(allocs)
+            return allocs
+
+        # Three skipped with no allocation open, then an open allocation closed with three skipped
+        step(5, skipped=3)
+        step(5, open_until=6, skipped=3)
+
+        # An open allocation closed by a flagged beat of no pending descriptor, which is dropped with its followers
+        third = step(2, open_until=3)
+        foreign = env.make(Desc(alloc_num=250, **small), snr_db=15)
+        third[0].beats += foreign.beats[:4]
+
+        allocs, beats, expected = [], [], []
+        for step in steps:
+            allocs += step
+            beats += [beat for alloc in step for beat in alloc.beats]
+            expected.append(ingest_view([alloc.desc for alloc in allocs], beats).misorder_events)
+        view = apply_view(allocs, beats)
+        assert expected == [3, 3 + 4, 3 + 4 + 2 + 3], expected
+        assert view.misorder_events == expected[-1]
+
+        for step, events in zip(steps, expected):
+            for alloc in step:
+                await env.submit(alloc)
+            for alloc in step:
+                await env.send(alloc)
+            await env.drain()
+            await expect_errors(env, ERR_MISORDER, events, f"after {len(env.sb.expected)} allocations")
+        await finish_with_misorder(env, expected[-1])
+    await bounded(dut, body(), 150_000)
+
+
+@cocotb.test()
+async def test_errors_meet_in_one_cycle(dut):
+    """A refused push on a full queue lands among stray beats dropped one a cycle, so three events meet."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        for index in range(QUEUE_DEPTH):
+            await env.push(Desc(alloc_num=index))
+        record = Alloc(desc=Desc(), res=[])
+        count = 300
+        sender = env.spawn(env.driver.send(stray_beats(count), record))
+        await ClockCycles(dut.clk, 100)
+        await env.push(Desc(layers=0, alloc_num=99), expect_error=True)
+        push_edge = env.apb.last_edge
+        await sender
+        taken = set(record.beat_cycles)
+        assert all(push_edge + offset in taken for offset in range(-8, 9)), \
+            f"stray beats were not taken in every cycle around the push at {push_edge}"
+        await expect_errors(env, ERR_MISORDER | ERR_BADDESC | ERR_QFULL, count + 2, "after the stray beats")
+        env.finish()
+    await bounded(dut, body(), 20_000)
+
+
+async def completion_trial(env, offset, push):
+    """Fills the queue with small allocations, sends the first and holds its tlast beat. Releases it and makes a
+    push or a STATUS read land at the given offset from the release. Returns the edge distance from the tlast
+    transfer to the access, and the access's outcome: pslverr of the push, or the entries read."""
+    dut = env.dut
+    await env.reset()
+    await env.apb.write(REG_CTRL, 1)
+    allocs = [env.make(Desc(nprb=1, layers=1, qm=2, avg=4, cap=8, stat_en=False, alloc_num=index), snr_db=20)
+              for index in range(QUEUE_DEPTH)]
+    for alloc in allocs:
+        await env.submit(alloc)
+    for offset_word, word in zip((REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3), Desc(alloc_num=200).words()):
+        await env.apb.write(offset_word, word)
+    env.llr.hold_last = True
+    await env.send(allocs[0])
+    waited = 0
+    while not (env.llr.pending is not None and env.llr.pending[2]):
+        await RisingEdge(dut.clk)
+        waited += 1
+        assert waited < 2000, "the first allocation's tlast beat never came"
+    assert await env.queue_held() == QUEUE_DEPTH
+
+    async def release():
+        await ClockCycles(dut.clk, 4)
+        env.llr.hold_last = False
+
+    releaser = env.spawn(release())
+    if offset:
+        await ClockCycles(dut.clk, offset)
+    if push:
+        _, outcome = await env.apb._access(REG_PUSH, True, 1)
+    else:
+        outcome = (await env.apb.read(REG_STATUS) >> 8) & 0x1F
+    edge = env.apb.last_edge
+    await releaser
+    await ClockCycles(dut.clk, 20)
+    done = allocs[0].llr_cycles[-1] if hasattr(allocs[0], "llr") else None
+    assert done is not None, "the first allocation did not complete"
+    return edge - done, outcome
+
+
+@cocotb.test()
+async def test_push_meets_completion(dut):
+    """A push on a full queue refused in the cycle the oldest allocation completes, and taken from the cycle in
+    which STATUS first shows the freed entry."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        reads, pushes = {}, {}
+        for offset in range(0, 12):
+            distance, held = await completion_trial(env, offset, False)
+            reads[distance] = held
+            distance, refused = await completion_trial(env, offset, True)
+            pushes[distance] = refused
+        await env.reset()
+        dut._log.info(f"entries read by distance from the tlast transfer {sorted(reads.items())}")
+        dut._log.info(f"pslverr of a push by distance from the tlast transfer {sorted(pushes.items())}")
+        assert set(reads.values()) == {QUEUE_DEPTH, QUEUE_DEPTH - 1}, f"the trials missed the completion: {reads}"
+        assert reads.keys() == pushes.keys(), "the read and push trials landed at different distances"
+        freed = min(distance for distance, held in reads.items() if held < QUEUE_DEPTH)
+        assert all((held < QUEUE_DEPTH) == (distance >= freed) for distance, held in reads.items()), reads
+        wrong = {distance: refused for distance, refused in pushes.items()
+                 if refused != (reads[distance] == QUEUE_DEPTH)}
+        assert not wrong, (f"pushes disagree with STATUS read in the same cycle at distances {wrong} "
+                           f"(pslverr shown; STATUS first shows the freed entry {freed} cycles after tlast)")
+        env.finish()
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_enable_meets_beat(dut):
+    """A beat in the cycle of a CTRL write is taken under the old ENABLE and counted, and the new one holds from
+    the next cycle."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        await env.push(Desc(alloc_num=1))
+        record = Alloc(desc=Desc(), res=[])
+        sender = env.spawn(env.driver.send(stray_beats(400), record))
+        await ClockCycles(dut.clk, 40)
+        await env.apb.write(REG_CTRL, 0)
+        off_edge = env.apb.last_edge
+        await ClockCycles(dut.clk, 30)
+        before = len(record.beat_cycles)
+        assert record.beat_cycles[-1] == off_edge, \
+            f"last beat taken at edge {record.beat_cycles[-1]}, CTRL written at edge {off_edge}"
+        await expect_errors(env, ERR_MISORDER, before, "with ENABLE at 0")
+        await env.apb.write(REG_CTRL, 1)
+        on_edge = env.apb.last_edge
+        await ClockCycles(dut.clk, 30)
+        assert record.beat_cycles[before] == on_edge + 1, \
+            f"first beat taken at edge {record.beat_cycles[before]} after ENABLE set at edge {on_edge}"
+        await sender
+        await expect_errors(env, ERR_MISORDER, 400, "after every stray beat")
+        env.finish()
+    await bounded(dut, body(), 20_000)
+
+
+@cocotb.test()
+async def test_count_read_meets_event(dut):
+    """A read of ERR_COUNT in the cycle its event sets ERR returns the count before the event."""
+    async def body():
+        env = Env(dut)
+        await env.start(enable=False)
+
+        async def read_count():
+            return await env.apb.read(REG_ERR_COUNT)
+
+        offsets = set()
+        for beat_delay in range(0, 8):
+            set_edge, read_edge, count = await misorder_trial(env, beat_delay, read_count, settle=3)
+            assert set_edge is not None, "the stray beat did not set MISORDER"
+            assert await read_count() == 1, "ERR_COUNT after one stray beat"
+            offset = read_edge - set_edge
+            offsets.add(offset)
+            assert count == int(offset > 0), f"read {offset} cycles after the MISORDER edge gave ERR_COUNT {count}"
+        assert 0 in offsets, f"no trial met the set edge, offsets {sorted(offsets)}"
+        env.finish()
+    await bounded(dut, body(), 30_000)

@@ -1,9 +1,9 @@
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_POOLWR, ERR_QFULL, ID_VALUE, KIND_RX, POOL_MAX_RESET,
-                     QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_EN,
-                     REG_ID, REG_POOL, REG_POOL_MAX, REG_STATUS, Beat, Desc, Env, bounded, now)
+from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_POOLWR, ERR_QFULL, ID_VALUE, POOL_MAX_RESET, QUEUE_DEPTH,
+                     REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_EN, REG_ID, REG_POOL,
+                     REG_POOL_MAX, REG_STATUS, Desc, Env, bounded, misorder_trial)
 
 RW_MASKS = {
     REG_CTRL: 0x1,
@@ -182,38 +182,11 @@ async def test_irq(dut):
 async def set_and_clear_trial(env, beat_delay, clear):
     """Offers one stray beat beat_delay cycles after a W1C of MISORDER starts. Returns the edges, counted from
     the start, at which the bit was set (seen on irq) and at which the write took effect, and ERR afterwards."""
-    dut = env.dut
-    apb = env.apb
-    await env.reset()
-    await apb.write(REG_ERR_EN, ERR_MISORDER)
-    await apb.write(REG_CTRL, 1)
-    await env.push(Desc(alloc_num=1))
-    await ClockCycles(dut.clk, 20)
-    await RisingEdge(dut.clk)
-    start = now()
-    rise = None
+    async def access():
+        await env.apb.write(REG_ERR, ERR_MISORDER)
 
-    async def stray():
-        if beat_delay:
-            await ClockCycles(dut.clk, beat_delay)
-        await env.driver.send([Beat(0, KIND_RX, 0)])
-
-    async def watch():
-        nonlocal rise
-        for _ in range(60):
-            await RisingEdge(dut.clk)
-            if rise is None and int(dut.irq.value):
-                rise = now() - 1 - start
-
-    sender = env.spawn(stray())
-    watcher = env.spawn(watch())
-    write_edge = None
-    if clear:
-        await apb.write(REG_ERR, ERR_MISORDER)
-        write_edge = apb.last_edge - start
-    await sender
-    await watcher
-    return rise, write_edge, await apb.read(REG_ERR) & ERR_MISORDER
+    rise, write_edge, _ = await misorder_trial(env, beat_delay, access if clear else None)
+    return rise, write_edge, await env.apb.read(REG_ERR) & ERR_MISORDER
 
 
 @cocotb.test()
