@@ -141,13 +141,24 @@ Tests
        on both outputs and random input gaps
      - the same under independent stalls on both outputs
    * - ``reset.test_reset_mid_traffic``
-     - reset during a 256-QAM allocation, reset values, then a new
-       allocation
+     - reset during a 256-QAM allocation, reset values of every register,
+       then a new allocation
      - reset in mid-traffic, ports quiet in reset
    * - ``reset.test_access_first_cycle``
      - an APB read and an input beat presented in the first cycle after
-       ``rst_n`` rises
+       ``rst_n`` rises. The read must see exactly two wait states and
+       complete in the first cycle after the block has left reset.
      - access in the first cycle after reset
+   * - ``reset.test_error_meets_reset``
+     - reset lands on a refused push and on stray beats dropped every
+       cycle, then ERR and ERR_COUNT are read twice. A refused push is then
+       the first access after a second reset.
+     - an error event meeting reset, access in the first cycle after reset
+   * - ``reset.test_reset_outputs_held``
+     - reset while the LLR output holds a refused beat and the status
+       sink is stopped, then no beat for 300 cycles and a new allocation
+       with tag 0
+     - reset in mid-traffic with the outputs stalled
    * - ``reset.test_drop_until_flag``
      - the tail of an interrupted allocation before a flagged first beat
      - drop until a flagged first beat, MISORDER

@@ -900,6 +900,7 @@ class Env:
         self.log = dut._log
         self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.in_reset = False  # rst_n low
+        self.release_edges = 0  # synchronizer edges after rst_n rises, still checked as reset
         self.reset_seen = False
         self.power_up_edge = True
         self.pool_max = POOL_MAX_RESET
@@ -947,10 +948,13 @@ class Env:
     async def _reset_monitor(self):
         dut = self.dut
         while True:
-            if not self.in_reset:
+            if not self.in_reset and not self.release_edges:
                 await self.reset_event.wait()
                 self.reset_event.clear()
             await RisingEdge(dut.clk)
+            checked = self.in_reset or self.release_edges > 0
+            if not self.in_reset and self.release_edges:
+                self.release_edges -= 1
             # A flop that starts from a random state with its reset already low sees no
             # falling edge in simulation and clears at the first clock edge, so the first
             # edge of the power-up reset is not checked. Later resets are checked from
@@ -958,20 +962,16 @@ class Env:
             if self.in_reset and self.power_up_edge:
                 self.power_up_edge = False
                 continue
-            if self.in_reset:
+            if checked:
                 for name in ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid"):
                     value = getattr(dut, name).value
                     if not value.is_resolvable or int(value):
                         self.reset_violations.append(f"{name} is {value} at cycle {now()} in reset")
 
-    async def reset(self, cycles=10, release_wait=8):
+    async def assert_reset(self, cycles):
+        """Drives rst_n low between clock edges, since the reset is asynchronous, and releases it after the
+        given number of cycles, at a falling edge."""
         dut = self.dut
-        self.driver.abort = self.driver.busy
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.s_axis_tvalid.value = 0
-
-        # Assert between clock edges, since the reset is asynchronous
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await Timer(1, "ns")
@@ -979,12 +979,22 @@ class Env:
         self.reset_seen = True
         self.reset_event.set()
         await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.in_reset = False
+        self.release_edges = 2
         self.llr.flush()
         self.stat.flush()
         self.sb.discard_in_flight()
         self.pool_max = POOL_MAX_RESET
+
+    async def reset(self, cycles=10, release_wait=8):
+        dut = self.dut
+        self.driver.abort = self.driver.busy
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.s_axis_tvalid.value = 0
+        await self.assert_reset(cycles)
         await ClockCycles(dut.clk, release_wait)
 
     async def start(self, enable=True, pool_max=None):

@@ -1,9 +1,12 @@
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
-from hsd_env import (ERR_MISORDER, ID_VALUE, POOL_MAX_RESET, REG_ALLOC_COUNT, REG_CTRL, REG_ERR, REG_ERR_EN,
-                     REG_ID, REG_NODES_LO, REG_POOL, REG_POOL_MAX, REG_RE_COUNT, REG_STATUS, Desc, Env, bounded,
-                     ingest_view)
+from hsd_env import (ERR_BADDESC, ERR_MISORDER, ID_VALUE, POOL_MAX_RESET, REG_ALLOC_COUNT, REG_CAP_COUNT, REG_CTRL,
+                     REG_CUT_COUNT, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN,
+                     REG_EXH_COUNT, REG_ID, REG_NODES_HI, REG_NODES_LO, REG_POOL, REG_POOL_MAX, REG_PUSH,
+                     REG_RE_COUNT, REG_STATUS, Alloc, Beat, Desc, Env, bounded, ingest_view)
+
+RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 
 RESET_VALUES = {
     REG_ID: ID_VALUE,
@@ -14,8 +17,17 @@ RESET_VALUES = {
     REG_POOL_MAX: POOL_MAX_RESET,
     REG_POOL: POOL_MAX_RESET,
     REG_NODES_LO: 0,
+    REG_NODES_HI: 0,
     REG_RE_COUNT: 0,
+    REG_EXH_COUNT: 0,
+    REG_CAP_COUNT: 0,
+    REG_CUT_COUNT: 0,
     REG_ALLOC_COUNT: 0,
+    REG_ERR_COUNT: 0,
+    REG_DESC0: 0,
+    REG_DESC1: 0,
+    REG_DESC2: 0,
+    REG_DESC3: 0,
 }
 
 
@@ -63,17 +75,12 @@ async def test_access_first_cycle(dut):
         alloc = env.make(Desc(nprb=1, layers=3, qm=4, avg=32, cap=64, alloc_num=4), snr_db=20)
 
         # Reset with the access and the beat already set up for the first cycle after release
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        env.in_reset = True
-        await ClockCycles(dut.clk, 6)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 1
-        env.in_reset = False
+        await env.assert_reset(6)
         beat = env.spawn(env.send(alloc))
         data, error = await env.apb._access(REG_ID, False, first_edge=False)
         assert data == ID_VALUE and not error, f"first read after reset gave 0x{data:08x}, pslverr {error}"
-        dut._log.info(f"first read after reset took {env.apb.last_waits} wait states")
+        assert env.apb.last_waits == RELEASE_WAITS, \
+            f"first read after reset took {env.apb.last_waits} wait states, expected {RELEASE_WAITS}"
 
         # No beat may be taken before a descriptor is pending and the block is enabled
         await ClockCycles(dut.clk, 20)
@@ -126,3 +133,69 @@ async def test_alloc_number_mismatch(dut):
         env.finish()
         assert await env.apb.read(REG_ERR) & ERR_MISORDER
     await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_error_meets_reset(dut):
+    """Reset lands on a refused push and on stray beats dropped every cycle, and no event survives it. A refused
+    push as the first access after reset is counted."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        await env.push(Desc(alloc_num=1))
+        record = Alloc(desc=Desc(), res=[])
+        strays = [Beat(0x77770000 + index, 1 << 3, 0) for index in range(400)]
+        env.spawn(env.driver.send(strays, record))
+        await ClockCycles(dut.clk, 60)
+        await env.push(Desc(qm=3, alloc_num=2), expect_error=True)
+        push_edge = env.apb.last_edge
+        await env.reset(release_wait=0)
+        assert push_edge in record.beat_cycles and len(record.beat_cycles) < len(strays)
+        for _ in range(2):
+            err, count = await env.apb.read(REG_ERR), await env.apb.read(REG_ERR_COUNT)
+            assert (err, count) == (0, 0), f"ERR 0x{err:02x}, ERR_COUNT {count} after reset, expected 0 and 0"
+            await ClockCycles(dut.clk, 20)
+
+        # A push of the reset descriptor (no layers) presented before the block leaves reset
+        await env.assert_reset(4)
+        _, error = await env.apb._access(REG_PUSH, True, 1, first_edge=False)
+        assert env.apb.last_waits == RELEASE_WAITS, f"{env.apb.last_waits} wait states, expected {RELEASE_WAITS}"
+        err, count = await env.apb.read(REG_ERR), await env.apb.read(REG_ERR_COUNT)
+        assert (error, err, count) == (1, ERR_BADDESC, 1), \
+            f"first push after reset: pslverr {error}, ERR 0x{err:02x}, ERR_COUNT {count}"
+        env.finish()
+    await bounded(dut, body(), 20_000)
+
+
+@cocotb.test()
+async def test_reset_outputs_held(dut):
+    """Reset while the LLR output holds a beat that the sink refuses, with the status sink stopped behind it. The
+    beats are gone after reset and the next allocation starts again from tag 0."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        first = env.make(Desc(nprb=2, layers=2, qm=4, avg=16, cap=64, alloc_num=1), snr_db=20)
+        env.llr.set_ready(hold=True)
+        await env.submit(first)
+        await env.send(first)
+        waited = 0
+        while env.llr.pending is None:
+            await ClockCycles(dut.clk, 1)
+            waited += 1
+            assert waited < 2000, "the LLR output never offered a beat"
+        env.stat.set_ready(hold=True)
+        await ClockCycles(dut.clk, 50)
+        taken = len(env.llr.beats), len(env.stat.beats)
+        await env.reset()
+        env.llr.set_ready()
+        env.stat.set_ready()
+        await ClockCycles(dut.clk, 300)
+        assert (len(env.llr.beats), len(env.stat.beats)) == taken, "a beat left after reset with nothing in flight"
+        await check_reset_values(env)
+
+        await env.apb.write(REG_CTRL, 1)
+        again = env.make(Desc(nprb=1, layers=4, qm=4, avg=32, cap=64, alloc_num=1), snr_db=20)
+        await env.run([again])
+        env.finish()
+        assert again.tag == 0 and env.sb.checked_res == again.desc.num_re
+    await bounded(dut, body(), 50_000)
