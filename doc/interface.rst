@@ -292,6 +292,10 @@ Where requests meet
   with QFULL. A push is checked against the count that a read of STATUS in
   the same cycle returns, so the freed entry can be taken from the next
   cycle on.
+* A write of POOL_MAX in the cycle the last held entry is freed: the write
+  is refused with POOLWR. It is checked against the STATUS.BUSY that a read
+  in the same cycle returns, so it can be taken from the first cycle in
+  which BUSY reads 0.
 * A read in the cycle in which a register, counter or ERR bit changes,
   wraps included: the read returns the value before the change. Reset is
   the only clear of the counters, and no access completes in reset, so a

@@ -297,6 +297,11 @@ Tests
        to 8 after the transfer. A push must be refused exactly where
        STATUS still reads 16.
      - push on a full queue meeting a completion
+   * - ``counters.test_pool_max_meets_completion``
+     - the same with one allocation, a POOL_MAX write and a read of
+       STATUS.BUSY. A write must be refused exactly where BUSY still
+       reads 1.
+     - POOL_MAX write meeting the block's return to idle
    * - ``counters.test_enable_meets_beat``
      - stray beats every cycle while CTRL.ENABLE is cleared and set again.
        The last beat must be taken in the cycle of the clearing write and
@@ -394,9 +399,9 @@ asserts it.
 * A close with one skip, with three skips, with a drop, and after dropping
   (``test_close_by_later_descriptor``, ``test_skip_several``,
   ``test_close_after_dropping``).
-* A push, a STATUS read and an ERR_COUNT read in the cycle of the change
-  they meet (``test_push_meets_completion``,
-  ``test_count_read_meets_event``).
+* A push, a POOL_MAX write, a STATUS read and an ERR_COUNT read in the
+  cycle of the change they meet (``test_push_meets_completion``,
+  ``test_pool_max_meets_completion``, ``test_count_read_meets_event``).
 * A beat in the cycle of each CTRL.ENABLE write
   (``test_enable_meets_beat``).
 

@@ -4,8 +4,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_QFULL, ERR_SHORT, QUEUE_DEPTH, REG_CTRL,
-                     REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_PUSH, REG_STATUS, Alloc,
-                     Beat, Desc, Env, apply_view, bounded, ingest_view, misorder_trial)
+                     REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_POOL_MAX, REG_PUSH,
+                     REG_STATUS, Alloc, Beat, Desc, Env, apply_view, bounded, ingest_view, misorder_trial)
 
 
 def position_of(alloc, index):
@@ -316,15 +316,15 @@ async def test_errors_meet_in_one_cycle(dut):
     await bounded(dut, body(), 20_000)
 
 
-async def completion_trial(env, offset, push):
-    """Fills the queue with small allocations, sends the first and holds its tlast beat. Releases it and makes a
-    push or a STATUS read land at the given offset from the release. Returns the edge distance from the tlast
-    transfer to the access, and the access's outcome: pslverr of the push, or the entries read."""
+async def completion_trial(env, offset, fill, access):
+    """Pushes fill small allocations, sends the first and holds its tlast beat. Releases it and runs access() so
+    that it lands at the given offset from the release. Returns the edge distance from the tlast transfer to the
+    access, and the access's result."""
     dut = env.dut
     await env.reset()
     await env.apb.write(REG_CTRL, 1)
     allocs = [env.make(Desc(nprb=1, layers=1, qm=2, avg=4, cap=8, stat_en=False, alloc_num=index), snr_db=20)
-              for index in range(QUEUE_DEPTH)]
+              for index in range(fill)]
     for alloc in allocs:
         await env.submit(alloc)
     for offset_word, word in zip((REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3), Desc(alloc_num=200).words()):
@@ -336,7 +336,7 @@ async def completion_trial(env, offset, push):
         await RisingEdge(dut.clk)
         waited += 1
         assert waited < 2000, "the first allocation's tlast beat never came"
-    assert await env.queue_held() == QUEUE_DEPTH
+    assert await env.queue_held() == fill
 
     async def release():
         await ClockCycles(dut.clk, 4)
@@ -345,16 +345,32 @@ async def completion_trial(env, offset, push):
     releaser = env.spawn(release())
     if offset:
         await ClockCycles(dut.clk, offset)
-    if push:
-        _, outcome = await env.apb._access(REG_PUSH, True, 1)
-    else:
-        outcome = (await env.apb.read(REG_STATUS) >> 8) & 0x1F
+    result = await access()
     edge = env.apb.last_edge
     await releaser
     await ClockCycles(dut.clk, 20)
-    done = allocs[0].llr_cycles[-1] if hasattr(allocs[0], "llr") else None
-    assert done is not None, "the first allocation did not complete"
-    return edge - done, outcome
+    assert hasattr(allocs[0], "llr"), "the first allocation did not complete"
+    return edge - allocs[0].llr_cycles[-1], result
+
+
+async def completion_sweep(env, fill, read, write):
+    """Runs completion trials with a STATUS read and with a write at each offset. Returns both results by
+    distance from the tlast transfer, and checks that the read changes exactly once."""
+    reads, writes = {}, {}
+    for offset in range(0, 12):
+        distance, value = await completion_trial(env, offset, fill, read)
+        reads[distance] = value
+        distance, value = await completion_trial(env, offset, fill, write)
+        writes[distance] = value
+    await env.reset()
+    env.log.info(f"STATUS read by distance from the tlast transfer {sorted(reads.items())}")
+    env.log.info(f"pslverr of the write by distance from the tlast transfer {sorted(writes.items())}")
+    assert reads.keys() == writes.keys(), "the read and write trials landed at different distances"
+    before = reads[min(reads)]
+    assert len(set(reads.values())) == 2, f"the trials missed the completion: {reads}"
+    changed = min(distance for distance, value in reads.items() if value != before)
+    assert all((value != before) == (distance >= changed) for distance, value in reads.items()), reads
+    return reads, writes, changed
 
 
 @cocotb.test()
@@ -364,23 +380,42 @@ async def test_push_meets_completion(dut):
     async def body():
         env = Env(dut)
         await env.start()
-        reads, pushes = {}, {}
-        for offset in range(0, 12):
-            distance, held = await completion_trial(env, offset, False)
-            reads[distance] = held
-            distance, refused = await completion_trial(env, offset, True)
-            pushes[distance] = refused
-        await env.reset()
-        dut._log.info(f"entries read by distance from the tlast transfer {sorted(reads.items())}")
-        dut._log.info(f"pslverr of a push by distance from the tlast transfer {sorted(pushes.items())}")
-        assert set(reads.values()) == {QUEUE_DEPTH, QUEUE_DEPTH - 1}, f"the trials missed the completion: {reads}"
-        assert reads.keys() == pushes.keys(), "the read and push trials landed at different distances"
-        freed = min(distance for distance, held in reads.items() if held < QUEUE_DEPTH)
-        assert all((held < QUEUE_DEPTH) == (distance >= freed) for distance, held in reads.items()), reads
+
+        async def entries():
+            return await env.queue_held()
+
+        async def push():
+            return (await env.apb._access(REG_PUSH, True, 1))[1]
+
+        reads, pushes, freed = await completion_sweep(env, QUEUE_DEPTH, entries, push)
+        assert set(reads.values()) == {QUEUE_DEPTH, QUEUE_DEPTH - 1}, reads
         wrong = {distance: refused for distance, refused in pushes.items()
                  if refused != (reads[distance] == QUEUE_DEPTH)}
         assert not wrong, (f"pushes disagree with STATUS read in the same cycle at distances {wrong} "
                            f"(pslverr shown; STATUS first shows the freed entry {freed} cycles after tlast)")
+        env.finish()
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_pool_max_meets_completion(dut):
+    """A write of POOL_MAX refused in the cycle the last allocation completes, and taken from the cycle in which
+    STATUS.BUSY first reads 0."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+
+        async def busy():
+            return await env.apb.read(REG_STATUS) & 1
+
+        async def pool_max():
+            return (await env.apb._access(REG_POOL_MAX, True, 2048))[1]
+
+        reads, writes, idle = await completion_sweep(env, 1, busy, pool_max)
+        assert set(reads.values()) == {0, 1}, reads
+        wrong = {distance: refused for distance, refused in writes.items() if refused != reads[distance]}
+        assert not wrong, (f"POOL_MAX writes disagree with STATUS.BUSY read in the same cycle at distances {wrong} "
+                           f"(pslverr shown; BUSY first reads 0 {idle} cycles after tlast)")
         env.finish()
     await bounded(dut, body(), 100_000)
 
