@@ -215,9 +215,9 @@ cleared only by reset. ERR_COUNT adds one for every error event, and the
 events of one cycle add up. A bad push on a full queue counts two. A flagged
 beat that closes an allocation taking beats in order and skips k pending
 descriptors counts 1 + k, and one that closes such an allocation and
-matches no descriptor counts two. ERR_COUNT changes on the same clock edge as the ERR bits of its events.
-NODES_HI is the upper part of the total at the time of the read of NODES_HI
-itself.
+matches no descriptor counts two. ERR_COUNT changes on the same clock edge
+as the ERR bits of its events. NODES_HI is the upper part of the total at
+the time of the read of NODES_HI itself.
 
 A push copies DESC0 to DESC3 into the queue. It is refused with ``pslverr``
 and ERR.BADDESC when any check fails, and with ``pslverr`` and ERR.QFULL when
