@@ -2,7 +2,8 @@
 """Fails unless every named results file exists and holds only passing tests.
 
 Tests named in the known-failures list may fail without failing the run; they
-are reported as known, and a listed test that passes is reported too.
+are reported as known, and a listed test that passes is reported too. A test
+that passed while an error was logged counts as failed.
 """
 
 import argparse
@@ -23,6 +24,19 @@ def read_known(path):
     return known
 
 
+def errors_by_test(text):
+    """Error records of a simulation log, counted by the test that was running."""
+    counts = {}
+    test = None
+    for line in text.splitlines():
+        started = re.search(r"\brunning \S+?\.(\w+) \(\d+/\d+\)", line)
+        if started:
+            test = started.group(1)
+        elif re.match(r"^\s*[\d.]+[a-z]*s\s+ERROR\s", line):
+            counts[test] = counts.get(test, 0) + 1
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--known", default=None)
@@ -39,9 +53,12 @@ def main():
             failed += 1
             continue
         log = os.path.join(os.path.dirname(path), "sim.log")
+        logged = {}
         if os.path.exists(log):
             with open(log, errors="replace") as handle:
-                exits = re.findall(r"^simulator exit (\d+)$", handle.read(), re.M)
+                text = handle.read()
+            exits = re.findall(r"^simulator exit (\d+)$", text, re.M)
+            logged = errors_by_test(text)
             if exits != ["0"]:
                 print(f"{path}: simulator exit {exits or 'missing'}, a failed assertion or a crash")
                 failed += 1
@@ -54,6 +71,9 @@ def main():
             bad = case.find("failure") is not None or case.find("error") is not None
             if case.find("skipped") is not None:
                 bad = True
+            if not bad and logged.get(name):
+                bad = True
+                print(f"{name} passed with {logged[name]} errors logged ({path})")
             if bad and name in known:
                 known_failed += 1
                 print(f"KNOWN FAILURE {name}")
