@@ -1,3 +1,4 @@
+import logging
 import math
 import os
 import random
@@ -323,14 +324,15 @@ class View:
     used: list  # per descriptor, per RE the (H, y, nv) that ingest takes, or None when erased
     started: list
     skipped: list
-    dropped: int = 0  # each one a MISORDER event
+    dropped: int = 0
     short: int = 0
     notlast: int = 0
     closed: int = 0  # allocations ended by a flagged beat
+    closed_running: int = 0  # of those, closed while taking beats in order, each a MISORDER event
 
     @property
     def misorder_events(self):
-        return self.dropped + sum(self.skipped)
+        return self.dropped + sum(self.skipped) + self.closed_running
 
 
 def ingest_view(descs, beats):
@@ -371,6 +373,7 @@ def ingest_view(descs, beats):
         if flag:
             if cur is not None:
                 view.closed += 1
+                view.closed_running += state == "run"
             cur = None
             match = None
             if kind == 0 and sym == 0:
@@ -567,6 +570,7 @@ class Sink:
         self.user = getattr(dut, prefix + "_tuser", None) if has_keep else None
         self.p_ready = 1.0
         self.hold = False
+        self.hold_last = False  # ready only for a seen beat without tlast
         self.beats = []
         self.pending = None
         self.listeners = []
@@ -576,13 +580,20 @@ class Sink:
     def set_ready(self, p_ready=1.0, hold=False):
         self.p_ready = p_ready
         self.hold = hold
+        if hold:
+            # Also while the loop sleeps waiting for tvalid
+            self.ready.value = 0
 
     def flush(self):
         self.pending = None
 
+    def error(self, text):
+        text = f"{self.prefix}: {text} at cycle {now()}"
+        self.errors.append(text)
+        self.env.log.error(text)
+
     async def run(self):
         clk = self.dut.clk
-        ready_now = 1
         while True:
             await RisingEdge(clk)
             if self.env.reset_seen and not self.env.in_reset:
@@ -595,8 +606,9 @@ class Sink:
                     beat = (int(self.data.value), int(self.keep.value) if self.keep is not None else 0,
                             int(self.last.value), int(self.user.value) if self.user is not None else 0)
                     if self.pending is not None and self.pending != beat:
-                        self.errors.append(f"{self.prefix}: beat changed while waiting for tready")
-                    if ready_now:
+                        self.error("beat changed while waiting for tready")
+                    # The driven value, which set_ready may have changed since the last edge
+                    if int(self.ready.value):
                         self.pending = None
                         self.beats.append((now(), *beat))
                         for listener in self.listeners:
@@ -604,10 +616,13 @@ class Sink:
                     else:
                         self.pending = beat
                 elif self.pending is not None:
-                    self.errors.append(f"{self.prefix}: tvalid dropped without a transfer")
+                    self.error("tvalid dropped without a transfer")
                     self.pending = None
-            ready_now = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
-            self.ready.value = ready_now
+            if self.hold_last:
+                ready = int(self.pending is not None and not self.pending[2])
+            else:
+                ready = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
+            self.ready.value = ready
 
 
 # SCOREBOARD
@@ -871,16 +886,27 @@ def decode_status(word):
 
 # ENVIRONMENT
 class Env:
+    live = None  # the environment of the running test, whose coroutines drive the ports
+
     def __init__(self, dut, seed=None):
+        previous = Env.live
+        if previous is not None:
+            previous.close()
+            assert previous.finished, "an earlier environment of this test was never finished"
+        Env.live = self
+        self.finished = False
+        self.tasks = []
         self.dut = dut
         self.log = dut._log
         self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.in_reset = False  # rst_n low
+        self.release_edges = 0  # synchronizer edges after rst_n rises, still checked as reset
         self.reset_seen = False
         self.power_up_edge = True
         self.pool_max = POOL_MAX_RESET
         dut.rst_n.value = 1
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        self.clock = Clock(dut.clk, CLK_PS, unit="ps")
+        self.clock.start()
         self.apb = Apb(dut, self)
         self.driver = Driver(dut, self, self.seed + 1)
         self.source = Source(self.seed + 2)
@@ -889,20 +915,46 @@ class Env:
         self.sb = Scoreboard(self)
         self.llr.listeners.append(self.sb.on_llr)
         self.stat.listeners.append(self.sb.on_stat)
-        cocotb.start_soon(self.llr.run())
-        cocotb.start_soon(self.stat.run())
+        self.spawn(self.llr.run())
+        self.spawn(self.stat.run())
         self.pool_reads = []
         self.reset_violations = []
         self.reset_event = Event()
-        cocotb.start_soon(self._reset_monitor())
+        self.spawn(self._reset_monitor())
+
+    def spawn(self, coro):
+        """Starts a coroutine that lives as long as the environment."""
+        task = cocotb.start_soon(coro)
+        self.tasks.append(task)
+        return task
+
+    def stop_tasks(self):
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
+        self.tasks = []
+        self.dut.psel.value = 0
+        self.dut.penable.value = 0
+
+    def close(self):
+        """Stops every coroutine and the clock, so that a later environment drives the ports alone."""
+        self.stop_tasks()
+        if self.clock is not None:
+            self.clock.stop()
+            self.clock = None
+        if Env.live is self:
+            Env.live = None
 
     async def _reset_monitor(self):
         dut = self.dut
         while True:
-            if not self.in_reset:
+            if not self.in_reset and not self.release_edges:
                 await self.reset_event.wait()
                 self.reset_event.clear()
             await RisingEdge(dut.clk)
+            checked = self.in_reset or self.release_edges > 0
+            if not self.in_reset and self.release_edges:
+                self.release_edges -= 1
             # A flop that starts from a random state with its reset already low sees no
             # falling edge in simulation and clears at the first clock edge, so the first
             # edge of the power-up reset is not checked. Later resets are checked from
@@ -910,20 +962,16 @@ class Env:
             if self.in_reset and self.power_up_edge:
                 self.power_up_edge = False
                 continue
-            if self.in_reset:
+            if checked:
                 for name in ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid"):
                     value = getattr(dut, name).value
                     if not value.is_resolvable or int(value):
                         self.reset_violations.append(f"{name} is {value} at cycle {now()} in reset")
 
-    async def reset(self, cycles=10, release_wait=8):
+    async def assert_reset(self, cycles):
+        """Drives rst_n low between clock edges, since the reset is asynchronous, and releases it after the
+        given number of cycles, at a falling edge."""
         dut = self.dut
-        self.driver.abort = self.driver.busy
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.s_axis_tvalid.value = 0
-
-        # Assert between clock edges, since the reset is asynchronous
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await Timer(1, "ns")
@@ -931,12 +979,22 @@ class Env:
         self.reset_seen = True
         self.reset_event.set()
         await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.in_reset = False
+        self.release_edges = 2
         self.llr.flush()
         self.stat.flush()
         self.sb.discard_in_flight()
         self.pool_max = POOL_MAX_RESET
+
+    async def reset(self, cycles=10, release_wait=8):
+        dut = self.dut
+        self.driver.abort = self.driver.busy
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.s_axis_tvalid.value = 0
+        await self.assert_reset(cycles)
         await ClockCycles(dut.clk, release_wait)
 
     async def start(self, enable=True, pool_max=None):
@@ -976,7 +1034,7 @@ class Env:
                 if gap_cycles:
                     await ClockCycles(self.dut.clk, gap_cycles)
 
-        task = cocotb.start_soon(sender())
+        task = self.spawn(sender())
         for alloc in allocs:
             while await self.queue_held() >= QUEUE_DEPTH - 1:
                 await ClockCycles(self.dut.clk, 32)
@@ -1049,7 +1107,10 @@ class Env:
         return wrong
 
     def finish(self):
-        """Runs the model over everything received and fails on any error seen."""
+        """Stops the sinks, monitors and helpers, runs the model over everything received and fails on any error
+        seen. The clock keeps running for register reads until the environment is closed."""
+        self.stop_tasks()
+        self.finished = True
         self.sb.check_all()
         errors = self.reset_violations + self.llr.errors + self.stat.errors + self.sb.errors
         self.log.info(f"{self.sb.checked_res} REs checked against the model, worst latency "
@@ -1125,6 +1186,68 @@ async def partial_flush(dut, pause_beat):
     return env
 
 
+class ErrorCount(logging.Handler):
+    def __init__(self):
+        super().__init__(logging.ERROR)
+        self.records = []
+
+    def emit(self, record):
+        self.records.append(record.getMessage())
+
+
+async def misorder_trial(env, beat_delay, access=None, settle=0):
+    """After a reset, offers one stray beat beat_delay cycles after a start edge, and runs access() settle cycles
+    after it. Returns the edge at which MISORDER was set (seen on irq) and the edge at which the access completed,
+    both counted from the start, and the access's result."""
+    dut = env.dut
+    apb = env.apb
+    await env.reset()
+    await apb.write(REG_ERR_EN, ERR_MISORDER)
+    await apb.write(REG_CTRL, 1)
+    await env.push(Desc(alloc_num=1))
+    await ClockCycles(dut.clk, 20)
+    await RisingEdge(dut.clk)
+    start = now()
+    rise = None
+
+    async def stray():
+        if beat_delay:
+            await ClockCycles(dut.clk, beat_delay)
+        await env.driver.send([Beat(0, KIND_RX, 0)])
+
+    async def watch():
+        nonlocal rise
+        for _ in range(60):
+            await RisingEdge(dut.clk)
+            if rise is None and int(dut.irq.value):
+                rise = now() - 1 - start
+
+    sender = env.spawn(stray())
+    watcher = env.spawn(watch())
+    result = access_edge = None
+    if access is not None:
+        if settle:
+            await ClockCycles(dut.clk, settle)
+        result = await access()
+        access_edge = apb.last_edge - start
+    await sender
+    await watcher
+    return rise, access_edge, result
+
+
 async def bounded(dut, coro, cycles):
-    """Runs a test body under a watchdog of simulated cycles."""
-    return await with_timeout(coro, cycles * CLK_PS, "ps")
+    """Runs a test body under a watchdog of simulated cycles. The test fails on any error logged while it ran,
+    and when it leaves an environment unfinished."""
+    Env.live = None
+    errors = ErrorCount()
+    logging.getLogger().addHandler(errors)
+    try:
+        result = await with_timeout(coro, cycles * CLK_PS, "ps")
+    finally:
+        logging.getLogger().removeHandler(errors)
+        left = Env.live
+        if left is not None:
+            left.close()
+    assert left is None or left.finished, "the test left its environment running without finish()"
+    assert not errors.records, f"{len(errors.records)} errors logged, first: " + "; ".join(errors.records[:3])
+    return result
