@@ -163,3 +163,85 @@ Second review
      - medium
      - A partial beat leaves after 16 cycles without a next RE.
      - ``test_partial_beat_inside_allocation``
+
+Review of the tail rule
+-----------------------
+
+The tail rule (detection algorithm note, section on the tail), with the TAIL
+status bit and TAIL_COUNT, is a later change of the architecture and got the
+same review. It was read against the requirements and the sections of the
+algorithm note and the interface specification that it depends on. The
+cases were worked through the specification by hand, and no model or
+simulation was run, so the accuracy aim of the change is not checked here.
+The fixes below are still to be made in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR1
+     - With A = L = 4 and C = 512 the context asks for a top-up from
+       dispatch (one node left), and its first turn makes n = g = 4. The
+       pool rules do not say which grant that turn is compared with when the
+       request is served while the turn is in flight or in the cycle the RE
+       completes. In the stated order (completion, dispatch, top-up) the
+       completion returns a lent part of 0, and then d = 32 nodes move from
+       P to B for an RE that has ended, while the status beat can show
+       NODES 4, GRANT 36 and EXH. Nothing returns them, so at
+       POOL_MAX = 1,024 thirty-two such cycles leave P = 0 for good and no
+       RE enters its tail again. The same race at n = A decides whether an
+       RE counts node A + 1 and sets TAIL.
+     - high
+     - A turn ends the search when n reaches the grant held at the start of
+       that turn. The dispatcher serves no request in or after the cycle of
+       the same context's completion, and a completion returns the lent
+       part of the grant that the dispatcher holds, so a top-up that lands
+       during the last turn goes back with it. The interface lists the case
+       among the requests that meet.
+     - ``test_topup_at_completion`` and a pool checker assertion that B
+       equals the lent parts of live contexts (both to be written)
+   * - TR2
+     - In the tail a level-0 node is counted and its distance formed, but
+       the leaf update runs only when d < D. With D = 1,000, a tail descent
+       through PED_1 = 990 reaches a leaf with d = 1,000 that differs from
+       m in bit b, where lam[b] = DMAX. The leaf fails, and the exact tie
+       leaves as the clip level (127 at the default CLIP) with the ML sign instead of 0. With
+       d = 1,200 and lam[b] = 5,000 the LLR is formed from a difference of
+       4,000 metric units instead of 200. A counter distance that a tail
+       leaf reaches is therefore not lowered as the section states.
+     - medium
+     - Use D in the tests of levels 1 and up only, and keep the usual test
+       and leaf update at level 0. A leaf with d >= D changes neither D nor
+       m nor any test of the tail, so the node order, the node count and
+       the ML distance are unchanged. The sentence that a passing tail leaf
+       is always a new ML point is dropped.
+     - ``test_tail_tie_llr`` and a model self-test that the tail's node
+       order is the same with and without these updates (both to be
+       written)
+   * - TR3
+     - Top-ups go to REs that cannot use them. With L = 1 and A <= 8 every
+       RE asks at dispatch, although its tree ends after one turn. A 4-layer
+       RE with A = 64 whose finish-by time, as dispatched or after a cap
+       broadcast, leaves room for 4 nodes past A asks at n = 56, takes 32
+       and is cut at n = 68, so 28 nodes sit unused in B for about 48
+       cycles. With P = 32 at that serve, a tail RE that asks one cycle
+       later waits at P = 0 and, unless another completion refills P within
+       its last 8 turns, ends with EXH and TAIL.
+     - low
+     - A context asks only when L >= 2, and d is also limited to the nodes
+       that fit before the RE's finish-by time, as the grant is trimmed at
+       dispatch.
+     - ``test_topup_near_finish_by`` (to be written)
+   * - TR4
+     - An allocation with STAT_EN = 0 sends no status beat. TAIL_COUNT is
+       defined as the REs sent with TAIL, so ten REs of such an allocation
+       that counted a node past AVG can add 10 or 0.
+     - low
+     - TAIL_COUNT counts every searched RE that counted more nodes than AVG,
+       with or without status, as EXH_COUNT does for its ending.
+     - ``test_tail_count_without_status`` (to be written)
