@@ -329,15 +329,15 @@ pool.
 * The RE is in its tail from the start of the first turn at which
   ``n >= A``, so the first tail node is node A + 1, and it stays in its tail
   until the search ends. Unlimited REs never enter a tail.
-* In the tail every ``lam'[b]`` in the thresholds of the selection and in
-  the test of the pending node is replaced by D. A column or row keeps its
-  flag only when its minimum has a partial distance below D, and the
-  pending node passes when its partial distance is below D, at every level.
-  A leaf that passes in the tail is therefore always a new ML point.
+* In the tail every ``lam'[b]`` in the thresholds of the selections and in
+  the test of a pending node at level 1 or above is replaced by D. A column
+  or row keeps its flag only when its minimum has a partial distance below
+  D, and such a node passes only when its partial distance is below D.
+* The leaf level is not switched. A leaf is tested with ``lam'`` and
+  updated as before the switch, so a tail leaf with ``d >= D`` still lowers
+  the counter distances that it reaches, and an exact tie gives an LLR of 0.
 * The switch changes nothing else. The turn rules, the node count (one per
-  turn), the leaf update, the radius update and ``lam'`` for the LLRs are as
-  above, so a counter distance that a tail leaf reaches is lowered as
-  usual.
+  turn), the radius update and ``lam'`` for the LLRs are as above.
 * The first turn starts with ``n = L - 1 < A``, so the first leaf is never
   a tail node and passes as always. With ``A = L`` the tail starts at node
   L + 1. With L = 1 the tree is exhausted after the first leaf, so such an
@@ -346,6 +346,13 @@ pool.
 * The finish-by time cuts a tail like any other search, after its last
   whole turn. The RE has searched in its tail when it counted node A + 1,
   whatever ended it.
+
+A tail leaf with ``d >= D`` changes neither D nor m, and the tests of the
+levels above the leaves compare with D alone. Whether a leaf passes changes
+no move either, because the search goes up after a leaf in both cases. The
+node order, the node count and the ML distance of a tail are therefore the
+same as if the leaf level were switched too, and only the counter distances
+and the radius state differ.
 
 Every flag that was cleared before the switch had its minimum at or above
 ``base_k``, which is at least D, and D only falls. Every node that failed
@@ -434,12 +441,15 @@ Ending
 The search ends after the turn that
 
 * exhausts the tree (status: complete);
-* makes n equal to the grant g (budget exhaustion, and also cap limit when g
-  equals the descriptor's cap);
+* makes n equal to the grant g that the context held at the start of the
+  turn (budget exhaustion, and also cap limit when g equals the
+  descriptor's cap);
 * makes n equal to ``2^18 - 1`` in unlimited mode (node limit, an error);
 
 or at the finish-by time (cut). When a turn both exhausts the tree and
-reaches g, the RE is complete. A tail ends in the same ways, and the status
+reaches g, the RE is complete. A top-up that lands while a turn is in
+flight raises the grant for the next turn only, so it cannot extend a turn
+that ends the search. A tail ends in the same ways, and the status
 beat reports it with TAIL. The node order depends only on the RE's inputs
 and A, so the model, given A and the node count from the status stream,
 reproduces every RE, and predicts the count itself when the RE is complete.
@@ -481,25 +491,35 @@ so the pool goes to the REs whose ML point is still open.
   that fit before the finish-by time and never below L. When the trimmed
   grant is below A, the rest of A goes to the pool as far as the ceiling
   allows: P becomes ``min(P + A - g, POOL_MAX - B)``.
-* Top-up: a searching context whose grant is at least A and below its cap,
-  and that has at most 8 nodes of it left, asks its engine for a top-up, and keeps asking
-  until it is served or the RE ends. The rule is the same in and out of
-  the tail, so the first top-up is asked for from node A - 8 on and the
-  nodes past A are tail nodes. The dispatcher serves one request per
-  cycle, engines in turn, with ``d = min(32, C - g, P)`` nodes. A request
-  with ``P = 0`` waits. The d nodes move from P to B and the grant becomes
-  ``g + d``. The lent part of an RE is ``g - A`` for its final grant, or 0 when a trimmed
-  grant is below A. A trimmed RE never asks, so no node it lends is lost.
+* Top-up: a searching context asks its engine for a top-up when L >= 2,
+  its grant is at least A and below its cap, it has at most 8 nodes of the
+  grant left (``g - n <= 8``), and ``g < n + r``, where r is the number of
+  whole turns that the context can still take before its finish-by time,
+  counted as for the trim at dispatch. It keeps asking until it is served
+  or the RE ends. The rule is the same in and out of the tail, so the first
+  top-up is asked for from node A - 8 on and the nodes past A are tail
+  nodes. The dispatcher serves one request per cycle, engines in turn,
+  with ``d = min(32, C - g, n + r - g, P)`` nodes, taking g, n and r as
+  they stand in the cycle of the serve. A request with ``P = 0`` waits. The
+  d nodes move from P to B and the grant becomes ``g + d``.
+* The grant that the dispatcher holds for a context includes every top-up
+  served to it. The lent part of an RE is ``g - A`` for that grant, or 0
+  when a trimmed grant is below A. A trimmed RE never asks, so no node it
+  lends is lost.
 * Completion after n nodes: the lent part leaves B, and P becomes
-  ``min(P + g - n, POOL_MAX - B)`` with the new B.
+  ``min(P + g - n, POOL_MAX - B)`` with the new B, both with the grant that
+  the dispatcher holds. A top-up served during the last turn therefore goes
+  back to the pool with the rest.
+* A context stops asking in the cycle of its completion, so the dispatcher
+  serves no request of it in or after that cycle.
 * A completion, a dispatch and a top-up in the same cycle are all applied,
   in that order.
 * Unlimited REs get ``g = 2^18 - 1`` and leave the pool alone.
 
 When the top-up comes in time the search goes on without a gap, because it
 changes only the limit. The node order never depends on when a top-up came,
-so the model replays an RE from the node count and final grant in its status
-beat.
+so the model replays an RE from the node count and the grant of its last
+turn in its status beat.
 
 Finish-by time
 --------------

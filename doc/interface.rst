@@ -164,7 +164,8 @@ without status sends nothing on this port.
 bits   name  meaning
 ====== ===== ===============================================================
 17:0   NODES nodes counted, first descent included
-35:18  GRANT final node limit, after trimming and top-ups (unlimited: 2^18-1)
+35:18  GRANT node limit of the last turn, after trimming and top-ups
+              (unlimited: 2^18-1)
 39:36  TAG   allocation tag
 40     EXH   ended by the grant
 41     CAPL  ended by the grant, and the grant equals the cap
@@ -188,7 +189,9 @@ tail). It combines with every ending of a budgeted RE:
 * CUT with TAIL: the finish-by time ended the tail.
 
 TAIL is zero for unlimited and erased REs, with L = 1, and for a grant
-trimmed below AVG.
+trimmed below AVG. A top-up that is served while the last turn is in
+flight does not count in GRANT, so an RE ended by the grant always has
+NODES equal to GRANT.
 
 Registers
 ---------
@@ -203,13 +206,13 @@ ERR         0x00C  W1C  sticky error bits, table below
 ERR_EN      0x010  RW   interrupt enables, one per ERR bit (reset 0)
 POOL_MAX    0x014  RW   11:0, 512 to 4,095, reset 1,024, written only when idle
 POOL        0x018  RO   11:0 free nodes P, 27:16 lent nodes B
-TAIL_COUNT  0x01C  RO   REs sent with TAIL
+TAIL_COUNT  0x01C  RO   searched REs that counted more nodes than AVG
 NODES_LO    0x020  RO   node total, bits 31:0
 NODES_HI    0x024  RO   node total, bits 47:32
-RE_COUNT    0x028  RO   REs sent
-EXH_COUNT   0x02C  RO   REs ended by the grant
-CAP_COUNT   0x030  RO   REs ended by the cap
-CUT_COUNT   0x034  RO   REs cut at the finish-by time
+RE_COUNT    0x028  RO   REs sent, searched or erased
+EXH_COUNT   0x02C  RO   searched REs ended by the grant
+CAP_COUNT   0x030  RO   searched REs ended by a grant equal to the cap
+CUT_COUNT   0x034  RO   searched REs cut at the finish-by time
 ALLOC_COUNT 0x038  RO   allocations completed
 ERR_COUNT   0x03C  RO   error events of every kind
 DESC0       0x040  RW   8:0 FIRST_PRB, 24:16 NPRB
@@ -223,6 +226,12 @@ PUSH        0x050  WO   any write pushes the staged descriptor
 STATUS.BUSY is set while at least one queue entry is held. DESC0 to DESC3
 reset to 0 and read back only their defined fields. CTRL.ENABLE at 0 holds
 ``s_axis_tready`` low, also in the middle of an allocation.
+
+The RE counters count every RE that leaves on the LLR stream, with or
+without status. TAIL_COUNT, EXH_COUNT, CAP_COUNT and CUT_COUNT add one for
+each RE whose status beat would carry TAIL, EXH, CAPL or CUT, and an RE
+counts in every counter that applies (EXH_COUNT and CAP_COUNT both for
+CAPL).
 
 Counters wrap (the node total modulo 2^48, the others modulo 2^32) and are
 cleared only by reset. ERR_COUNT adds one for every error event, and the
@@ -294,8 +303,16 @@ Where requests meet
 * A set and a W1C clear of one sticky bit in one cycle: the set wins.
 * A push and an allocation completion in one cycle: both take effect; the
   queue count read in that cycle shows the count before either.
-* A completion and a dispatch on the budget pool in one cycle: both apply,
-  the completion first.
+* A completion, a dispatch and a top-up on the budget pool in one cycle:
+  all apply, in that order.
+* A top-up request and the completion of the same context: the context
+  stops asking in the cycle of its completion, so the request is not
+  served in or after that cycle, and the dispatcher can serve another
+  engine's request in it.
+* A top-up served while a context's last turn is in flight: the turn ends
+  the search with the grant held at its start, GRANT shows that grant, and
+  the completion returns the top-up to the pool with the rest of the lent
+  part.
 * A reorder write and an egress read on one bank in one cycle: the write
   goes ahead and the read is retried in the next cycle.
 * A cap broadcast and a dispatch in one cycle: the dispatched RE takes the
