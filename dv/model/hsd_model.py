@@ -507,8 +507,9 @@ class _Level:
         return cleared_cols, cleared_rows, skipped
 
 
-def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
+def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=False):
     # avg is the average budget A of a budgeted RE, which starts its tail at node A + 1; None never does
+    # switch_leaves also tests the tail's leaves with D alone, only to show that the node order does not change
     size = qr.layers
     half = qm // 2
     nbits = size * qm
@@ -533,6 +534,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
     armed = [False] * SPHERES_MAX
     version = 0
     lamp = [DMAX] * nbits
+    usual = [DMAX] * nbits  # lam' without the tail switch, for the leaf level
     below = [0] + [DMAX] * size  # largest lam' over the levels under each level
 
     path = [None] * size
@@ -579,16 +581,27 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
 
     def refresh(lamp_old, m_old, d_ml, tail):
         # New lam' after a leaf or the switch, and the levels whose thresholds change with it
-        lamp = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
-        if tail:
-            lamp = [v if v < d_ml else d_ml for v in lamp]
+        usual = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
+        lamp = [v if v < d_ml else d_ml for v in usual] if tail else usual
         for k in range(size):
             part = lamp[k * qm:(k + 1) * qm]
             if part != lamp_old[k * qm:(k + 1) * qm] or ml[k * qm:(k + 1) * qm] != m_old[k * qm:(k + 1) * qm]:
                 level_version[k] += 1
             top = max(part)
             below[k + 1] = top if top > below[k] else below[k]
-        return lamp
+        return lamp, usual
+
+    def leaf_passes(ped):
+        # Usual test over every leaf bit and the differing bits of the path
+        for q in range(qm):
+            if ped < usual[q]:
+                return True
+        for j in range(1, size):
+            offset = j * qm
+            for q, bit in enumerate(path_bits[j]):
+                if bit != ml[offset + q] and ped < usual[offset + q]:
+                    return True
+        return False
 
     # Initial state from the first descent
     for k in range(size - 1, 0, -1):
@@ -618,7 +631,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
         if avg is not None and not tail and nodes >= avg:
             tail = True
             version += 1
-            lamp = refresh(lamp, ml, d_ml, tail)
+            lamp, usual = refresh(lamp, ml, d_ml, tail)
 
         nodes += 1
         turn_level = level
@@ -630,9 +643,13 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
         if pending is None:
             rule = "up"
         elif level == 0:
-            # Leaf test over every leaf bit and the differing bits of the path
+            # Leaf test over every leaf bit and the differing bits of the path, not switched in the tail
             first = nodes == size
-            if first or pending_ped < below[1] or pending_ped < base_of(0):
+            if tail and not switch_leaves:
+                passes = first or leaf_passes(pending_ped)
+            else:
+                passes = first or pending_ped < below[1] or pending_ped < base_of(0)
+            if passes:
                 rule = "leaf"
                 d_old = d_ml
                 m_old = list(ml)
@@ -642,7 +659,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None):
                 if spheres is not None:
                     _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_old, d_ml, ml, lam)
                 version += 1
-                lamp = refresh(lamp, m_old, d_ml, tail)
+                lamp, usual = refresh(lamp, m_old, d_ml, tail)
             else:
                 rule = "up"
         else:
@@ -881,17 +898,20 @@ TOPUP_MAX = 32
 TOPUP_ASK = 8  # nodes left at which a context asks
 
 
-def asks_topup(avg, cap, grant, nodes):
-    return avg <= grant < cap and grant - nodes <= TOPUP_ASK
+def asks_topup(avg, cap, grant, nodes, layers, reach, ask=TOPUP_ASK):
+    # reach: node count after the last whole turn before the finish-by time
+    return layers >= 2 and avg <= grant < cap and grant - nodes <= ask and grant < reach
 
 
 class Pool:
-    def __init__(self, pool_max=1024):
+    def __init__(self, pool_max=1024, topup_max=TOPUP_MAX):
         self.pool_max = pool_max
+        self.topup_max = topup_max
         self.P = pool_max
         self.B = 0
+        self.held = {}  # grant held per context, top-ups included, for callers that name the context
 
-    def dispatch(self, avg, cap, layers, trim=None, unlimited=False):
+    def dispatch(self, avg, cap, layers, trim=None, unlimited=False, context=None):
         if unlimited:
             return NODE_LIMIT
         assert layers <= avg <= cap <= 512
@@ -901,19 +921,32 @@ class Pool:
         if grant < avg:
             self.P = min(self.P + avg - grant, self.pool_max - self.B)
             self.check()
+        if context is not None:
+            self.held[context] = grant
         return grant
 
-    def topup(self, cap, grant):
+    def topup(self, cap, grant, room=None, context=None):
+        # A named context that has completed is never served, and None says so
+        if context is not None:
+            if context not in self.held:
+                return None
+            grant = self.held[context]
         assert grant <= cap
-        amount = min(TOPUP_MAX, cap - grant, self.P)
+        amount = min(self.topup_max, cap - grant, self.P)
+        if room is not None:
+            amount = max(0, min(amount, room))
         self.P -= amount
         self.B += amount
         self.check()
+        if context is not None:
+            self.held[context] = grant + amount
         return amount
 
-    def complete(self, avg, grant, nodes, unlimited=False):
+    def complete(self, avg, grant, nodes, unlimited=False, context=None):
         if unlimited:
             return
+        if context is not None:
+            grant = self.held.pop(context)
         assert nodes <= grant
         self.B -= max(0, grant - avg)
         self.P = min(self.P + grant - nodes, self.pool_max - self.B)

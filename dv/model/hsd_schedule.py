@@ -1,7 +1,7 @@
 """Cycle-approximate schedule of the engine contexts and the budget pool, for budget studies only."""
 from dataclasses import dataclass
 
-from hsd_model import Pool, asks_topup
+from hsd_model import TOPUP_ASK, TOPUP_MAX, Pool, asks_topup
 
 ENGINES = 16
 CONTEXTS = 4  # per engine, one turn each every CONTEXTS cycles
@@ -23,25 +23,35 @@ class Job:
 @dataclass
 class Outcome:
     nodes: int = 0
-    grant: int = 0
+    grant: int = 0  # limit of the last turn
     ending: str = ""
     turns: int = 0
     accepted: int = 0
     dispatched: int = 0
     ended: int = 0
+    topups: int = 0  # requests served
+    asking: int = 0  # cycles with a request up
+    late: int = 0  # nodes served during the last turn, returned at completion
 
 
 class _Context:
-    __slots__ = ("job", "index", "setup", "nodes", "grant", "trimmed", "finish_by", "state", "out")
+    __slots__ = ("job", "index", "setup", "nodes", "grant", "limit", "trimmed", "finish_by", "state", "out")
 
     def __init__(self):
         self.job = None
         self.state = "free"
 
 
-def schedule(jobs, pool_max=1024, line_rate=CYCLES_PER_RE):
+def _reach(ctx, slot, cycle):
+    # Node count after the last whole turn before the finish-by time
+    following = cycle + ((slot - cycle) % CONTEXTS or CONTEXTS)
+    turns = (ctx.finish_by - following) // CONTEXTS + 1 if following <= ctx.finish_by else 0
+    return ctx.nodes + max(0, turns - (ctx.setup if ctx.state == "setup" else 0))
+
+
+def schedule(jobs, pool_max=1024, line_rate=CYCLES_PER_RE, topup_max=TOPUP_MAX, topup_ask=TOPUP_ASK):
     # REs arrive at the line rate unless the admission queue is full, and leave the reorder buffer in order
-    pool = Pool(pool_max)
+    pool = Pool(pool_max, topup_max)
     contexts = [[_Context() for _ in range(CONTEXTS)] for _ in range(ENGINES)]
     outcomes = [Outcome() for _ in jobs]
     waiting = []
@@ -51,6 +61,7 @@ def schedule(jobs, pool_max=1024, line_rate=CYCLES_PER_RE):
     finished = [False] * len(jobs)
     last_served = ENGINES - 1
     cycle = 0
+    jobs_avg = {}
 
     while retired < len(jobs):
         # Arrivals
@@ -77,12 +88,14 @@ def schedule(jobs, pool_max=1024, line_rate=CYCLES_PER_RE):
                 out.ending = "cut"
                 ctx.state = "complete"
             if ctx.state == "complete":
-                pool.complete(ctx.job.avg, ctx.grant, ctx.nodes)
-                out.nodes, out.grant, out.ended = ctx.nodes, ctx.grant, cycle
+                pool.complete(ctx.job.avg, ctx.grant, ctx.nodes, context=(engine, slot))
+                out.nodes, out.grant, out.ended = ctx.nodes, ctx.limit, cycle
                 finished[ctx.index] = True
                 ctx.state = "free"
                 ctx.job = None
                 continue
+            # The turn ends the search at the grant held at its start
+            ctx.limit = ctx.grant
             ctx.nodes += 1
             if ctx.job.done_at is not None and ctx.nodes == ctx.job.done_at:
                 out.ending = "done"
@@ -113,27 +126,42 @@ def schedule(jobs, pool_max=1024, line_rate=CYCLES_PER_RE):
                 ctx.job, ctx.index, ctx.out = job, index, out
                 ctx.finish_by = out.accepted + 4 * job.cap + FINISH_MARGIN
                 fit = (ctx.finish_by - first_turn) // CONTEXTS + 1
-                ctx.grant = pool.dispatch(job.avg, job.cap, job.layers, trim=fit)
+                ctx.grant = pool.dispatch(job.avg, job.cap, job.layers, trim=fit, context=(engine, slot))
+                ctx.limit = ctx.grant
+                jobs_avg[(engine, slot)] = job.avg
                 ctx.trimmed = ctx.grant < job.avg
                 ctx.nodes = job.layers - 1
                 ctx.setup = job.layers - 1
                 ctx.state = "setup" if ctx.setup else "search"
 
         # One top-up per cycle, engines in turn, each engine offering its lowest asking context
+        # A context that ended at its grant asks until its completion, because its last turn is still in flight.
         asking = {}
         for engine in range(ENGINES):
-            for ctx in contexts[engine]:
-                if (ctx.state in ("setup", "search") and not ctx.trimmed
-                        and asks_topup(ctx.job.avg, ctx.job.cap, ctx.grant, ctx.nodes)
+            for slot, ctx in enumerate(contexts[engine]):
+                if ctx.state not in ("setup", "search") and not (ctx.state == "complete" and ctx.out.ending == "grant"):
+                    continue
+                reach = _reach(ctx, slot, cycle)
+                if (not ctx.trimmed and asks_topup(ctx.job.avg, ctx.job.cap, ctx.grant, ctx.nodes, ctx.job.layers,
+                                                   reach, topup_ask)
                         and (ctx.job.gate is None or ctx.job.gate(ctx.nodes))):
-                    asking[engine] = ctx
+                    asking[engine] = (slot, ctx, reach)
                     break
+        for slot, ctx, _ in asking.values():
+            ctx.out.asking += 1
         if asking and pool.P > 0:
             order = sorted(asking, key=lambda e: (e <= last_served, e))
             engine = order[0]
-            ctx = asking[engine]
-            ctx.grant += pool.topup(ctx.job.cap, ctx.grant)
+            slot, ctx, reach = asking[engine]
+            amount = pool.topup(ctx.job.cap, ctx.grant, reach - ctx.grant, context=(engine, slot))
+            ctx.grant += amount
+            if ctx.state == "complete":
+                ctx.out.late += amount
+            ctx.out.topups += 1
             last_served = engine
+
+        # Every lent node belongs to a live context
+        assert pool.B == sum(max(0, grant - jobs_avg[key]) for key, grant in pool.held.items()), cycle
         cycle += 1
 
     return outcomes, cycle

@@ -11,6 +11,7 @@ from py3gpp import nrSymbolModulate
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import hsd_model as m  # noqa: E402
+import hsd_schedule as sched  # noqa: E402
 from hsd_channel import random_channel, random_re  # noqa: E402
 
 MODULATIONS = {2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
@@ -510,7 +511,7 @@ def _relevant_max(lamp, ml, path, sym, k, qm):
 def _check_turns(qr, rot, qm, radius_mode, full, states, avg=None):
     # Replays the trace: partial distances, the pass test of every pending node, the candidate of every
     # selection against the thresholds at its turn, and single visits per level start. In the tail every
-    # threshold is D.
+    # threshold of levels 1 and up is D, and the leaves keep their usual test.
     size = qr.layers
     trace = full.trace
     path = list(rot.babai)
@@ -521,6 +522,7 @@ def _check_turns(qr, rot, qm, radius_mode, full, states, avg=None):
         state = states[t]
         lamp = _clipped(state, rot, radius_mode, size, qm)
         assert all(value >= state.d_ml for value in lamp)
+        leaf_lamp = lamp
         if avg is not None and size - 1 + t >= avg:
             lamp = [state.d_ml] * len(lamp)
         k = turn.level
@@ -562,7 +564,7 @@ def _check_turns(qr, rot, qm, radius_mode, full, states, avg=None):
                     skipped = rows.index(later.sym[1]) - max(column, default=0)
                 assert turn.skipped == skipped, (t, turn)
                 counts["passed over"] += skipped
-        passes = t == 0 or turn.ped < _relevant_max(lamp, state.ml_bits, path, turn.sym, k, qm)
+        passes = t == 0 or turn.ped < _relevant_max(leaf_lamp if k == 0 else lamp, state.ml_bits, path, turn.sym, k, qm)
         assert (turn.rule in ("descend", "leaf")) == passes, (t, turn)
         assert turn.rule in (("leaf", "up") if k == 0 else ("descend", "skip"))
         if turn.rule == "skip":
@@ -937,14 +939,14 @@ def test_tail_switch_node():
 
 
 def test_tail_node_fails_the_new_test():
-    # A pending node below the largest relevant lam' but not below D passes without a tail and fails as the
-    # first tail node
+    # A pending node above the leaves, below the largest relevant lam' but not below D, passes without a
+    # tail and fails as the first tail node
     found = 0
     for qr, rot, plain in _short_tail_cases(720, 4, m.RADIUS_FIXED, 60, 200):
         states = _states(qr, rot, 4, m.RADIUS_FIXED)[1]
         for t, turn in enumerate(plain.trace[1:], start=1):
             state = states[t]
-            if turn.sym is None or turn.rule not in ("descend", "leaf") or turn.ped < state.d_ml:
+            if turn.sym is None or turn.rule != "descend" or turn.ped < state.d_ml:
                 continue
 
             # The same turn as the first of a tail
@@ -952,7 +954,7 @@ def test_tail_node_fails_the_new_test():
             res = m.search(qr, rot, 4, m.RADIUS_FIXED, avg + 1, avg)
             assert res.trace[:t] == plain.trace[:t]
             assert res.trace[t].sym == turn.sym and res.trace[t].ped == turn.ped
-            assert res.trace[t].rule == ("skip" if turn.level else "up")
+            assert res.trace[t].rule == "skip"
             assert res.tail and res.ending == "grant"
             found += 1
             break
@@ -968,7 +970,7 @@ def test_tail_on_first_leaf():
         assert res.trace[0] == m.Turn(0, "leaf", rot.babai[0], rot.ped[0], 0, 0, 0)
         for node, d_ml in _leaf_distances(res.trace, layers)[1:]:
             turn = res.trace[node - layers]
-            if turn.sym is not None:
+            if turn.sym is not None and turn.level > 0:
                 assert (turn.rule in ("descend", "leaf")) == (turn.ped < d_ml)
         assert res.tail == (res.nodes > layers)
         full, states = _states(qr, rot, 4, m.RADIUS_PER_LAYER_S1, layers)
@@ -976,13 +978,15 @@ def test_tail_on_first_leaf():
 
 
 def test_tail_finds_new_ml_point():
-    # A tail leaf is always a new ML point: the changed bits take the old D, the leaf bits their counter
+    # A tail leaf below D is a new ML point: the changed bits take the old D, the leaf bits their counter
     # distances, and the exhausted tail ends on the ML distance of the quantized inputs
     found = 0
     for qr, rot, plain in _short_tail_cases(740, 3, m.RADIUS_NONE, 80, 300):
         for avg in range(3, min(plain.nodes, 40)):
             res = m.search(qr, rot, 4, m.RADIUS_NONE, None, avg)
-            leaves = [t for t, turn in enumerate(res.trace) if turn.rule == "leaf" and 3 + t > avg]
+            distances = dict(_leaf_distances(res.trace, 3))
+            leaves = [t for t, turn in enumerate(res.trace)
+                      if turn.rule == "leaf" and 3 + t > avg and turn.ped < distances[3 + t]]
             if not leaves:
                 continue
             t = leaves[0]
@@ -1028,6 +1032,66 @@ def test_tail_grant_gives_prefix():
             _check_signs(part, radius_mode)
         plain = m.detect(H, y, nv, m.Config(layers, qm, m.ORDER_SORTED, radius_mode, 3, 127))
         assert plain.res.trace[:7] == full.res.trace[:7]
+
+
+def _switched_order(res):
+    return [(turn.level, turn.sym, turn.ped) for turn in res.trace]
+
+
+@pytest.mark.parametrize("radius_mode", list(m.RADIUS_CODES))
+def test_tail_leaf_updates_keep_the_node_order(radius_mode):
+    # Tail leaves tested and updated as usual, against the same tail with its leaves tested with D alone:
+    # the same nodes in the same order, the same ML point, and only the counter distances differ
+    rng = np.random.default_rng(780 + radius_mode)
+    res_count = lowered = 0
+    for layers, qm, snr in TAIL_CASES + [(4, 6, 15), (3, 8, 20), (4, 8, 25)]:
+        for i in range(12):
+            qr, rot = _tail_case(rng, layers, qm, snr, radius_mode, i % 2)
+            plain = m.search(qr, rot, qm, radius_mode, 2000)
+            avg = layers + int(rng.integers(0, max(1, min(plain.nodes, 200) // 2)))
+            grant = min(plain.nodes + 50, 2000)
+            usual = m.search(qr, rot, qm, radius_mode, grant, avg)
+            switched = m.search(qr, rot, qm, radius_mode, grant, avg, switch_leaves=True)
+            assert _switched_order(usual) == _switched_order(switched)
+            assert (usual.nodes, usual.ending, usual.tail) == (switched.nodes, switched.ending, switched.tail)
+            assert (usual.d_ml, usual.ml_bits) == (switched.d_ml, switched.ml_bits)
+            assert all(a <= b for a, b in zip(usual.lam, switched.lam))
+            res_count += 1
+            lowered += usual.lam != switched.lam
+    print(f"{res_count} REs, {lowered} with counter distances lowered by tail leaves")
+    assert res_count >= 100 and lowered >= 5
+
+
+def _tie_case():
+    # Two layers on their own antennas. The in-phase part of layer 1 lies halfway between -1 and +1, so the
+    # leaf under the other level-1 symbol ties with the first leaf.
+    scale = 2048
+    H = [[[0, 0], [0, 0]] for _ in range(4)]
+    H[0][0] = [scale, 0]
+    H[1][1] = [scale, 0]
+    y = [[0, 0] for _ in range(4)]
+    y[0] = [int(0.3 * scale), int(0.4 * scale)]
+    y[1] = [0, int(0.5 * scale)]
+    qr = m.qr_group(H, 2, m.ORDER_NATURAL)
+    return qr, m.rotate(qr, y, 36045, 2, 3, 127)
+
+
+@pytest.mark.parametrize("radius_mode", [m.RADIUS_NONE, m.RADIUS_PER_LAYER_S1])
+def test_tail_tie_llr(radius_mode):
+    # A = L = 2: the tied leaf is the second leaf, in the tail, at d = D. It updates the counter distance of
+    # the tied bit to D, so that LLR is 0 as without a tail, where a leaf tested with D would leave the clip.
+    qr, rot = _tie_case()
+    res = m.search(qr, rot, 2, radius_mode, None, 2)
+    leaves = [turn for turn in res.trace if turn.rule == "leaf"]
+    assert len(leaves) == 2 and leaves[1].ped == leaves[0].ped == res.d_ml
+    assert res.tail and res.ending == "done"
+    llr = m.llrs(qr, rot, res, 2, 127, radius_mode)
+    tied = [b for b, value in enumerate(llr) if value == 0]
+    assert len(tied) == 1
+    plain = m.search(qr, rot, 2, radius_mode)
+    assert m.llrs(qr, rot, plain, 2, 127, radius_mode)[tied[0]] == 0
+    switched = m.search(qr, rot, 2, radius_mode, None, 2, switch_leaves=True)
+    assert abs(m.llrs(qr, rot, switched, 2, 127, radius_mode)[tied[0]]) == 127
 
 
 # GRANT, ENDING AND SIGNS
@@ -1228,11 +1292,17 @@ def test_pool_directed():
     assert pool.dispatch(8, 8, 4, unlimited=True) == m.NODE_LIMIT
 
     # Who asks
-    assert m.asks_topup(64, 512, 64, 56)
-    assert not m.asks_topup(64, 512, 64, 55)
-    assert not m.asks_topup(64, 64, 64, 60)
-    assert not m.asks_topup(64, 512, 40, 39)
-    assert not m.asks_topup(64, 512, m.NODE_LIMIT, m.NODE_LIMIT - 1)
+    assert m.asks_topup(64, 512, 64, 56, 4, 100)
+    assert not m.asks_topup(64, 512, 64, 55, 4, 100)
+    assert not m.asks_topup(64, 64, 64, 60, 4, 100)
+    assert not m.asks_topup(64, 512, 40, 39, 4, 100)
+    assert not m.asks_topup(64, 512, m.NODE_LIMIT, m.NODE_LIMIT - 1, 4, m.NODE_LIMIT)
+
+    # Not with one layer, nor with no whole turn past the grant before the finish-by time
+    assert m.asks_topup(1, 512, 1, 0, 2, 100)
+    assert not m.asks_topup(1, 512, 1, 0, 1, 100)
+    assert not m.asks_topup(64, 512, 64, 60, 4, 64)
+    assert m.asks_topup(64, 512, 64, 60, 4, 65)
 
     # Two REs of average 64 run short, one with cap 512 and one with cap 100
     assert pool.topup(512, 64) == 32
@@ -1281,7 +1351,7 @@ def test_pool_trimmed_grant_returns_the_rest():
     assert (pool.P, pool.B) == (990, 0)
 
     # The trimmed RE lends nothing and never asks, so its completion returns only g - n
-    assert not m.asks_topup(32, 512, 10, 9)
+    assert not m.asks_topup(32, 512, 10, 9, 2, 100)
     pool.complete(32, 10, 7)
     assert (pool.P, pool.B) == (993, 0)
 
@@ -1354,7 +1424,7 @@ def test_pool_random_contexts(pool_max):
             dispatch = (avg, cap, layers, trim)
             expected = avg if trim is None else max(layers, min(avg, trim))
             need = int(rng.integers(layers, avg + 1 if rng.random() < 0.5 else 700))
-            live.append(dict(avg=avg, cap=cap, grant=expected, nodes=layers - 1, need=need))
+            live.append(dict(avg=avg, cap=cap, grant=expected, nodes=layers - 1, need=need, layers=layers))
             if expected < avg:
                 credits.append(avg - expected)
                 trimmed += 1
@@ -1364,7 +1434,7 @@ def test_pool_random_contexts(pool_max):
         # One top-up request, contexts in turn
         request = None
         asking = [c for c in live if c["nodes"] < min(c["grant"], c["need"])
-                  and m.asks_topup(c["avg"], c["cap"], c["grant"], c["nodes"])]
+                  and m.asks_topup(c["avg"], c["cap"], c["grant"], c["nodes"], c["layers"], m.NODE_LIMIT)]
         if asking:
             turn += 1
             ctx = asking[turn % len(asking)]
@@ -1390,3 +1460,77 @@ def test_pool_random_contexts(pool_max):
     assert not live and pool.B == 0
     assert pool.P == _pool_ceiling(pool_max, credits)
     assert lent > 0 and waits > 0 and clamps > 0 and trimmed > 0, (lent, waits, clamps, trimmed)
+
+
+def test_pool_topup_at_completion():
+    # A = L = 4 with C = 512 asks from dispatch, and its first turn makes n = g = 4 with the grant held at its
+    # start. A top-up served while that turn is in flight goes back at completion.
+    pool = m.Pool(1024)
+    assert pool.dispatch(4, 512, 4, context="a") == 4
+    assert pool.topup(512, 4, context="a") == 32
+    assert (pool.P, pool.B) == (992, 32)
+    pool.complete(4, 4, 4, context="a")
+    assert (pool.P, pool.B) == (1024, 0)
+
+    # A request of the completing context in the cycle of its completion is not served, not even later
+    assert pool.dispatch(4, 512, 4, context="b") == 4
+    assert pool.cycle(completion=(4, 4, 4, False, "b"), request=(512, 4, None, "b")) == (None, None)
+    assert (pool.P, pool.B) == (1024, 0)
+    assert pool.topup(512, 4, context="b") is None
+    assert (pool.P, pool.B) == (1024, 0)
+
+    # Thirty-two such REs leave the pool full
+    for index in range(32):
+        pool.dispatch(4, 512, 4, context=index)
+        assert pool.topup(512, 4, context=index) == 32
+        pool.complete(4, 4, 4, context=index)
+    assert (pool.P, pool.B) == (1024, 0)
+
+
+def test_pool_topup_room():
+    # d is limited to the nodes that fit before the finish-by time, and a size below 32 applies as set
+    pool = m.Pool(1024)
+    assert pool.topup(512, 64, room=4) == 4
+    assert pool.topup(512, 68, room=40) == 32
+    assert (pool.P, pool.B) == (988, 36)
+    small = m.Pool(1024, topup_max=8)
+    assert small.topup(512, 64) == 8
+    assert small.topup(70, 64, room=20) == 6
+    assert m.asks_topup(64, 512, 64, 60, 4, 100, ask=4)
+    assert not m.asks_topup(64, 512, 64, 59, 4, 100, ask=4)
+
+
+@pytest.mark.parametrize("finish", ["loose", "tight"])
+def test_schedule_lends_only_to_live_contexts(finish):
+    # Every cycle of the schedule checks that B is the lent parts of the live contexts. An RE ended by its
+    # grant counted exactly the grant of its last turn. With queue waits that eat into the finish-by times
+    # (tight), no top-up goes past the last whole turn, so no RE is cut.
+    rng = np.random.default_rng(800 + (finish == "tight"))
+    jobs = []
+    for _ in range(1500 if finish == "loose" else 800):
+        layers = int(rng.integers(1, 5))
+        if finish == "loose":
+            avg = int(rng.integers(layers, 17))
+            cap = int(rng.integers(avg, 129))
+            done_at = int(rng.integers(layers, 300)) if rng.random() < 0.8 else None
+        else:
+            avg = int(rng.integers(100, 400))
+            cap = min(512, avg + int(rng.integers(0, 80)))
+            done_at = int(rng.integers(layers, 300)) if rng.random() < 0.3 else None
+        jobs.append(sched.Job(layers, avg, cap, done_at))
+    outcomes, _ = sched.schedule(jobs, pool_max=512, line_rate=2.0 if finish == "loose" else 3.0)
+    late = 0
+    for job, out in zip(jobs, outcomes):
+        assert out.nodes <= out.grant
+        if out.ending == "grant":
+            assert out.nodes == out.grant
+        if job.layers == 1:
+            assert out.topups == 0
+        late += out.late
+    assert {out.ending for out in outcomes} >= {"done", "grant"}
+    if finish == "loose":
+        assert late > 0
+    else:
+        assert sum(out.ending == "cut" for out in outcomes) == 0
+        assert sum(out.grant < job.avg for job, out in zip(jobs, outcomes)) > 0
+        assert sum(out.topups for out in outcomes) > 0
