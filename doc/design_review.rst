@@ -173,7 +173,8 @@ same review. It was read against the requirements and the sections of the
 algorithm note and the interface specification that it depends on. The
 cases were worked through the specification by hand, and no model or
 simulation was run, so the accuracy aim of the change is not checked here.
-The fixes below are still to be made in the specification.
+The fixes below have been made in the specification and the model, and the
+top-level and unit tests marked as such are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -197,14 +198,20 @@ The fixes below are still to be made in the specification.
        RE enters its tail again. The same race at n = A decides whether an
        RE counts node A + 1 and sets TAIL.
      - high
-     - A turn ends the search when n reaches the grant held at the start of
-       that turn. The dispatcher serves no request in or after the cycle of
-       the same context's completion, and a completion returns the lent
-       part of the grant that the dispatcher holds, so a top-up that lands
-       during the last turn goes back with it. The interface lists the case
-       among the requests that meet.
-     - ``test_topup_at_completion`` and a pool checker assertion that B
-       equals the lent parts of live contexts (both to be written)
+     - Specified as proposed. A turn ends the search when n reaches the
+       grant held at its start. A context stops asking in the cycle of its
+       completion, so the dispatcher serves no request of it from then on,
+       and the completion returns the lent part of the grant that the
+       dispatcher holds, top-ups of the last turn included. GRANT shows the
+       grant of the last turn, so EXH always comes with NODES = GRANT. The
+       interface lists both cases among the requests that meet, and the
+       model's pool and schedule apply them.
+     - Model: ``test_pool_topup_at_completion``,
+       ``test_schedule_lends_only_to_live_contexts`` (B checked against the
+       lent parts of live contexts every cycle). Top level:
+       ``test_topup_at_completion`` (to be written). Unit: a pool checker
+       assertion that B equals the lent parts of live contexts (to be
+       written)
    * - TR2
      - In the tail a level-0 node is counted and its distance formed, but
        the leaf update runs only when d < D. With D = 1,000, a tail descent
@@ -215,14 +222,15 @@ The fixes below are still to be made in the specification.
        4,000 metric units instead of 200. A counter distance that a tail
        leaf reaches is therefore not lowered as the section states.
      - medium
-     - Use D in the tests of levels 1 and up only, and keep the usual test
-       and leaf update at level 0. A leaf with d >= D changes neither D nor
-       m nor any test of the tail, so the node order, the node count and
-       the ML distance are unchanged. The sentence that a passing tail leaf
-       is always a new ML point is dropped.
-     - ``test_tail_tie_llr`` and a model self-test that the tail's node
-       order is the same with and without these updates (both to be
-       written)
+     - Specified as proposed. D replaces ``lam'`` only in the selections
+       and the tests of levels 1 and up, and the leaves keep the usual test
+       and update. The sentence that a passing tail leaf is always a new ML
+       point is dropped. The model's search and its tail tests follow.
+     - Model: ``test_tail_leaf_updates_keep_the_node_order`` (node order,
+       node count, ending and ML point the same with and without the
+       level-0 updates, random REs under every radius code),
+       ``test_tail_tie_llr`` (the tie of the failing case gives 0).
+       Top level: a tail tie on the LLR stream (to be written)
    * - TR3
      - Top-ups go to REs that cannot use them. With L = 1 and A <= 8 every
        RE asks at dispatch, although its tree ends after one turn. A 4-layer
@@ -233,15 +241,21 @@ The fixes below are still to be made in the specification.
        later waits at P = 0 and, unless another completion refills P within
        its last 8 turns, ends with EXH and TAIL.
      - low
-     - A context asks only when L >= 2, and d is also limited to the nodes
-       that fit before the RE's finish-by time, as the grant is trimmed at
-       dispatch.
-     - ``test_topup_near_finish_by`` (to be written)
+     - Both parts specified. A context asks only when L >= 2 and its grant
+       is below ``n + r``, with r the whole turns that it can still take
+       before its finish-by time, counted as for the trim at dispatch, and
+       d is limited to ``n + r - g``. The context holds every input of
+       this rule.
+     - Model: ``test_pool_directed``, ``test_pool_topup_room``,
+       ``test_schedule_lends_only_to_live_contexts`` (no cut once the
+       finish-by time trims grants). Top level:
+       ``test_topup_near_finish_by`` (to be written)
    * - TR4
      - An allocation with STAT_EN = 0 sends no status beat. TAIL_COUNT is
        defined as the REs sent with TAIL, so ten REs of such an allocation
        that counted a node past AVG can add 10 or 0.
      - low
-     - TAIL_COUNT counts every searched RE that counted more nodes than AVG,
-       with or without status, as EXH_COUNT does for its ending.
-     - ``test_tail_count_without_status`` (to be written)
+     - Specified as proposed. TAIL_COUNT, EXH_COUNT, CAP_COUNT and
+       CUT_COUNT are each defined by the status bit that the RE would
+       carry, and count every RE with or without status.
+     - Top level: ``test_tail_count_without_status`` (to be written)
