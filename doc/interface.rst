@@ -106,9 +106,15 @@ that the descriptor announces leaves the block exactly once, searched or
 erased, so the output always carries the allocation's full RE count. An
 erased RE leaves in its place with all-zero LLRs and the ERAS status flag.
 
-* A flagged first beat inside an allocation closes it. Its REs not yet
-  received are erased (MISORDER), and the flagged beat is handled as the
-  start of the next allocation.
+* A flagged first beat inside an allocation closes it. The REs not yet
+  received are erased, and the flagged beat is then handled as the start
+  of the next allocation, with its own skip or drop events. An allocation
+  is open from its first beat until its last symbol ends, also while
+  beats are being dropped. A close is one MISORDER event when the
+  allocation was taking beats in order. A close while beats are being
+  dropped is no further event, because the loss behind it has already
+  been counted beat by beat, so a lost beat counts the same in the last
+  symbol as in any other.
 * ``tlast`` on a beat that is not the symbol's last sets SHORT. The symbol's
   REs not yet received are erased, and the next beat is expected to be the
   first of the next symbol. After the allocation's last symbol the
@@ -119,6 +125,11 @@ erased RE leaves in its place with all-zero LLRs and the ERAS status flag.
   index) sets MISORDER and is dropped, and so is every beat after it until
   channel column 0 of a later symbol of the allocation, whose REs in between
   are erased, or a flagged first beat.
+
+A dropped beat is a MISORDER event and nothing else. Its ``tlast`` is
+ignored, so it neither ends a symbol nor sets SHORT or NOTLAST. When the
+beats dropped after a misordered beat run to the end of the last symbol,
+the allocation stays open until the next flagged beat closes it.
 
 A group whose channel columns all arrived has an R store entry and a W, and
 its last RE carries ``last_in_group`` whether it is searched or erased. The
@@ -153,7 +164,8 @@ without status sends nothing on this port.
 bits   name  meaning
 ====== ===== ===============================================================
 17:0   NODES nodes counted, first descent included
-35:18  GRANT final node limit, after trimming and top-ups (unlimited: 2^18-1)
+35:18  GRANT node limit of the last turn, after trimming and top-ups
+              (unlimited: 2^18-1)
 39:36  TAG   allocation tag
 40     EXH   ended by the grant
 41     CAPL  ended by the grant, and the grant equals the cap
@@ -162,9 +174,24 @@ bits   name  meaning
 44     ZDIAG a layer had a zero diagonal
 45     NLIM  unlimited RE reached the node limit
 46     DONE  tree exhausted
-47     ---   zero
+47     TAIL  budgeted RE that counted a node past its average budget
 63:48  INDEX RE index within the allocation, from 0
 ====== ===== ===============================================================
+
+TAIL is set when a budgeted RE counts more nodes than AVG, which means
+that it searched in its tail (detection algorithm note, section on the
+tail). It combines with every ending of a budgeted RE:
+
+* DONE with TAIL: the tail exhausted the tree, so the hard decision is an
+  ML point of the quantized inputs.
+* EXH with TAIL: the grant ran out in the tail, because the pool could not
+  top it up in time. With CAPL as well, the tail used the whole cap.
+* CUT with TAIL: the finish-by time ended the tail.
+
+TAIL is zero for unlimited and erased REs, with L = 1, and for a grant
+trimmed below AVG. A top-up that is served while the last turn is in
+flight does not count in GRANT, so an RE ended by the grant always has
+NODES equal to GRANT.
 
 Registers
 ---------
@@ -179,12 +206,13 @@ ERR         0x00C  W1C  sticky error bits, table below
 ERR_EN      0x010  RW   interrupt enables, one per ERR bit (reset 0)
 POOL_MAX    0x014  RW   11:0, 512 to 4,095, reset 1,024, written only when idle
 POOL        0x018  RO   11:0 free nodes P, 27:16 lent nodes B
+TAIL_COUNT  0x01C  RO   searched REs that counted more nodes than AVG
 NODES_LO    0x020  RO   node total, bits 31:0
 NODES_HI    0x024  RO   node total, bits 47:32
-RE_COUNT    0x028  RO   REs sent
-EXH_COUNT   0x02C  RO   REs ended by the grant
-CAP_COUNT   0x030  RO   REs ended by the cap
-CUT_COUNT   0x034  RO   REs cut at the finish-by time
+RE_COUNT    0x028  RO   REs sent, searched or erased
+EXH_COUNT   0x02C  RO   searched REs ended by the grant
+CAP_COUNT   0x030  RO   searched REs ended by a grant equal to the cap
+CUT_COUNT   0x034  RO   searched REs cut at the finish-by time
 ALLOC_COUNT 0x038  RO   allocations completed
 ERR_COUNT   0x03C  RO   error events of every kind
 DESC0       0x040  RW   8:0 FIRST_PRB, 24:16 NPRB
@@ -199,9 +227,20 @@ STATUS.BUSY is set while at least one queue entry is held. DESC0 to DESC3
 reset to 0 and read back only their defined fields. CTRL.ENABLE at 0 holds
 ``s_axis_tready`` low, also in the middle of an allocation.
 
-Counters wrap and are cleared only by reset. ERR_COUNT adds one for every
-error bit set in a cycle, so a bad push on a full queue counts two. NODES_HI is the upper part of
-the total at the time of the read of NODES_HI itself.
+The RE counters count every RE that leaves on the LLR stream, with or
+without status. TAIL_COUNT, EXH_COUNT, CAP_COUNT and CUT_COUNT add one for
+each RE whose status beat would carry TAIL, EXH, CAPL or CUT, and an RE
+counts in every counter that applies (EXH_COUNT and CAP_COUNT both for
+CAPL).
+
+Counters wrap (the node total modulo 2^48, the others modulo 2^32) and are
+cleared only by reset. ERR_COUNT adds one for every error event, and the
+events of one cycle add up. A bad push on a full queue counts two. A flagged
+beat that closes an allocation taking beats in order and skips k pending
+descriptors counts 1 + k, and one that closes such an allocation and
+matches no descriptor counts two. ERR_COUNT changes on the same clock edge
+as the ERR bits of its events. NODES_HI is the upper part of the total at
+the time of the read of NODES_HI itself.
 
 A push copies DESC0 to DESC3 into the queue. It is refused with ``pslverr``
 and ERR.BADDESC when any check fails, and with ``pslverr`` and ERR.QFULL when
@@ -247,8 +286,9 @@ bit   name      set by
 ===== ========= ========================================================
 0     BADDESC   a refused push with a bad field
 1     QFULL     a push with 16 entries held
-2     MISORDER  a dropped beat, before a matching flagged beat or inside an
-                allocation; every dropped beat is one event
+2     MISORDER  a dropped beat, an allocation closed by a flagged beat
+                while taking beats in order, or a skipped descriptor, each
+                one event
 3     SHORT     ``tlast`` before a symbol's last beat
 4     NOTLAST   a symbol's last beat without ``tlast``
 5     NLIM      an unlimited RE reached the node limit
@@ -263,14 +303,46 @@ Where requests meet
 * A set and a W1C clear of one sticky bit in one cycle: the set wins.
 * A push and an allocation completion in one cycle: both take effect; the
   queue count read in that cycle shows the count before either.
-* A completion and a dispatch on the budget pool in one cycle: both apply,
-  the completion first.
+* A completion, a dispatch and a top-up on the budget pool in one cycle:
+  all apply, in that order.
+* A top-up request and the completion of the same context: the context
+  stops asking in the cycle of its completion, so the request is not
+  served in or after that cycle, and the dispatcher can serve another
+  engine's request in it.
+* A top-up served while a context's last turn is in flight: the turn ends
+  the search with the grant held at its start, GRANT shows that grant, and
+  the completion returns the top-up to the pool with the rest of the lent
+  part.
 * A reorder write and an egress read on one bank in one cycle: the write
   goes ahead and the read is retried in the next cycle.
 * A cap broadcast and a dispatch in one cycle: the dispatched RE takes the
   broadcast cap too.
 * A push and a flagged beat in one cycle: the beat is compared with the
   descriptors pending before the push.
+* A push on a full queue in the cycle of a completion: the push is refused
+  with QFULL. A push is checked against the count that a read of STATUS in
+  the same cycle returns, so the freed entry can be taken from the next
+  cycle on.
+* A write of POOL_MAX in the cycle the last held entry is freed: the write
+  is refused with POOLWR. It is checked against the STATUS.BUSY that a read
+  in the same cycle returns, so it can be taken from the first cycle in
+  which BUSY reads 0.
+* A read in the cycle in which a register, counter or ERR bit changes,
+  wraps included: the read returns the value before the change. Reset is
+  the only clear of the counters, and no access completes in reset, so a
+  read never meets a clear.
+* Several error events in one cycle, of one kind or of several (a dropped
+  beat and a refused push, say): ERR_COUNT adds them all, and each ERR bit
+  is set once.
+* An error event and the assertion of ``rst_n``: reset wins, and an event
+  of the cycles before it that has not yet reached ERR is lost with it.
+  The first access after the block has left reset is checked and counted
+  as usual.
+* A write of CTRL and an input beat in the same cycle: the new ENABLE
+  takes effect from the next cycle. A beat transferred in the cycle of the
+  write is taken and checked under the old setting, and its error events
+  count, and with ENABLE set to 1 the first beat can be taken in the next
+  cycle.
 
 Reset
 -----
