@@ -134,11 +134,20 @@ module hsd_ingest
   logic    [   SC_W-1:0] sc_last_q;  // 12 NPRB - 1
   logic    [        5:0] re_bytes_q;
   logic    [BYTES_W-1:0] byte_limit_q;
+  logic    [        5:0] re_bytes_next;
+  logic    [BYTES_W-1:0] byte_limit_next;
   logic                  arm;
   logic                  armed;
 
   assign arm   = state_q == ST_IDLE && ctrl_ingest_pend_valid;
   assign armed = state_q == ST_ARMED;
+
+  // A new descriptor's sizes apply from the cycle after it is armed
+  assign re_bytes_next = arm ? re_bytes(ctrl_ingest_pend_desc.layers, ctrl_ingest_pend_desc.qm)
+      : re_bytes_q;
+  assign byte_limit_next = !arm ? byte_limit_q
+      : ctrl_ingest_pend_desc.unlimited ? UNLIMITED_BYTES
+      : BYTES_W'(ctrl_ingest_pend_desc.cap) << BUDGET_BYTES_SHIFT;
 
   always_ff @(posedge clk) begin
     if (arm) begin
@@ -158,9 +167,8 @@ module hsd_ingest
       grp_last_q <= ctrl_ingest_pend_desc.group - 4'd1;
       sym_last_q <= ctrl_ingest_pend_desc.num_sym - 4'd1;
       sc_last_q <= SC_W'(ctrl_ingest_pend_desc.num_prb) * SC_W'(SUBCARRIERS_PER_PRB) - 1'b1;
-      re_bytes_q <= re_bytes(ctrl_ingest_pend_desc.layers, ctrl_ingest_pend_desc.qm);
-      byte_limit_q <= ctrl_ingest_pend_desc.unlimited ? UNLIMITED_BYTES
-          : BYTES_W'(ctrl_ingest_pend_desc.cap) << BUDGET_BYTES_SHIFT;
+      re_bytes_q <= re_bytes_next;
+      byte_limit_q <= byte_limit_next;
     end
   end
 
@@ -197,9 +205,23 @@ module hsd_ingest
   logic                   skip_fire;
 
   assign first_beat = beat_first && beat_kind == 3'd0 && beat_sym == '0;
-  assign start = armed && first_beat && beat_alloc_num == alloc_num_q;
   assign expected_kind = col_phase_q ? {1'b0, col_q} : KIND_RX;
-  assign beat_expected = !beat_first && beat_kind == expected_kind && beat_sym == sym_q;
+
+  // The start and expected-beat tests are made on the held and the live beat
+  // apart, so the held-beat select steers two bits rather than the user field.
+  function automatic logic user_starts(input logic [15:0] user, input logic [7:0] alloc_num);
+    return user[7] && user[2:0] == 3'd0 && user[6:3] == '0 && user[15:8] == alloc_num;
+  endfunction
+
+  function automatic logic user_expected(input logic [7:0] user, input logic [2:0] kind,
+                                         input logic [SYM_W-1:0] sym);
+    return !user[7] && user[2:0] == kind && user[6:3] == sym;
+  endfunction
+
+  assign start = armed && (held_valid_q ? user_starts(held_user_q[15:0], alloc_num_q)
+                                        : user_starts(s_axis_tuser[15:0], alloc_num_q));
+  assign beat_expected = held_valid_q ? user_expected(held_user_q[7:0], expected_kind, sym_q)
+                                      : user_expected(s_axis_tuser[7:0], expected_kind, sym_q);
   assign take_beat = in_fire && (start || (state_q == ST_ACTIVE && beat_expected));
   assign col_fire = take_beat && col_phase_q;
   assign rx_fire = take_beat && !col_phase_q;
@@ -390,32 +412,64 @@ module hsd_ingest
   assign ingest_now = now_q;
 
   // ADMISSION
+  // The admission test is formed a cycle ahead from the next counts, once for
+  // a cycle with an RE taken and once without, so the RE handshake only picks
+  // one and stays off the counter adders.
   logic [  PEND_W-1:0] pend_count_q;
   logic [BUCKET_W-1:0] bucket_q;
   logic [ BYTES_W-1:0] outstanding_q;
-  logic [BUCKET_W-1:0] bucket_taken;
-  logic [  BUCKET_W:0] bucket_refill;
-  logic [ BYTES_W-1:0] re_bytes_taken;
+  logic                rx_admit_q;
+  logic [  PEND_W-1:0] pend_idle;
+  logic [  PEND_W-1:0] pend_fire;
+  logic [  BUCKET_W:0] bucket_idle_sum;
+  logic [  BUCKET_W:0] bucket_fire_sum;
+  logic [BUCKET_W-1:0] bucket_idle;
+  logic [BUCKET_W-1:0] bucket_fire;
+  logic [ BYTES_W-1:0] outstanding_idle;
+  logic [ BYTES_W-1:0] outstanding_fire;
+  logic                admit_idle;
+  logic                admit_fire;
   logic                col_room;
 
-  assign rx_admit = pend_count_q < PEND_W'(PENDING_MAX)
-      && bucket_q >= BUCKET_W'(re_bytes_q)
-      && outstanding_q + BYTES_W'(re_bytes_q) <= byte_limit_q;
+  function automatic logic [BUCKET_W-1:0] bucket_clamp(input logic [BUCKET_W:0] sum);
+    return sum > (BUCKET_W + 1)'(BUCKET_FULL) ? BUCKET_FULL : sum[BUCKET_W-1:0];
+  endfunction
 
-  assign re_bytes_taken = re_fire ? BYTES_W'(re_bytes_q) : '0;
-  assign bucket_taken = bucket_q - BUCKET_W'(re_bytes_taken);
-  assign bucket_refill = (BUCKET_W + 1)'(bucket_taken) + (BUCKET_W + 1)'(PACE_STEP);
+  assign rx_admit = rx_admit_q;
+
+  assign pend_idle = pend_count_q - PEND_W'(dispatch_ingest_taken);
+  assign pend_fire = pend_count_q + PEND_W'(1) - PEND_W'(dispatch_ingest_taken);
+  assign bucket_idle_sum = (BUCKET_W + 1)'(bucket_q) + (BUCKET_W + 1)'(PACE_STEP);
+  assign bucket_fire_sum = (BUCKET_W + 1)'(bucket_q) - (BUCKET_W + 1)'(re_bytes_q)
+      + (BUCKET_W + 1)'(PACE_STEP);
+  assign bucket_idle = bucket_clamp(bucket_idle_sum);
+  assign bucket_fire = bucket_clamp(bucket_fire_sum);
+  assign outstanding_idle = outstanding_q - BYTES_W'(egress_ingest_bytes);
+  assign outstanding_fire = outstanding_q + BYTES_W'(re_bytes_q) - BYTES_W'(egress_ingest_bytes);
+
+  assign admit_idle = pend_idle < PEND_W'(PENDING_MAX)
+      && bucket_idle >= BUCKET_W'(re_bytes_next)
+      && outstanding_idle + BYTES_W'(re_bytes_next) <= byte_limit_next;
+  assign admit_fire = pend_fire < PEND_W'(PENDING_MAX)
+      && bucket_fire >= BUCKET_W'(re_bytes_next)
+      && outstanding_fire + BYTES_W'(re_bytes_next) <= byte_limit_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_count_q  <= '0;
       bucket_q      <= BUCKET_FULL;
       outstanding_q <= '0;
+      rx_admit_q    <= 1'b0;
+    end else if (re_fire) begin
+      pend_count_q  <= pend_fire;
+      bucket_q      <= bucket_fire;
+      outstanding_q <= outstanding_fire;
+      rx_admit_q    <= admit_fire;
     end else begin
-      pend_count_q <= pend_count_q + PEND_W'(re_fire) - PEND_W'(dispatch_ingest_taken);
-      bucket_q <= bucket_refill > (BUCKET_W + 1)'(BUCKET_FULL) ? BUCKET_FULL
-          : bucket_refill[BUCKET_W-1:0];
-      outstanding_q <= outstanding_q + re_bytes_taken - BYTES_W'(egress_ingest_bytes);
+      pend_count_q  <= pend_idle;
+      bucket_q      <= bucket_idle;
+      outstanding_q <= outstanding_idle;
+      rx_admit_q    <= admit_idle;
     end
   end
 
@@ -500,8 +554,10 @@ module hsd_ingest
   assign ingest_qr_group.pilot      = col_pilot_q[col_rd_q];
 
   // RE TAGGING
-  // An erased RE keeps the received vector of the last received one, which
-  // nothing downstream reads.
+  // The tag register loads every cycle, because only the cycle after a taken
+  // RE writes it to staging. This keeps the RE handshake off its enables. An
+  // erased RE carries whatever vector was on the input, which nothing
+  // downstream reads.
   logic   re_valid_q1;
   rx_re_t re_q1;
 
@@ -514,25 +570,18 @@ module hsd_ingest
   end
 
   always_ff @(posedge clk) begin
-    if (re_fire) begin
-      re_q1.tag.seq            <= seq_q;
-      re_q1.tag.alloc          <= tag_q;
-      re_q1.tag.grp            <= grp_q;
-      re_q1.tag.index          <= index_q;
-      re_q1.tag.first_in_group <= sub_q == '0;
-      re_q1.tag.last_in_group  <= re_last_in_group && grp_ok_q;
-      re_q1.tag.last_in_alloc  <= re_last_in_alloc;
-      re_q1.tag.erased         <= erase_fire;
-      re_q1.tag.arrival        <= now_q;
-      re_q1.tag.cfg            <= cfg_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rx_fire) begin
-      re_q1.y  <= ant_vec_t'(in_data);
-      re_q1.nv <= beat_nv;
-    end
+    re_q1.tag.seq            <= seq_q;
+    re_q1.tag.alloc          <= tag_q;
+    re_q1.tag.grp            <= grp_q;
+    re_q1.tag.index          <= index_q;
+    re_q1.tag.first_in_group <= sub_q == '0;
+    re_q1.tag.last_in_group  <= re_last_in_group && grp_ok_q;
+    re_q1.tag.last_in_alloc  <= re_last_in_alloc;
+    re_q1.tag.erased         <= !rx_fire;
+    re_q1.tag.arrival        <= now_q;
+    re_q1.tag.cfg            <= cfg_q;
+    re_q1.y                  <= ant_vec_t'(in_data);
+    re_q1.nv                 <= beat_nv;
   end
 
   // RE STAGING

@@ -25,6 +25,7 @@ module hsd_ingest_chk
     input logic                          rx_fire,
     input logic                          erase_fire,
     input logic                          re_fire,
+    input logic                          rx_admit,
     input logic                          grp_ok_q,
     input logic                          held_valid_q,
     input logic                          armed,
@@ -37,7 +38,6 @@ module hsd_ingest_chk
     input logic   [            8:0]      bucket_q,
     input logic   [           16:0]      outstanding_q,
     input logic   [           16:0]      byte_limit_q,
-    input logic   [           16:0]      re_bytes_taken,
     input logic   [            5:0]      re_bytes_q,
     input logic   [            2:0]      col_count_q,
     input logic   [            6:0]      stage_level,
@@ -92,10 +92,26 @@ module hsd_ingest_chk
   assert property (re_fire |-> bucket_q >= 9'(re_bytes_q));
 
   outstanding_covers_sent :
-  assert property (outstanding_q + re_bytes_taken >= 17'(egress_ingest_bytes));
+  assert property (outstanding_q + (re_fire ? 17'(re_bytes_q) : 17'd0) >= 17'(egress_ingest_bytes));
 
   outstanding_within_limit :
   assert property (re_fire |-> outstanding_q + 17'(re_bytes_q) <= byte_limit_q);
+
+  // The admission flop must equal the test on the present counts once a
+  // descriptor has set the RE size.
+  logic armed_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_seen_q <= 1'b0;
+    end else if (armed) begin
+      armed_seen_q <= 1'b1;
+    end
+  end
+
+  admission_ahead_exact :
+  assert property (armed_seen_q |-> rx_admit == (pend_count_q < 6'(PENDING_MAX)
+                   && bucket_q >= 9'(re_bytes_q) && outstanding_q + 17'(re_bytes_q) <= byte_limit_q));
 
   pending_room_for_re :
   assert property (re_fire |-> pend_count_q < 6'(PENDING_MAX));
@@ -184,6 +200,7 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .rx_fire                 (rx_fire),
     .erase_fire              (erase_fire),
     .re_fire                 (re_fire),
+    .rx_admit                (rx_admit),
     .grp_ok_q                (grp_ok_q),
     .held_valid_q            (held_valid_q),
     .armed                   (armed),
@@ -196,7 +213,6 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .bucket_q                (bucket_q),
     .outstanding_q           (outstanding_q),
     .byte_limit_q            (byte_limit_q),
-    .re_bytes_taken          (re_bytes_taken),
     .re_bytes_q              (re_bytes_q),
     .col_count_q             (col_count_q),
     .stage_level             (stage_level),
