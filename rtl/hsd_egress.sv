@@ -81,35 +81,33 @@ module hsd_egress
   end
 
   // RECORD FIFO
+  // The head always sits in entry 0 and the entries move up on a pop, so the
+  // packing logic reads the head without a pointer select.
   rob_rec_t [REC_DEPTH-1:0] rec_mem_q;
-  logic     [REC_PTR_W-1:0] rec_wr_ptr_q;
-  logic     [REC_PTR_W-1:0] rec_rd_ptr_q;
+  logic     [REC_PTR_W-1:0] rec_wr_index;
   logic                     rec_valid;
   rob_rec_t                 rec_head;
   logic                     append;
 
   assign rec_valid = (rec_count_q != '0);
-  assign rec_head  = rec_mem_q[rec_rd_ptr_q];
+  assign rec_head = rec_mem_q[0];
+  assign rec_wr_index = REC_PTR_W'(rec_count_q - (REC_PTR_W + 1)'(append));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_wr_ptr_q <= '0;
-      rec_rd_ptr_q <= '0;
-      rec_count_q  <= '0;
+      rec_count_q <= '0;
     end else begin
-      if (read_done) begin
-        rec_wr_ptr_q <= rec_wr_ptr_q + REC_PTR_W'(1);
-      end
-      if (append) begin
-        rec_rd_ptr_q <= rec_rd_ptr_q + REC_PTR_W'(1);
-      end
       rec_count_q <= rec_count_q + (REC_PTR_W + 1)'(read_done) - (REC_PTR_W + 1)'(append);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_done) begin
-      rec_mem_q[rec_wr_ptr_q] <= rob_egress_rd_data;
+    for (int entry = 0; entry < REC_DEPTH; entry++) begin
+      if (read_done && (rec_wr_index == REC_PTR_W'(entry))) begin
+        rec_mem_q[entry] <= rob_egress_rd_data;
+      end else if (append && (entry < REC_DEPTH - 1)) begin
+        rec_mem_q[entry] <= rec_mem_q[(entry+1)%REC_DEPTH];
+      end
     end
   end
 
