@@ -18,6 +18,8 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_THREADS ?= 8
 SYNTH_EFFORT ?= medium
+# Share of the period to build for; 0.95 keeps a twentieth of it in hand
+SYNTH_AIM ?= 1
 
 # $(call synth_run,FILELIST,TOP,BUILD_DIR,SDC,KEPT_MODULES)
 # gatesyn exits 0 on a missed clock, so synth_check must follow.
@@ -27,7 +29,7 @@ define synth_run
 	  -top $(2) -out $(3) -list $(1) -sdc $(4) \
 	  -libs "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
 	  -defines HSD_ASAP7_MACROS -dont_use "$(SYNTH_DONT_USE)" \
-	  -keep "$(5)" -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
+	  -keep "$(5)" -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -aim $(SYNTH_AIM) \
 	  > $(3)/synth.log 2>&1 || (tail -30 $(3)/synth.log; exit 1)
 endef
 

@@ -1,5 +1,5 @@
 # OPTIONS
-array set option {-defines {} -dont_use {} -keep {} -threads 8 -effort medium}
+array set option {-defines {} -dont_use {} -keep {} -threads 8 -effort medium -aim 1}
 foreach {key value} $argv {
   set option($key) $value
 }
@@ -68,6 +68,11 @@ read_rtl {*}$read_words $sources
 read_sdc $option(-sdc)
 
 # BUILD
+# The aim is the share of the period that synthesis builds for. Below 1 it
+# keeps the rest as margin rather than trading it for area.
+if {$option(-aim) != 1} {
+  set_layout_estimate -figures [list aim $option(-aim)]
+}
 synthesize -effort $option(-effort)
 
 # REPORTS
