@@ -287,7 +287,9 @@ run says so, and the test fails when a target is missed.
      - 4.19 cycles per RE
    * - ``test_latency``
      - every RE of the throughput runs, from its received vector to its
-       last LLR byte
+       last LLR byte. With ``HSD_MEASURE_WAITS=1`` the runs also log how
+       long the REs spend in each stage, timed from the handshakes out of
+       ingest, into and out of the dispatcher and into the reorder buffer.
      - 4 x cap + 200 cycles
    * - ``test_exactness``
      - unlimited search with radius 0, for 4-layer 16-QAM at 8 dB and

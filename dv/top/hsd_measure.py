@@ -1,9 +1,13 @@
+import os
 from dataclasses import replace
 
 import numpy as np
 
+import cocotb
+from cocotb.triggers import RisingEdge
+
 import hsd_model as model
-from hsd_env import RECOMMENDED, Desc, Env, decode_nv, detect, hard_bits
+from hsd_env import RECOMMENDED, ROB_SLOTS, Desc, Env, decode_nv, detect, hard_bits, now
 
 CYCLES_PER_RE_TARGET = 4.19
 LSB_TARGET = 0.99
@@ -18,6 +22,61 @@ GROUPS = (4, 12)
 EXACT_PLAN = [(4, 4, 8), (2, 6, 14), (2, 8, 20)]  # layers, Qm, SNR
 
 _throughput_cache = {}
+
+# Stages of an RE's path, timed from the handshakes inside the top level
+WAIT_STAGES = ("ingest and QR", "rotation", "dispatch", "search", "reorder and egress")
+
+
+class WaitMonitor:
+    """Cycle of each RE's handshake out of ingest, into and out of the dispatcher and into the reorder buffer.
+    REs pass the first three in order; the reorder write is matched by slot."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.staged, self.taken, self.loaded = [], [], []
+        self.written = {}
+        self.slot_uses = {}
+        self.running = True
+        self.slot_shift = len(dut.llr_rob_rec.value) - (ROB_SLOTS.bit_length() - 1)
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            cycle = now()
+            if int(dut.ingest_rotate_valid.value) and int(dut.rotate_ingest_ready.value):
+                self.staged.append(cycle)
+            if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
+                self.taken.append(cycle)
+            if int(dut.dispatch_engine_load_valid.value) or (
+                    int(dut.dispatch_llr_erase_valid.value) and int(dut.llr_dispatch_erase_ready.value)):
+                self.loaded.append(cycle)
+            if int(dut.llr_rob_valid.value):
+                slot = int(dut.llr_rob_rec.value) >> self.slot_shift
+                uses = self.slot_uses.get(slot, 0)
+                self.slot_uses[slot] = uses + 1
+                self.written[slot + ROB_SLOTS * uses] = cycle
+
+    def waits(self, records):
+        """Per RE in stream order, the cycles spent in each stage, its latency and its node count."""
+        rows = []
+        for number, record in enumerate(records):
+            rx = record.alloc.rx_cycle[record.index]
+            marks = (rx, self.staged[number], self.taken[number], self.loaded[number], self.written[number],
+                     rx + record.latency)
+            rows.append(([b - a for a, b in zip(marks, marks[1:])], record.latency, record.stat["nodes"]))
+        return rows
+
+
+def log_waits(dut, group, snr, rows):
+    stages = np.array([row[0] for row in rows])
+    means = " / ".join(f"{value:.0f}" for value in stages.mean(axis=0))
+    highs = " / ".join(f"{value:.0f}" for value in stages.max(axis=0))
+    worst = max(rows, key=lambda row: row[1])
+    worst_text = " / ".join(str(value) for value in worst[0])
+    dut._log.info(f"waits, group {group}, {snr} dB ({', '.join(WAIT_STAGES)}): mean {means}, highest {highs}; "
+                  f"worst RE {worst[1]} cycles as {worst_text}; nodes per RE mean "
+                  f"{np.mean([row[2] for row in rows]):.1f}, highest {max(row[2] for row in rows)}")
 
 
 def size_note(nprb, full_prb):
@@ -39,10 +98,17 @@ async def throughput_runs(dut, nprb):
             env = Env(dut)
             await env.start()
             env.sb.check_latency = False
+            monitor = None
+            if os.environ.get("HSD_MEASURE_WAITS") == "1":
+                monitor = WaitMonitor(dut)
+                cocotb.start_soon(monitor.run())
             copies = [env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, group=group, alloc_num=index, **RECOMMENDED),
                                snr_db=snr) for index in range(4)]
             await env.run(copies)
             env.finish()
+            if monitor is not None:
+                monitor.running = False
+                log_waits(dut, group, snr, monitor.waits(env.sb.records))
             per_copy = copies[0].desc.num_re
             sustained = (copies[3].first_cycle - copies[1].first_cycle) / (2 * per_copy)
             single = (copies[0].llr_cycles[-1] - copies[0].first_cycle) / per_copy
