@@ -207,6 +207,39 @@ the sink is ready. The finish-by time leaves 128 cycles for the path behind
 the engine (completion arbiter, LLR unit, reorder and egress, the RE's own
 beats), and the wait before dispatch comes out of the same 200 cycles.
 
+Latency at high SNR
+-------------------
+
+The worst latency grows with SNR, although a 30 dB RE needs few nodes. We
+timed every RE of the throughput runs at each handshake on its path
+(``make measure HSD_FULL=1 HSD_MEASURE_WAITS=1``). The table gives the mean
+cycles per stage over the four copies at group 4.
+
+=============================== =============== ===============
+stage                           10 dB           30 dB
+=============================== =============== ===============
+ingest staging and QR           102             103
+rotation                        23              21
+dispatch                        5               3
+search                          270             139
+reorder buffer and egress       161             1,067
+nodes per RE, mean and highest  64.2 and 164    31.2 and 512
+worst RE latency                811             2,199
+=============================== =============== ===============
+
+At 10 dB every RE spends its own budget, so the pool stays nearly empty and
+no RE runs far past 64 nodes. At 30 dB most REs end well below it and
+return the rest to the pool, which fills to POOL_MAX, and the few hard REs
+draw top-ups up to their cap. Such an RE searches at one node every four
+cycles, 2,067 cycles for 512 nodes, and in-order egress holds every RE
+behind it in the reorder buffer. The worst RE at group 4 and 30 dB is such
+an RE itself, and at group 12 it is one that waited 1,418 cycles behind
+another. Ingest, QR, rotation and dispatch take the same time at every SNR
+and no admission limit binds, so there is no stall to remove. The bound
+holds because the finish-by time ends every RE by ``arrival + 4 C' + 128``.
+The wait shrinks only where the pool lends less to a single RE, which is a
+question for the budget rule.
+
 Timing
 ------
 
@@ -229,3 +262,29 @@ one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_
 QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
 whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
 ============================= ========= ================================================ ==================================
+
+Synthesis spends any spare time on area, so a unit's slack in its own run
+settles near zero unless its logic is far shorter than the period. We
+therefore also run each unit with ``SYNTH_AIM=0.95``, which builds for 95%
+of the period and keeps the rest as margin for layout. Every unit then keeps
+at least 130 ps, one engine +144 ps.
+
+================== ======== ====== ======= ============ ============ =================================================
+unit               cells    flops  area    slack        slack at     worst path at aim 1
+                                   (um2)   at aim 1     aim 0.95
+================== ======== ====== ======= ============ ============ =================================================
+``hsd_alloc_ctrl`` 6,572    1,620  977     +268 ps      +325 ps      ``re_valid_q1`` to ``nodes_total_q``
+``hsd_ingest``     13,619   3,770  2,916   +481 ps      +185 ps      ``held_valid_q`` to ``held_user_q``
+``hsd_rotate``     101,383  16,245 15,042  +18 ps       +167 ps      ``y_q0`` to ``prod_q1``
+``hsd_rstore``     423      17     1,414   +1,073 ps    +1,073 ps    ``qr_rstore_entry`` to ``rstore_qr_ready``
+``hsd_dispatch``   10,126   2,703  1,482   +52 ps       +133 ps      ``engine_dispatch_ready`` to ``dispatch_rstore_rd_grp``
+``hsd_llr``        49,010   5,133  6,925   +21 ps       +145 ps      ``half_ctl_q1`` to ``lane_prod_hi_q2``
+``hsd_rob``        2,451    523    8,656   +1,157 ps    +1,152 ps    ``read_slot_q`` to ``rob_egress_rd_data``
+``hsd_egress``     13,944   3,552  2,057   +57 ps       +300 ps      ``stage_count_q`` to ``stage_data_q``
+================== ======== ====== ======= ============ ============ =================================================
+
+The figures come from ``make synth-unit UNIT=name``, with ``SYNTH_AIM=0.95``
+for the second slack column. Cells, flops and area are those of the run at
+aim 1. The multiplier stages of rotation and the LLR unit and the port-to-port
+path of the dispatcher, from an engine's ready to the R store read address,
+are the ones that need the margin kept by the aim.

@@ -101,13 +101,15 @@ allocation at 4 layers and 256-QAM with the sink always ready.
 | sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.098 / 4.107 / 3.702 | `make measure HSD_FULL=1` |
 | single-copy cycles per RE, group 4, 10 / 20 / 30 dB | reported | 4.696 / 4.546 / 5.354 | `make measure HSD_FULL=1` |
 | single-copy cycles per RE, group 12, 10 / 20 / 30 dB | reported | 4.546 / 4.628 / 4.588 | `make measure HSD_FULL=1` |
-| worst RE latency from its last input beat, cap 512 | at most 2,248 cycles | 2,199 cycles | `make measure HSD_FULL=1` |
+| worst RE latency from its last input beat, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 811 / 947 / 2,199 cycles | `make measure HSD_FULL=1` |
+| worst RE latency from its last input beat, cap 512, group 12, 10 / 20 / 30 dB | at most 2,248 cycles | 973 / 984 / 2,187 cycles | `make measure HSD_FULL=1` |
 | hard decisions off the exhaustive ML point, unlimited, radius none (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | LLRs within one LSB of floating-point max-log, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
 | raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 1.385e-2 against 7.957e-3 (1.74 x), missed | `make measure HSD_FULL=1` |
 | QR rate, 4 layers, every order mode | one group per 16 cycles | one group per 16 cycles | `make unit-qr` |
 | QR latency from the pilot beat, natural and sorted / minimum residual | as stated in `doc/architecture.rst` | 64 / 97 cycles | `make unit-qr` |
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
+| each of alloc control, ingest, rotation, R store, dispatcher, LLR unit, reorder buffer and egress alone, 2.604 ns | slack at least 130 ps | +18 to +1,157 ps, below 130 ps for rotation, dispatcher, LLR unit and egress; at least +133 ps with `SYNTH_AIM=0.95` | `make synth-unit UNIT=name` |
 | one engine at the slow corner, 2.604 ns | slack at least 0, at most 16,000 flops | +37 ps, 137,738 cells, 15,669 flops | `make synth-unit UNIT=hsd_engine` |
 | QR at the slow corner, 2.604 ns | slack at least 0 | +24 ps, 823,256 cells, 118,466 flops | `make synth-unit UNIT=hsd_qr` |
 | whole block at the slow corner, 2.604 ns | slack at least 0 | -7 ps, 3,190,734 cells, 400,040 flops, 600,297 um2, missed | `make synth` |
@@ -134,6 +136,16 @@ a probe, with its reason.
   REs. The pool tops up every context that runs short, whether it still
   lacks its ML point or only refines counter distances, so the average of 64
   runs out before the last REs reach their ML point.
+- At 30 dB the worst RE latency comes within 49 cycles of the bound
+  (2,199 cycles against 2,248 at group 4, `make measure HSD_FULL=1`). Most
+  REs return unspent nodes to the pool, a few hard REs draw it up to their
+  cap of 512 nodes, and every RE behind them waits in the reorder buffer
+  (mean 1,067 cycles against 161 at 10 dB, `make measure HSD_FULL=1
+  HSD_MEASURE_WAITS=1`). The finish-by time keeps the bound.
+- Four units leave less than 130 ps in their own synthesis run at the
+  default aim (rotation +18, LLR unit +21, dispatcher +52, egress +57 ps,
+  `make synth-unit UNIT=name`), because synthesis spends spare time on
+  area. With `SYNTH_AIM=0.95` each keeps at least +133 ps.
 - Minimum-residual order, which the recommended settings use, needs more
   nodes than sorted QR on the model's 4-layer, 64-QAM, 20 dB channels (mean
   852 against 677 per RE unlimited with fixed clipping, `make model-test`,
