@@ -19,7 +19,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_THREADS ?= 8
 SYNTH_EFFORT ?= medium
 # Share of the period to build for; 0.95 keeps a twentieth of it in hand
-SYNTH_AIM ?= 1
+SYNTH_AIM ?= 0.95
 
 # $(call synth_run,FILELIST,TOP,BUILD_DIR,SDC,KEPT_MODULES)
 # gatesyn exits 0 on a missed clock, so synth_check must follow.
