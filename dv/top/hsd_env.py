@@ -35,6 +35,7 @@ REG_ERR = 0x00C
 REG_ERR_EN = 0x010
 REG_POOL_MAX = 0x014
 REG_POOL = 0x018
+REG_TAIL_COUNT = 0x01C
 REG_NODES_LO = 0x020
 REG_NODES_HI = 0x024
 REG_RE_COUNT = 0x028
@@ -113,7 +114,8 @@ class Desc:
 
     def config(self):
         return model.Config(layers=self.layers, qm=self.qm, order_mode=self.order,
-                            radius_mode=self.radius, frac=self.frac, clip=self.clip)
+                            radius_mode=self.radius, frac=self.frac, clip=self.clip,
+                            avg=None if self.unlimited else self.avg)
 
     def group_base(self, index):
         return index - index % self.group
@@ -645,11 +647,12 @@ class Scoreboard:
         self.latency_max = 0
         self.latency_checked = 0
         self.check_latency = True
+        self.check_pool_rules = False  # GRANT against the top-up rules of the tail
         self.unlimited_left = 0  # last cycle at which an unlimited RE left; no latency is promised behind one
         self.latency_exempt = 0
         self.cache = {}
         # Sums over the status stream, plus the model's node counts of unlimited REs without status
-        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "allocs": 0, "unknown": 0}
+        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "tail": 0, "allocs": 0, "unknown": 0}
         self.records = []
         self.checked = False
 
@@ -726,7 +729,8 @@ class Scoreboard:
     def run_model(self, desc, used, node_limit, pilot=ZERO_PILOT):
         if desc.order != model.ORDER_MIN_RESIDUAL:
             pilot = ZERO_PILOT
-        key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip, node_limit)
+        key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip,
+               None if desc.unlimited else desc.avg, node_limit)
         if key not in self.cache:
             self.cache[key] = detect(desc, used, pilot, node_limit)
         return self.cache[key]
@@ -768,14 +772,15 @@ class Scoreboard:
                 self.error(f"{where}: status INDEX {stat['index']}")
             if stat["tag"] != alloc.tag:
                 self.error(f"{where}: status TAG {stat['tag']}, expected {alloc.tag}")
-            if stat["rsvd"]:
-                self.error(f"{where}: status bit 47 set")
+            if stat["tail"] != model.tail_status(stat["nodes"], desc.avg, desc.unlimited or erased):
+                self.error(f"{where}: TAIL {stat['tail']} with NODES {stat['nodes']} and AVG {desc.avg}")
             if stat["eras"] != int(erased):
                 self.error(f"{where}: ERAS {stat['eras']}, expected {int(erased)}")
             self.counts["nodes"] += stat["nodes"]
             self.counts["exh"] += stat["exh"]
             self.counts["cap"] += stat["capl"]
             self.counts["cut"] += stat["cut"]
+            self.counts["tail"] += stat["tail"]
         latency = None if erased or index not in alloc.rx_cycle else last_cycle - alloc.rx_cycle[index]
         if erased:
             self.counts["unknown"] += stat is None
@@ -818,6 +823,8 @@ class Scoreboard:
                 self.error(f"{where}: model ends '{res.ending}', status flags say '{ending}'")
             if res.nodes != stat["nodes"]:
                 self.error(f"{where}: NODES {stat['nodes']}, model {res.nodes}")
+            if int(res.tail) != stat["tail"]:
+                self.error(f"{where}: TAIL {stat['tail']}, model {int(res.tail)}")
             zdiag = int(any(det.qr.zdiag[:desc.layers]))
             if stat["zdiag"] != zdiag:
                 self.error(f"{where}: ZDIAG {stat['zdiag']}, model {zdiag}")
@@ -856,8 +863,22 @@ class Scoreboard:
             capl = int(bool(stat["exh"]) and stat["grant"] == desc.cap)
             if stat["capl"] != capl:
                 self.error(f"{where}: CAPL {stat['capl']}, expected {capl}")
+            if self.check_pool_rules:
+                self.check_grant(where, desc, stat)
         if stat["nodes"] < desc.layers:
             self.error(f"{where}: NODES {stat['nodes']} below the first leaf")
+
+    def check_grant(self, where, desc, stat):
+        # Top-ups are asked for only with 8 nodes or fewer left, so a grant past AVG was raised by a context
+        # that went on to count at least the nodes it held when it asked
+        grant, nodes = stat["grant"], stat["nodes"]
+        if grant <= desc.avg:
+            return
+        if desc.layers == 1:
+            self.error(f"{where}: one-layer RE with GRANT {grant} above AVG {desc.avg}, it never asks")
+        if nodes < grant - model.TOPUP_MAX - model.TOPUP_ASK:
+            self.error(f"{where}: GRANT {grant} with NODES {nodes}, the last top-up came before the context "
+                       f"could ask for it")
 
     def check_all(self):
         if self.checked:
@@ -879,7 +900,7 @@ def decode_status(word):
         "zdiag": (word >> 44) & 1,
         "nlim": (word >> 45) & 1,
         "done": (word >> 46) & 1,
-        "rsvd": (word >> 47) & 1,
+        "tail": (word >> 47) & 1,
         "index": (word >> 48) & 0xFFFF,
     }
 
@@ -1063,6 +1084,12 @@ class Env:
         assert free + lent <= self.pool_max, f"pool overdrawn: P {free} + B {lent} > POOL_MAX {self.pool_max}"
         return free, lent
 
+    async def check_pool_idle(self):
+        """Once the block is idle every lent node must be back and P must be full."""
+        free, lent = await self.read_pool()
+        assert (free, lent) == (self.pool_max, 0), \
+            f"idle pool holds P {free}, B {lent}, expected P {self.pool_max}, B 0"
+
     async def pool_watch(self, every=200):
         while True:
             await ClockCycles(self.dut.clk, every)
@@ -1084,6 +1111,7 @@ class Env:
             "EXH_COUNT": (REG_EXH_COUNT, counts["exh"]),
             "CAP_COUNT": (REG_CAP_COUNT, counts["cap"]),
             "CUT_COUNT": (REG_CUT_COUNT, counts["cut"]),
+            "TAIL_COUNT": (REG_TAIL_COUNT, counts["tail"]),
             "ALLOC_COUNT": (REG_ALLOC_COUNT, counts["allocs"]),
         }
         if err_events is not None:

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from hsd_env import (ERR_BADDESC, ERR_MISORDER, ID_VALUE, POOL_MAX_RESET, REG_ALLOC_COUNT, REG_CAP_COUNT, REG_CTRL,
                      REG_CUT_COUNT, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN,
                      REG_EXH_COUNT, REG_ID, REG_NODES_HI, REG_NODES_LO, REG_POOL, REG_POOL_MAX, REG_PUSH,
-                     REG_RE_COUNT, REG_STATUS, Alloc, Beat, Desc, Env, bounded, ingest_view)
+                     REG_RE_COUNT, REG_STATUS, REG_TAIL_COUNT, Alloc, Beat, Desc, Env, bounded, ingest_view)
 
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 
@@ -22,6 +22,7 @@ RESET_VALUES = {
     REG_EXH_COUNT: 0,
     REG_CAP_COUNT: 0,
     REG_CUT_COUNT: 0,
+    REG_TAIL_COUNT: 0,
     REG_ALLOC_COUNT: 0,
     REG_ERR_COUNT: 0,
     REG_DESC0: 0,

@@ -206,7 +206,7 @@ async def test_pool_borrowing_hard_res(dut):
         for index, re in enumerate(alloc.res):
             llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
             errors_budget += sum(a != b for a, b in zip(hard_bits(llr), re.bits))
-            det = model.detect(re.H, re.y, re.nv, desc.config(), node_limit=None)
+            det = model.detect(re.H, re.y, re.nv, replace(desc, unlimited=True).config(), node_limit=None)
             errors_unlimited += sum(a != b for a, b in zip(hard_bits(det.llr), re.bits))
         bits = desc.num_re * desc.re_bytes
         dut._log.info(f"{len(lenders)} REs borrowed, {len(borrowed)} of them hard; {len(exhausted)} of "
