@@ -1187,6 +1187,36 @@ async def zero_diagonal_case(dut, order):
     return env
 
 
+async def reorder_stall(env, alloc):
+    """Holds both sinks until the input has stopped moving for 2,000 cycles, then releases them and drains.
+    Returns the number of REs taken during the stall."""
+    dut = env.dut
+    env.sb.check_latency = False
+    env.llr.set_ready(hold=True)
+    env.stat.set_ready(hold=True)
+    await env.submit(alloc)
+    sender = env.spawn(env.send(alloc))
+
+    # Wait for the input to stop moving
+    quiet = 0
+    seen = env.driver.accepted
+    while quiet < 2000:
+        await ClockCycles(dut.clk, 100)
+        quiet = quiet + 100 if env.driver.accepted == seen else 0
+        seen = env.driver.accepted
+    held = len(alloc.rx_cycle)
+    dut._log.info(f"input stalled with {held} of {alloc.desc.num_re} REs accepted")
+    assert held >= ROB_SLOTS, f"input stalled at {held} REs, before the reorder buffer was full"
+    assert held < alloc.desc.num_re, "the input never stalled"
+    await env.read_pool()
+
+    env.llr.set_ready()
+    env.stat.set_ready()
+    await sender
+    await env.drain()
+    return held
+
+
 async def partial_flush(dut, pause_beat):
     """One PRB, one layer, QPSK, with a pause after the given beat. Everything received before the pause must
     leave during it, which takes a flushed partial beat."""

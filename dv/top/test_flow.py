@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from hsd_env import QUEUE_DEPTH, ROB_SLOTS, Desc, Env, bounded, env_int, partial_flush
+from hsd_env import QUEUE_DEPTH, Desc, Env, bounded, env_int, partial_flush, reorder_stall
 
 
 @cocotb.test()
@@ -12,31 +12,8 @@ async def test_reorder_full(dut):
     async def body():
         env = Env(dut)
         await env.start()
-        env.sb.check_latency = False
         desc = Desc(nprb=env_int("HSD_FLOW_PRB", 50, 100), layers=1, qm=2, group=12, avg=4, cap=64, alloc_num=3)
-        alloc = env.make(desc, snr_db=20)
-        env.llr.set_ready(hold=True)
-        env.stat.set_ready(hold=True)
-        await env.submit(alloc)
-        sender = env.spawn(env.send(alloc))
-
-        # Wait for the input to stop moving
-        quiet = 0
-        seen = env.driver.accepted
-        while quiet < 2000:
-            await ClockCycles(dut.clk, 100)
-            quiet = quiet + 100 if env.driver.accepted == seen else 0
-            seen = env.driver.accepted
-        held = len(alloc.rx_cycle)
-        dut._log.info(f"input stalled with {held} of {desc.num_re} REs accepted")
-        assert held >= ROB_SLOTS, f"input stalled at {held} REs, before the reorder buffer was full"
-        assert held < desc.num_re, "the input never stalled"
-        await env.read_pool()
-
-        env.llr.set_ready()
-        env.stat.set_ready()
-        await sender
-        await env.drain()
+        await reorder_stall(env, env.make(desc, snr_db=20))
         env.finish()
     await bounded(dut, body(), 400_000)
 
