@@ -48,9 +48,10 @@ The parts of the testbench are:
 * Scoreboard. Allocations must leave in push order with the predicted
   tag. Each RE is replayed in the model with the node limit taken from
   its status beat, as listed below, and its LLRs, node count, ending
-  flags and ZDIAG are compared. In minimum-residual order the model
-  scores the group with the first received vector that ingest took for
-  it.
+  flags, ZDIAG and TAIL are compared. A budgeted RE is replayed with
+  its AVG, so the nodes past AVG follow the tail rule. In
+  minimum-residual order the model scores the group with the first
+  received vector that ingest took for it.
 
 ================= ===========================================
 status ending     node limit given to the model
@@ -70,16 +71,26 @@ The scoreboard also checks these invariants on every RE:
 * every nonzero LLR has the sign of the model's ML bit, no LLR is -128,
   and none exceeds the clip level;
 * an erased RE has ERAS set and all-zero LLRs;
+* TAIL is set exactly when a budgeted RE that was searched has NODES
+  above AVG;
 * when the sink has been ready throughout, a budgeted RE leaves within
   4 x cap + 200 cycles of its received-vector beat. REs whose input
   arrived while an unlimited RE ahead of them was still in flight are
   exempt, because no latency is promised behind an unlimited RE.
 
-The pool register is read at quiet points and every 64 to 300 cycles in
+The pool register is read at quiet points and every 4 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
-counter registers are compared with the sums over the status stream,
-with the model's node count for unlimited REs without status, and
-ERR_COUNT with the events of the ingest view and the refused pushes.
+counter registers, TAIL_COUNT among them, are compared with the sums
+over the status stream, with the model's node count for unlimited REs
+without status, and ERR_COUNT with the events of the ingest view and the
+refused pushes.
+
+The tests of ``test_budget.py`` also hold every budgeted status beat to
+the top-up rules. A one-layer RE never has GRANT above AVG, and a GRANT
+above AVG needs NODES of at least GRANT - 40, because a context asks
+only with 8 nodes or fewer left and a top-up brings at most 32. The
+other modules leave this check off, so that they still pass on a design
+without the tail rule where no RE passes AVG.
 
 Sizes are reduced by default so that each module runs in a few minutes.
 ``HSD_FULL=1`` selects the full sizes, and the ``HSD_*_PRB`` variables in
@@ -311,6 +322,44 @@ Tests
      - a read of ERR_COUNT lands from before to after the edge on which a
        stray beat sets MISORDER, found from ``irq``
      - counter read in the cycle of its increment
+   * - ``budget.test_budget_modes``
+     - 24 budgeted allocations, one for each radius code and order mode,
+       with rank and modulation stepping through all 16 pairs and group
+       sizes 4, 6 and 12, at SNRs where most REs pass AVG. Every
+       allocation of two layers or more must show TAIL, TAIL must come
+       with DONE and with EXH, and the pool must be whole at the end.
+     - tail rule bit-true under every radius code and order mode,
+       TAIL, TAIL_COUNT
+   * - ``budget.test_tail_reorder_full``
+     - 600 two-layer QPSK REs at 4 dB with AVG 4 against a held sink
+       until the input stalls with at least 512 REs taken. Some of the
+       last 64 REs before the stall must show TAIL.
+     - sink stall that fills the reorder buffer during tails
+   * - ``budget.test_topup_at_completion``
+     - six allocations with AVG = L at 2 to 4 layers, cap 512 and
+       POOL_MAX 512, so every RE asks from dispatch. The pool is read
+       every 16 cycles and must read P = POOL_MAX, B = 0 once the block
+       is idle.
+     - TR1
+   * - ``budget.test_tail_tie_on_llr_stream``
+     - orthogonal layers with the root layer's in-phase part exactly
+       between two amplitudes, so that a tail leaf ties the ML distance
+       through a root bit that no earlier leaf reached. That bit's LLR
+       must be 0 in the model and in every completed RE.
+     - TR2
+   * - ``budget.test_topup_near_finish_by``
+     - one-layer allocations with B read every 4 cycles, which must stay
+       0, then hard 4-layer REs with AVG 64 and cap 512, each followed by
+       an allocation that broadcasts a cap of 44 to 84. A top-up must be
+       limited to the turns left, and a cut RE may leave no more of a
+       topped-up grant unused than of a trimmed one.
+     - TR3
+   * - ``budget.test_tail_count_without_status``
+     - scrambled REs with AVG 16 and cap 24 without status, then with
+       status. TAIL_COUNT must equal CAP_COUNT, agree with the node
+       total and with the LLRs, each of which the model gives at grant
+       16 or 24, and follow the status stream.
+     - TR4
    * - ``targets.test_reduced_*``
      - the four measurements below at reduced size, in ``make test``
      - throughput, latency, exactness, budgeted accuracy
@@ -372,6 +421,9 @@ asserts it.
   ``test_dr9_budget_above_supply``, ``smoke``).
 * Trimmed grant, below the pool's offer (``test_dr9_budget_above_supply``).
 * Grant above the average budget (``test_pool_borrowing_hard_res``).
+* TAIL with DONE and with EXH under every radius code
+  (``test_budget_modes``).
+* A top-up limited by the finish-by time (``test_topup_near_finish_by``).
 * ZDIAG set in natural and sorted order (``test_zero_diagonal``).
 * LLR of one step from a rounded near tie (``test_dr8_near_tie``).
 * Partial LLR beat between and inside symbols (``test_partial_flush_*``).
@@ -425,9 +477,17 @@ below.
   MISORDER.
 * Bits of a register that the map does not name read as 0.
 * ``irq`` follows ERR in the same cycle.
+* The turns left before the finish-by time, which limit a top-up, are
+  counted as for the trim at dispatch, and neither count is exact. A cut
+  RE may therefore leave a few nodes of its grant unused, and a top-up
+  may leave no more than a trim does.
 
 Not covered
 -----------
+
+* A tail with one layer. With L = 1 the tree is exhausted after the
+  first leaf, so the rank-1 allocations of ``test_budget_modes`` check
+  only that TAIL stays 0 and that GRANT stays at AVG.
 
 * A counter wrap. The smallest, ERR_COUNT, wraps after 2^32 events,
   which no simulation reaches, and the testbench does not force internal
