@@ -209,9 +209,9 @@ top-level and unit tests marked as such are still to be written.
      - Model: ``test_pool_topup_at_completion``,
        ``test_schedule_lends_only_to_live_contexts`` (B checked against the
        lent parts of live contexts every cycle). Top level:
-       ``test_topup_at_completion`` (to be written). Unit: a pool checker
-       assertion that B equals the lent parts of live contexts (to be
-       written)
+       ``test_topup_at_completion`` in ``dv/top/test_budget.py``. Unit: a
+       pool checker assertion that B equals the lent parts of live
+       contexts (to be written)
    * - TR2
      - In the tail a level-0 node is counted and its distance formed, but
        the leaf update runs only when d < D. With D = 1,000, a tail descent
@@ -230,7 +230,8 @@ top-level and unit tests marked as such are still to be written.
        node count, ending and ML point the same with and without the
        level-0 updates, random REs under every radius code),
        ``test_tail_tie_llr`` (the tie of the failing case gives 0).
-       Top level: a tail tie on the LLR stream (to be written)
+       Top level: ``test_tail_tie_on_llr_stream`` in
+       ``dv/top/test_budget.py``
    * - TR3
      - Top-ups go to REs that cannot use them. With L = 1 and A <= 8 every
        RE asks at dispatch, although its tree ends after one turn. A 4-layer
@@ -249,7 +250,7 @@ top-level and unit tests marked as such are still to be written.
      - Model: ``test_pool_directed``, ``test_pool_topup_room``,
        ``test_schedule_lends_only_to_live_contexts`` (no cut once the
        finish-by time trims grants). Top level:
-       ``test_topup_near_finish_by`` (to be written)
+       ``test_topup_near_finish_by`` in ``dv/top/test_budget.py``
    * - TR4
      - An allocation with STAT_EN = 0 sends no status beat. TAIL_COUNT is
        defined as the REs sent with TAIL, so ten REs of such an allocation
@@ -258,4 +259,5 @@ top-level and unit tests marked as such are still to be written.
      - Specified as proposed. TAIL_COUNT, EXH_COUNT, CAP_COUNT and
        CUT_COUNT are each defined by the status bit that the RE would
        carry, and count every RE with or without status.
-     - Top level: ``test_tail_count_without_status`` (to be written)
+     - Top level: ``test_tail_count_without_status`` in
+       ``dv/top/test_budget.py``
