@@ -2,7 +2,7 @@ import cocotb
 
 import hsd_model as model
 from hsd_env import (REG_CAP_COUNT, REG_CUT_COUNT, REG_EXH_COUNT, REG_NODES_LO, REG_RE_COUNT, REG_TAIL_COUNT,
-                     ROB_SLOTS, ZERO_PILOT, Desc, Env, bounded, detect, encode_nv, env_int)
+                     ROB_SLOTS, ZERO_PILOT, Desc, Env, bounded, detect, encode_nv, env_int, reorder_stall)
 
 # Per rank: AVG, CAP and per modulation the SNR at which most REs pass AVG
 RANK_BUDGET = {1: (2, 16), 2: (4, 32), 3: (8, 64), 4: (16, 96)}
