@@ -224,16 +224,16 @@ async def test_topup_near_finish_by(dut):
         await env.check_counters()
         await env.check_pool_idle()
 
-        # The turns left are counted as for the trim at dispatch, so a cut RE may leave no more of a
-        # topped-up grant unused than of a trimmed one
+        # The turns left are counted as for the trim at dispatch, so an RE may leave no more of a topped-up
+        # grant unused than of a trimmed one
         hard = [s for a in allocs if a.desc.cap == 512 for s in a.stat]
         dut._log.info(f"hard REs (NODES, GRANT, DONE, EXH, CUT): "
                       f"{[(s['nodes'], s['grant'], s['done'], s['exh'], s['cut']) for s in hard]}")
-        trimmed = [s["grant"] - s["nodes"] for s in hard if s["cut"] and s["grant"] < 64]
-        raised = [s["grant"] - s["nodes"] for s in hard if s["cut"] and s["grant"] > 64]
+        trimmed = [s["grant"] - s["nodes"] for s in hard if not s["done"] and s["grant"] < 64]
+        raised = [s["grant"] - s["nodes"] for s in hard if not s["done"] and s["grant"] > 64]
         assert trimmed, "no grant was trimmed, so the turns left were never counted"
         assert not raised or max(raised) <= max(trimmed), \
-            f"cut REs left up to {max(raised)} nodes of a topped-up grant unused, trimmed ones {max(trimmed)}"
+            f"REs left up to {max(raised)} nodes of a topped-up grant unused, trimmed ones {max(trimmed)}"
         short = [s for s in hard if 64 < s["grant"] < 512 and (s["grant"] - 64) % model.TOPUP_MAX]
         assert short, "no top-up was limited to the turns left before the finish-by time"
     await bounded(dut, body(), 200_000)
