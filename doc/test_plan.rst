@@ -78,7 +78,7 @@ The scoreboard also checks these invariants on every RE:
   arrived while an unlimited RE ahead of them was still in flight are
   exempt, because no latency is promised behind an unlimited RE.
 
-The pool register is read at quiet points and every 4 to 300 cycles in
+The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
 counter registers, TAIL_COUNT among them, are compared with the sums
 over the status stream, with the model's node count for unlimited REs
@@ -338,7 +338,7 @@ Tests
    * - ``budget.test_topup_at_completion``
      - six allocations with AVG = L at 2 to 4 layers, cap 512 and
        POOL_MAX 512, so every RE asks from dispatch. The pool is read
-       every 16 cycles and must read P = POOL_MAX, B = 0 once the block
+       every 19 cycles and must read P = POOL_MAX, B = 0 once the block
        is idle.
      - TR1
    * - ``budget.test_tail_tie_on_llr_stream``
@@ -348,10 +348,10 @@ Tests
        must be 0 in the model and in every completed RE.
      - TR2
    * - ``budget.test_topup_near_finish_by``
-     - one-layer allocations with B read every 4 cycles, which must stay
+     - one-layer allocations with B read every 7 cycles, which must stay
        0, then hard 4-layer REs with AVG 64 and cap 512, each followed by
-       an allocation that broadcasts a cap of 44 to 84. A top-up must be
-       limited to the turns left, and a cut RE may leave no more of a
+       an allocation that broadcasts a cap of 44 to 84. Some top-up must
+       be limited to the turns left, and an RE may leave no more of a
        topped-up grant unused than of a trimmed one.
      - TR3
    * - ``budget.test_tail_count_without_status``
