@@ -212,20 +212,32 @@ Timing
 
 The engine's loop is the block's critical timing. Each context's next
 operands are picked a cycle ahead, because the rotation of contexts is fixed,
-so no context multiplexer sits in front of the stage-1 products. The leaf
-processor keeps each context's ML point, counter distances and radius state
-in the entry of the stage that holds the context, and the entries move on
-with the contexts, so the bound unit and the completion record read them
-without a context select. The cost is that this state, about 1,300 bits a
-context, switches every cycle. The worst engine path now lies in the set-up
-of a new level, from its center to the zigzag order of its lists, outside
-the selection.
+so no context multiplexer sits in front of the stage-1 products.
+
+The leaf processor holds each context's ML point, counter distances and
+radius state in place, about 1,400 bits a context. Stage 3 writes the point
+and stage 4 the spheres, each for its own context alone. The state of the
+context that enters stage 1 is read a cycle ahead into a stage-1 view, with
+the spheres that its stage 4 writes in that cycle and the reset of a load,
+and the view moves on into a stage-2 view. The bound unit and the completion
+record read the two views without a context select. The views are the only
+leaf state that loads every cycle (2,720 flops), and the held state loads
+only on a leaf or a radius update.
+
+We kept the stage-2 view in flops. Read through a context select instead, it
+made the engine larger and put the select on its worst path. A register file
+behind ``hsd_ram_1r1w`` does not pay either, because four entries fill a
+sixteenth of a 64-row tile and the read of the context ahead would need a
+bypass of the write in the same cycle.
+
+The worst engine path lies in the set-up of a new level, from its center to
+the zigzag order of its lists, outside the selection.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3``   ``make synth-unit UNIT=hsd_engine``
+one engine                    +5 ps     ``u_level.center_s2`` to ``u_level.diff_i_s3``   ``make synth-unit UNIT=hsd_engine``
 QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
 whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
 ============================= ========= ================================================ ==================================

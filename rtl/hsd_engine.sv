@@ -407,6 +407,7 @@ module hsd_engine
   hsd_leaf u_leaf (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .engine_leaf_ctx_s1    (ctx1),
       .engine_leaf_load_stage(load_stage),
       .engine_leaf_valid_s2  (turn2 && level2 == '0),
       .engine_leaf_az_s2     (entry2.az),

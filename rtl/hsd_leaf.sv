@@ -6,7 +6,8 @@ module hsd_leaf
     input logic clk,
     input logic rst_n,
 
-    // A context takes a new RE, one-hot by the stage that holds it
+    // Context in stage 1, and a context that takes a new RE, one-hot by the stage that holds it
+    input logic [  CTX_W-1:0] engine_leaf_ctx_s1,
     input logic [NUM_CTX-1:0] engine_leaf_load_stage,
 
     // Stage 2: level-0 lists of the leaf
@@ -40,17 +41,64 @@ module hsd_leaf
     output dist_t       [MAX_SPHERES-1:0] leaf_engine_sphere_s2
 );
 
-  localparam int unsigned LEAF_ENTRY = 2;  // stage 3
-  localparam int unsigned RADIUS_ENTRY = 3;  // stage 4
+  // ML point and counter distances of one context, written in stage 3
+  typedef struct packed {
+    level_dist_t lam;
+    level_bits_t ml;
+    dist_t dml;
+    dist_t clip;  // D + RCLIP
+  } point_t;
+
+  localparam point_t POINT_FRESH = '{
+      lam: {(MAX_LAYERS * LEVEL_BITS) {DMAX}},
+      ml: '0,
+      dml: DMAX,
+      clip: DMAX
+  };
+
+  function automatic point_t point_at(input point_t [NUM_CTX-1:0] point,
+                                      input logic [NUM_CTX-1:0] at);
+    point_t picked;
+    picked = '0;
+    for (int entry = 0; entry < int'(NUM_CTX); entry++) begin
+      if (at[entry]) picked |= point[entry];
+    end
+    return picked;
+  endfunction
 
   // CONTEXT STATE
-  // Entry s holds the context in stage s + 1. The state moves on with its
-  // context every cycle, so no stage reads it through a context select.
-  level_dist_t [NUM_CTX-1:0] lam_q;
-  level_bits_t [NUM_CTX-1:0] ml_q;
-  dist_t [NUM_CTX-1:0] dml_q, clip_q;
+  // Each context keeps its state in place. Stage 3 writes the point and
+  // stage 4 the spheres.
+  point_t [NUM_CTX-1:0] point_q;
   dist_t [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_q;
   logic [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set_q, armed_q;
+
+  // CONTEXTS BY STAGE
+  logic [NUM_CTX-1:0] load_ctx;  // one-hot by context
+  logic [NUM_CTX-1:0] at_s3_q, at_s4_q;  // one-hot context in stages 3 and 4
+  logic load_next;
+
+  always_comb begin
+    load_ctx = '0;
+    for (int s = 0; s < int'(NUM_CTX); s++) begin
+      if (engine_leaf_load_stage[s]) begin
+        load_ctx[engine_leaf_ctx_s1-CTX_W'(s)] = 1'b1;
+      end
+    end
+  end
+
+  // Stage 4 holds the context of the next stage 1
+  assign load_next = engine_leaf_load_stage[NUM_CTX-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_s3_q <= '0;
+      at_s4_q <= '0;
+    end else begin
+      at_s3_q <= NUM_CTX'(1) << (engine_leaf_ctx_s1 - CTX_W'(1));
+      at_s4_q <= at_s3_q;
+    end
+  end
 
   // STAGE 2: counter-symbol distances of the level-0 bits
   dist_t [LEVEL_BITS-1:0] counter_s2;
@@ -87,10 +135,17 @@ module hsd_leaf
   logic new_ml_s3, commit_s3;
 
   assign commit_s3 = engine_leaf_valid_s3 && engine_leaf_pass_s3;
-  assign lam_s3 = lam_q[LEAF_ENTRY];
-  assign ml_s3 = ml_q[LEAF_ENTRY];
-  assign dml_s3 = dml_q[LEAF_ENTRY];
   assign leaf_s3 = engine_leaf_dist_s3;
+
+  // The clip of stage 3 is only written
+  /* verilator lint_off UNUSEDSIGNAL */
+  point_t point_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign point_s3 = point_at(point_q, at_s3_q);
+  assign lam_s3 = point_s3.lam;
+  assign ml_s3 = point_s3.ml;
+  assign dml_s3 = point_s3.dml;
 
   // The first leaf of an RE is its ML point even at DMAX
   assign new_ml_s3 = engine_leaf_first_s3 || leaf_s3 < dml_s3;
@@ -184,6 +239,21 @@ module hsd_leaf
 
   logic [MAX_SPHERES-1:0] sphere_differs_s4, sphere_leaf_down_s4, sphere_counter_down_s4;
   dist_t [MAX_SPHERES-1:0] sphere_counter_low_s4;
+  dist_t [MAX_SPHERES-1:0] sphere_s4;
+  logic [MAX_SPHERES-1:0] sphere_set_s4, armed_s4;
+
+  always_comb begin
+    sphere_s4 = '0;
+    sphere_set_s4 = '0;
+    armed_s4 = '0;
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      if (at_s4_q[c]) begin
+        sphere_s4 |= sphere_q[c];
+        sphere_set_s4 |= sphere_set_q[c];
+        armed_s4 |= armed_q[c];
+      end
+    end
+  end
 
   // Groups into spheres
   always_comb begin
@@ -218,9 +288,9 @@ module hsd_leaf
     scheme2 = mode_s4[0];
     for (int s = 0; s < int'(MAX_SPHERES); s++) begin
       sphere_bound_s4[s] = sphere_leaf_down_s4[s] ? leaf_s4 : sphere_counter_low_s4[s];
-      sphere_new_s4[s] = sphere_q[RADIUS_ENTRY][s];
-      sphere_set_new_s4[s] = sphere_set_q[RADIUS_ENTRY][s];
-      armed_new_s4[s] = armed_q[RADIUS_ENTRY][s];
+      sphere_new_s4[s] = sphere_s4[s];
+      sphere_set_new_s4[s] = sphere_set_s4[s];
+      armed_new_s4[s] = armed_s4[s];
       if (first_s4) begin
         armed_new_s4[s] = 1'b1;
       end else if (new_ml_s4) begin
@@ -229,10 +299,10 @@ module hsd_leaf
           sphere_set_new_s4[s] = 1'b1;
           armed_new_s4[s] = 1'b0;
         end else begin
-          sphere_new_s4[s] = sphere_set_q[RADIUS_ENTRY][s] ? sphere_q[RADIUS_ENTRY][s] - gain_s4 : DMAX;
+          sphere_new_s4[s] = sphere_set_s4[s] ? sphere_s4[s] - gain_s4 : DMAX;
           if (scheme2) armed_new_s4[s] = 1'b1;
         end
-      end else if (armed_q[RADIUS_ENTRY][s]
+      end else if (armed_s4[s]
                    && (sphere_leaf_down_s4[s] || sphere_counter_down_s4[s])
                    && sphere_bound_s4[s] > dml_old_s4) begin
         sphere_new_s4[s] = sphere_bound_s4[s];
@@ -248,58 +318,71 @@ module hsd_leaf
       sphere_set_q <= '0;
       armed_q <= '0;
     end else begin
-      for (int s = 0; s < int'(NUM_CTX); s++) begin
-        if (engine_leaf_load_stage[s]) begin
-          sphere_set_q[(s+1)%NUM_CTX] <= '0;
-          armed_q[(s+1)%NUM_CTX] <= '0;
-        end else if (s == int'(RADIUS_ENTRY) && radius_s4) begin
-          sphere_set_q[(s+1)%NUM_CTX] <= sphere_set_new_s4;
-          armed_q[(s+1)%NUM_CTX] <= armed_new_s4;
-        end else begin
-          sphere_set_q[(s+1)%NUM_CTX] <= sphere_set_q[s];
-          armed_q[(s+1)%NUM_CTX] <= armed_q[s];
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
+        if (load_ctx[c]) begin
+          sphere_set_q[c] <= '0;
+          armed_q[c] <= '0;
+        end else if (radius_s4 && at_s4_q[c]) begin
+          sphere_set_q[c] <= sphere_set_new_s4;
+          armed_q[c] <= armed_new_s4;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < int'(NUM_CTX); s++) begin
-      if (engine_leaf_load_stage[s]) begin
-        lam_q[(s+1)%NUM_CTX] <= {(MAX_LAYERS * LEVEL_BITS) {DMAX}};
-        ml_q[(s+1)%NUM_CTX] <= '0;
-        dml_q[(s+1)%NUM_CTX] <= DMAX;
-        clip_q[(s+1)%NUM_CTX] <= DMAX;
-        sphere_q[(s+1)%NUM_CTX] <= {MAX_SPHERES{DMAX}};
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      if (load_ctx[c]) begin
+        point_q[c]  <= POINT_FRESH;
+        sphere_q[c] <= {MAX_SPHERES{DMAX}};
       end else begin
-        lam_q[(s+1)%NUM_CTX] <= lam_q[s];
-        ml_q[(s+1)%NUM_CTX] <= ml_q[s];
-        dml_q[(s+1)%NUM_CTX] <= dml_q[s];
-        clip_q[(s+1)%NUM_CTX] <= clip_q[s];
-        sphere_q[(s+1)%NUM_CTX] <= sphere_q[s];
-        if (s == int'(LEAF_ENTRY) && commit_s3) begin
-          lam_q[(s+1)%NUM_CTX] <= lam_new_s3;
-          ml_q[(s+1)%NUM_CTX]  <= ml_new_s3;
+        if (commit_s3 && at_s3_q[c]) begin
+          point_q[c].lam <= lam_new_s3;
+          point_q[c].ml  <= ml_new_s3;
           if (new_ml_s3) begin
-            dml_q[(s+1)%NUM_CTX]  <= leaf_s3;
-            clip_q[(s+1)%NUM_CTX] <= add_sat(leaf_s3, engine_leaf_rclip_s3);
+            point_q[c].dml  <= leaf_s3;
+            point_q[c].clip <= add_sat(leaf_s3, engine_leaf_rclip_s3);
           end
         end
-        if (s == int'(RADIUS_ENTRY) && radius_s4) begin
-          sphere_q[(s+1)%NUM_CTX] <= sphere_new_s4;
+        if (radius_s4 && at_s4_q[c]) begin
+          sphere_q[c] <= sphere_new_s4;
         end
       end
     end
   end
 
-  assign leaf_engine_lam_s1 = lam_q[0];
-  assign leaf_engine_ml_bits_s1 = ml_q[0];
-  assign leaf_engine_ml_dist_s1 = dml_q[0];
-  assign leaf_engine_clip_s1 = clip_q[0];
-  assign leaf_engine_sphere_s1 = sphere_q[0];
-  assign leaf_engine_lam_s2 = lam_q[1];
-  assign leaf_engine_ml_bits_s2 = ml_q[1];
-  assign leaf_engine_clip_s2 = clip_q[1];
-  assign leaf_engine_sphere_s2 = sphere_q[1];
+  // STAGE 1 AND 2 VIEWS
+  // The context of the next stage 1 is read a cycle ahead, with the spheres
+  // that its stage 4 writes and the reset of a load, so that the bound unit
+  // reads both views straight from registers.
+  point_t point_s1;
+  level_dist_t lam_s2;
+  level_bits_t ml_s2;
+  dist_t clip_s2;
+  dist_t [MAX_SPHERES-1:0] sphere_s1, sphere_s2;
+
+  always_ff @(posedge clk) begin
+    if (load_next) begin
+      point_s1  <= POINT_FRESH;
+      sphere_s1 <= {MAX_SPHERES{DMAX}};
+    end else begin
+      point_s1  <= point_at(point_q, at_s4_q);
+      sphere_s1 <= radius_s4 ? sphere_new_s4 : sphere_s4;
+    end
+    lam_s2 <= point_s1.lam;
+    ml_s2 <= point_s1.ml;
+    clip_s2 <= point_s1.clip;
+    sphere_s2 <= sphere_s1;
+  end
+
+  assign leaf_engine_lam_s1 = point_s1.lam;
+  assign leaf_engine_ml_bits_s1 = point_s1.ml;
+  assign leaf_engine_ml_dist_s1 = point_s1.dml;
+  assign leaf_engine_clip_s1 = point_s1.clip;
+  assign leaf_engine_sphere_s1 = sphere_s1;
+  assign leaf_engine_lam_s2 = lam_s2;
+  assign leaf_engine_ml_bits_s2 = ml_s2;
+  assign leaf_engine_clip_s2 = clip_s2;
+  assign leaf_engine_sphere_s2 = sphere_s2;
 
 endmodule

@@ -31,7 +31,7 @@ module hsd_engine_chk
     input logic                                     first_turn3,
     input logic      [        1:0]                  first_level3,
     input logic                                     first_none3,
-    input dist_t     [NUM_CTX-1:0]                  ml_dist,                      // by leaf entry
+    input dist_t     [NUM_CTX-1:0]                  ml_dist,                      // by context
     input logic      [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set,
     input dist_t     [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound
 );
@@ -132,7 +132,6 @@ module hsd_engine_chk
 
   // RADIUS
   // A set sphere keeps a radius above zero, so a tie leaf never sets one.
-  // The leaf keeps a context's state in the entry of its stage.
   for (genvar e = 0; e < NUM_CTX; e++) begin : g_radius
     for (genvar s = 0; s < MAX_SPHERES; s++) begin : g_sphere
       sphere_above_ml :
@@ -206,7 +205,9 @@ bind hsd_engine hsd_engine_chk u_chk (
     .first_turn3(turn3 && !pos3.started),
     .first_level3(pos3.level),
     .first_none3(pos3.none),
-    .ml_dist(u_leaf.dml_q),
+    .ml_dist({
+      u_leaf.point_q[3].dml, u_leaf.point_q[2].dml, u_leaf.point_q[1].dml, u_leaf.point_q[0].dml
+    }),
     .sphere_set(u_leaf.sphere_set_q),
     .sphere_bound(u_leaf.sphere_q)
 );
