@@ -230,14 +230,17 @@ behind ``hsd_ram_1r1w`` does not pay either, because four entries fill a
 sixteenth of a 64-row tile and the read of the context ahead would need a
 bypass of the write in the same cycle.
 
-The worst engine path lies in the set-up of a new level, from its center to
-the zigzag order of its lists, outside the selection.
+The set-up of a new level compares the center with each multiple of r beside
+the subtraction that forms its offset, so the zigzag order does not wait for
+a sum and its zero test. The negated multiples for these compares are formed
+in stage 1. The worst engine path then lies in the radius update, from the
+context select of the stage-4 spheres into the stage-1 view.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine                    +5 ps     ``u_level.center_s2`` to ``u_level.diff_i_s3``   ``make synth-unit UNIT=hsd_engine``
+one engine                    +63 ps    ``u_leaf.at_s4_q`` to ``u_leaf.sphere_s1``       ``make synth-unit UNIT=hsd_engine``
 QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
 whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
 ============================= ========= ================================================ ==================================

@@ -8,6 +8,7 @@ module hsd_engine_dim
 ) (
     input  e_part_t                            x,
     input  logic    [SIDE_MAX-1:0][MULT_W-1:0] mult,      // r times 0 to 15
+    input  logic    [SIDE_MAX-1:0][  MULT_W:0] mult_neg,  // r times 0 to -15
     input  logic    [         3:0]             qm,
     output narrow_t [SIDE_MAX-1:0]             dim_diff,  // x - r t in zigzag order
     output index_t  [SIDE_MAX-1:0]             dim_zig    // amplitude index in zigzag order
@@ -29,14 +30,17 @@ module hsd_engine_dim
   endfunction
 
   // OFFSETS
+  // Each sign test compares x with its multiple beside the subtraction, so
+  // the zigzag order does not wait for a sum and its zero test.
   always_comb begin
     for (int m = 0; m < int'(SPAN); m++) begin
       if (m < int'(SIDE_MAX) - 1) begin
         diff[m] = DIFF_W'(x) + DIFF_W'(mult[SIDE_MAX-1-m]);
+        above[m] = $signed(DIFF_W'(x)) > $signed(DIFF_W'($signed(mult_neg[SIDE_MAX-1-m])));
       end else begin
         diff[m] = DIFF_W'(x) - DIFF_W'(mult[m-(SIDE_MAX-1)]);
+        above[m] = $signed(DIFF_W'(x)) > $signed(DIFF_W'(mult[m-(SIDE_MAX-1)]));
       end
-      above[m] = !diff[m][DIFF_W-1] && (diff[m] != '0);
     end
     diff[SPAN]  = '0;
     above[SPAN] = 1'b0;

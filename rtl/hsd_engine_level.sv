@@ -45,9 +45,14 @@ module hsd_engine_level
     center_s1.im = e_part_t'(sum_im);
   end
 
+  logic [MULT_W:0] one_neg_s1;
+  logic [ODD_MULTS-1:0][MULT_W:0] odd_neg_s1;
+
   always_comb begin
+    one_neg_s1 = -(MULT_W + 1)'(engine_level_diag_s1);
     for (int m = 0; m < int'(ODD_MULTS); m++) begin
       odd_s1[m] = MULT_W'(engine_level_diag_s1) * MULT_W'(2 * m + 3);
+      odd_neg_s1[m] = -(MULT_W + 1)'(odd_s1[m]);
     end
   end
 
@@ -56,6 +61,8 @@ module hsd_engine_level
   e_cplx_t center_s2;
   logic [DIAG_W-1:0] diag_s2;
   logic [ODD_MULTS-1:0][MULT_W-1:0] odd_s2;
+  logic [MULT_W:0] one_neg_s2;
+  logic [ODD_MULTS-1:0][MULT_W:0] odd_neg_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,34 +78,56 @@ module hsd_engine_level
       center_s2 <= center_s1;
       diag_s2 <= engine_level_diag_s1;
       odd_s2 <= odd_s1;
+      one_neg_s2 <= one_neg_s1;
+      odd_neg_s2 <= odd_neg_s1;
     end
   end
 
   // STAGE 2: zigzag order of both dimensions
+  // Multiples 0 to 15 of r, built from r and its odd multiples
+  function automatic logic [SIDE_MAX-1:0][MULT_W:0] multiples(
+      input logic [MULT_W:0] one, input logic [ODD_MULTS-1:0][MULT_W:0] odd);
+    logic [SIDE_MAX-1:0][MULT_W:0] mult;
+    mult[0] = '0;
+    mult[1] = one;
+    for (int m = 0; m < int'(ODD_MULTS); m++) begin
+      mult[2*m+3] = odd[m];
+    end
+    mult[2]  = one << 1;
+    mult[4]  = one << 2;
+    mult[6]  = odd[0] << 1;
+    mult[8]  = one << 3;
+    mult[10] = odd[1] << 1;
+    mult[12] = odd[0] << 2;
+    mult[14] = odd[2] << 1;
+    return mult;
+  endfunction
+
   logic [SIDE_MAX-1:0][MULT_W-1:0] mult_s2;
+  logic [SIDE_MAX-1:0][MULT_W:0] mult_neg_s2;  // the same negated, for the sign tests
+  logic [ODD_MULTS-1:0][MULT_W:0] odd_wide_s2;
+  // The top bit of the unsigned multiples is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SIDE_MAX-1:0][MULT_W:0] mult_wide_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   narrow_t [SIDE_MAX-1:0] diff_i_s2, diff_q_s2;
   index_t [SIDE_MAX-1:0] zig_i_s2, zig_q_s2;
 
   always_comb begin
-    logic [MULT_W-1:0] one;
-    one = MULT_W'(diag_s2);
-    mult_s2[0] = '0;
-    mult_s2[1] = one;
     for (int m = 0; m < int'(ODD_MULTS); m++) begin
-      mult_s2[2*m+3] = odd_s2[m];
+      odd_wide_s2[m] = (MULT_W + 1)'(odd_s2[m]);
     end
-    mult_s2[2]  = one << 1;
-    mult_s2[4]  = one << 2;
-    mult_s2[6]  = odd_s2[0] << 1;
-    mult_s2[8]  = one << 3;
-    mult_s2[10] = odd_s2[1] << 1;
-    mult_s2[12] = odd_s2[0] << 2;
-    mult_s2[14] = odd_s2[2] << 1;
+    mult_wide_s2 = multiples((MULT_W + 1)'(diag_s2), odd_wide_s2);
+    mult_neg_s2  = multiples(one_neg_s2, odd_neg_s2);
+    for (int k = 0; k < int'(SIDE_MAX); k++) begin
+      mult_s2[k] = mult_wide_s2[k][MULT_W-1:0];
+    end
   end
 
   hsd_engine_dim u_dim_i (
       .x       (center_s2.re),
       .mult    (mult_s2),
+      .mult_neg(mult_neg_s2),
       .qm      (qm_s2),
       .dim_diff(diff_i_s2),
       .dim_zig (zig_i_s2)
@@ -107,6 +136,7 @@ module hsd_engine_level
   hsd_engine_dim u_dim_q (
       .x       (center_s2.im),
       .mult    (mult_s2),
+      .mult_neg(mult_neg_s2),
       .qm      (qm_s2),
       .dim_diff(diff_q_s2),
       .dim_zig (zig_q_s2)
