@@ -233,14 +233,16 @@ bypass of the write in the same cycle.
 The set-up of a new level compares the center with each multiple of r beside
 the subtraction that forms its offset, so the zigzag order does not wait for
 a sum and its zero test. The negated multiples for these compares are formed
-in stage 1. The worst engine path then lies in the radius update, from the
-context select of the stage-4 spheres into the stage-1 view.
+in stage 1. The worst engine path then lies in the turn rules, from the
+context count to the position that stage 4 writes back. Synthesis spends
+spare time on area, so the worst paths of the engine all end within some
+tens of picoseconds of one another, whatever their depth.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine                    +63 ps    ``u_leaf.at_s4_q`` to ``u_leaf.sphere_s1``       ``make synth-unit UNIT=hsd_engine``
+one engine                    +58 ps    ``slot_q`` to ``pos_q``                          ``make synth-unit UNIT=hsd_engine``
 QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
 whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
 ============================= ========= ================================================ ==================================

@@ -22,11 +22,17 @@ module hsd_engine_dim
 
   assign top = side_top(qm);
 
-  // Position of multiple m in the sign list, clamped for pairs that never occur
+  // Position of multiple m in the sign list. An amplitude index past the side
+  // of a small constellation gives an m above 15, which is clamped and never
+  // read. The result is set and returned once for the coverage tool.
   function automatic logic [4:0] span_index(input int m);
-    if (m < -(int'(SIDE_MAX) - 1)) return '0;
-    if (m > int'(SIDE_MAX) - 1) return 5'(SPAN - 1);
-    return 5'(m + int'(SIDE_MAX) - 1);
+    logic [4:0] index;
+    if (m > int'(SIDE_MAX) - 1) begin
+      index = 5'(SPAN - 1);
+    end else begin
+      index = 5'(m + int'(SIDE_MAX) - 1);
+    end
+    return index;
   endfunction
 
   // OFFSETS

@@ -91,11 +91,16 @@ package hsd_engine_pkg;
     logic [SETUP_W-1:0] step;
   } ctx_pos_t;
 
+  // FUNCTIONS
+  // Functions with branches set a result and return it once, because the
+  // coverage tool counts no arm that ends in a return.
+
   // NR Gray label of an amplitude index, the dimension's first bit in the MSB in use
   function automatic logic [DIM_BITS-1:0] amp_label(input logic [3:0] qm, input index_t index);
     logic [15:0][DIM_BITS-1:0] table16;
     logic [ 7:0][DIM_BITS-1:0] table8;
     logic [ 3:0][DIM_BITS-1:0] table4;
+    logic [DIM_BITS-1:0] label;
     table16 = {
       4'd7,
       4'd6,
@@ -117,23 +122,26 @@ package hsd_engine_pkg;
     table8 = {4'd3, 4'd2, 4'd0, 4'd1, 4'd5, 4'd4, 4'd6, 4'd7};
     table4 = {4'd1, 4'd0, 4'd2, 4'd3};
     case (qm)
-      4'd2: return (index == '0) ? 4'd1 : 4'd0;
-      4'd4: return table4[index[1:0]];
-      4'd6: return table8[index[2:0]];
-      default: return table16[index];
+      4'd2: label = (index == '0) ? 4'd1 : 4'd0;
+      4'd4: label = table4[index[1:0]];
+      4'd6: label = table8[index[2:0]];
+      default: label = table16[index];
     endcase
+    return label;
   endfunction
 
   // Dimension bit d (0 is b0 or b1) of an amplitude index
   function automatic logic dim_bit(input logic [3:0] qm, input index_t index, input int d);
     logic [DIM_BITS-1:0] label;
+    logic value;
     label = amp_label(qm, index);
     case (qm)
-      4'd2: return (d == 0) ? label[0] : 1'b0;
-      4'd4: return (d < 2) ? label[1-d] : 1'b0;
-      4'd6: return (d < 3) ? label[2-d] : 1'b0;
-      default: return label[3-d];
+      4'd2: value = (d == 0) ? label[0] : 1'b0;
+      4'd4: value = (d < 2) ? label[1-d] : 1'b0;
+      4'd6: value = (d < 3) ? label[2-d] : 1'b0;
+      default: value = label[3-d];
     endcase
+    return value;
   endfunction
 
   // Coded bits of one symbol, level bit q at position q
@@ -166,10 +174,6 @@ package hsd_engine_pkg;
     return (b < a) ? b : a;
   endfunction
 
-  function automatic dist_t dist_max(input dist_t a, input dist_t b);
-    return (b > a) ? b : a;
-  endfunction
-
   // a - b, or 0 when b is not below a
   function automatic dist_t dist_above(input dist_t a, input dist_t b);
     return (a > b) ? a - b : '0;
@@ -177,18 +181,25 @@ package hsd_engine_pkg;
 
   // Sphere of level bit q at level k for a radius mode
   function automatic logic [2:0] sphere_of(input logic [2:0] mode, input int k, input int q);
+    logic [2:0] sphere;
     case (mode)
-      3'd2, 3'd3: return 3'd0;
-      3'd4, 3'd5: return 3'(k);
-      default: return 3'(2 * k + (q % 2));
+      3'd2, 3'd3: sphere = 3'd0;
+      3'd4, 3'd5: sphere = 3'(k);
+      default: sphere = 3'(2 * k + (q % 2));
     endcase
+    return sphere;
   endfunction
 
   // Level whose lists a setup step builds: the top levels down to 2, then 0
   function automatic logic [LEVEL_W-1:0] setup_level(input logic [SETUP_W-1:0] step,
                                                      input logic [2:0] layers);
-    if (layers < 3'd2 || int'(step) == int'(layers) - 2) return '0;
-    return LEVEL_W'(int'(layers) - 1 - int'(step));
+    logic [LEVEL_W-1:0] level;
+    if (layers < 3'd2 || int'(step) == int'(layers) - 2) begin
+      level = '0;
+    end else begin
+      level = LEVEL_W'(int'(layers) - 1 - int'(step));
+    end
+    return level;
   endfunction
 
   function automatic logic setup_last(input logic [SETUP_W-1:0] step, input logic [2:0] layers);
@@ -209,12 +220,17 @@ package hsd_engine_pkg;
   // Partial distance above level k
   function automatic dist_t ped_above(input dist_t [MAX_LAYERS-1:1] path_ped,
                                       input logic [2:0] layers, input logic [LEVEL_W-1:0] k);
-    if (int'(k) + 1 >= int'(layers)) return '0;
-    case (k)
-      2'd0: return path_ped[1];
-      2'd1: return path_ped[2];
-      default: return path_ped[3];
-    endcase
+    dist_t ped;
+    if (int'(k) + 1 >= int'(layers)) begin
+      ped = '0;
+    end else begin
+      case (k)
+        2'd0: ped = path_ped[1];
+        2'd1: ped = path_ped[2];
+        default: ped = path_ped[3];
+      endcase
+    end
+    return ped;
   endfunction
 
   // Flags of a level whose slice has been taken out
