@@ -338,6 +338,30 @@ asserts it.
 * A refused push on a full queue counted twice in ERR_COUNT
   (``test_counters_after_errors``).
 
+The engine's checker adds cover properties on the search. The engine
+testbench (``make unit-engine``) hits every one of them, and the hits in the
+third column come from the per-test data of ``make coverage``.
+
+================================ ============================================ ================================
+cover property                   event                                        top-level tests that hit it
+================================ ============================================ ================================
+``column_skip_cover``            a selection clears the flag of a column with  every one
+                                 symbols left, because its minimum fails the
+                                 base and its own threshold
+``row_skip_cover``               the same for a row                           every one
+``pending_skip_cover``           a pending node fails and the next candidate  all but ``test_flow``
+                                 of its level takes its place (Skip)
+``failed_leaf_cover``            a leaf that fails its test                   every one
+``finish_by_cut_cover``          a turn cut at the finish-by time             ``test_counters``, ``test_mixed``,
+                                                                              ``test_modes``, ``test_review``
+``distance_tie_cover``           a passing leaf with d equal to D             ``test_mixed``, ``test_review``
+``first_leaf_arms_cover``        the first leaf arms the spheres              ``test_modes``, ``test_review``,
+                                                                              ``test_targets``
+``new_ml_sets_cover``            a new ML point sets a sphere                 ``test_modes``, ``test_targets``
+``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_modes``, ``test_targets``
+``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     none, the engine testbench only
+================================ ============================================ ================================
+
 Readings of the specification
 -----------------------------
 

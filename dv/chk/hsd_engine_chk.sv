@@ -33,7 +33,27 @@ module hsd_engine_chk
     input logic                                     first_none3,
     input dist_t     [NUM_CTX-1:0]                  ml_dist,                      // by context
     input logic      [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set,
-    input dist_t     [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound
+    input dist_t     [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound,
+    input logic                                     select3,                      // enumeration
+    input logic      [  CANDS-1:0]                  cand_live3,
+    input logic      [  CANDS-1:0]                  cand_base3,
+    input logic      [  CANDS-1:0]                  cand_own3,
+    input logic                                     skip4,
+    input logic                                     leaf3,
+    input logic                                     pass3,
+    input logic                                     cut1,
+    input logic                                     leaf_commit3,                 // leaf processor
+    input logic                                     leaf_first3,
+    input dist_t                                    leaf_dist3,
+    input dist_t                                    leaf_ml_dist3,
+    input logic                                     radius4,
+    input logic                                     radius_first4,
+    input logic                                     radius_new_ml4,
+    input logic      [MAX_SPHERES-1:0]              radius_differs4,
+    input logic      [MAX_SPHERES-1:0]              radius_armed4,
+    input logic      [MAX_SPHERES-1:0]              radius_evidence4,
+    input dist_t     [MAX_SPHERES-1:0]              radius_bound4,
+    input dist_t                                    radius_ml_dist4
 );
 
   localparam logic [1:0] MODE_FREE = 2'd0;
@@ -139,6 +159,57 @@ module hsd_engine_chk
     end
   end
 
+  // SEARCH COVER
+  // A selection passes over a column or row whose minimum fails both tests
+  // while it still has symbols left.
+  logic [CANDS-1:0] cand_passed3;
+
+  assign cand_passed3 = cand_live3 & ~cand_base3 & ~cand_own3;
+
+  column_skip_cover :
+  cover property (select3 && |cand_passed3[SIDE_MAX-1:0]);
+
+  row_skip_cover :
+  cover property (select3 && |cand_passed3[CANDS-1:SIDE_MAX]);
+
+  pending_skip_cover :
+  cover property (skip4);
+
+  failed_leaf_cover :
+  cover property (leaf3 && !pass3);
+
+  finish_by_cut_cover :
+  cover property (cut1);
+
+  distance_tie_cover :
+  cover property (leaf_commit3 && !leaf_first3 && leaf_dist3 == leaf_ml_dist3);
+
+  // RADIUS COVER
+  // An armed sphere with a lowered counter distance is set by a bound above
+  // the ML distance and stays armed at a bound equal to it.
+  logic [MAX_SPHERES-1:0] babai_sets4, tie_keeps4;
+
+  always_comb begin
+    for (int s = 0; s < int'(MAX_SPHERES); s++) begin
+      babai_sets4[s] = radius_armed4[s] && radius_evidence4[s]
+          && radius_bound4[s] > radius_ml_dist4;
+      tie_keeps4[s] = radius_armed4[s] && radius_evidence4[s]
+          && radius_bound4[s] == radius_ml_dist4;
+    end
+  end
+
+  first_leaf_arms_cover :
+  cover property (radius4 && radius_first4);
+
+  new_ml_sets_cover :
+  cover property (radius4 && !radius_first4 && radius_new_ml4 && |radius_differs4);
+
+  counter_babai_sets_cover :
+  cover property (radius4 && !radius_first4 && !radius_new_ml4 && |babai_sets4);
+
+  tie_leaf_stays_armed_cover :
+  cover property (radius4 && !radius_first4 && !radius_new_ml4 && |tie_keeps4);
+
   // OCCUPANCY
   // Every accepted RE is in a context, in a held completion record or on the
   // completion port until the LLR unit takes it.
@@ -209,5 +280,25 @@ bind hsd_engine hsd_engine_chk u_chk (
       u_leaf.point_q[3].dml, u_leaf.point_q[2].dml, u_leaf.point_q[1].dml, u_leaf.point_q[0].dml
     }),
     .sphere_set(u_leaf.sphere_set_q),
-    .sphere_bound(u_leaf.sphere_q)
+    .sphere_bound(u_leaf.sphere_q),
+    .select3(u_enum.valid_s3),
+    .cand_live3(u_enum.live_s3),
+    .cand_base3(u_enum.base_s3),
+    .cand_own3(u_enum.own_s3),
+    .skip4(u_turn.skip),
+    .leaf3(leaf3),
+    .pass3(pass3),
+    .cut1(cut1),
+    .leaf_commit3(u_leaf.commit_s3),
+    .leaf_first3(u_leaf.engine_leaf_first_s3),
+    .leaf_dist3(u_leaf.leaf_s3),
+    .leaf_ml_dist3(u_leaf.dml_s3),
+    .radius4(u_leaf.radius_s4),
+    .radius_first4(u_leaf.first_s4),
+    .radius_new_ml4(u_leaf.new_ml_s4),
+    .radius_differs4(u_leaf.sphere_differs_s4),
+    .radius_armed4(u_leaf.armed_s4),
+    .radius_evidence4(u_leaf.sphere_leaf_down_s4 | u_leaf.sphere_counter_down_s4),
+    .radius_bound4(u_leaf.sphere_bound_s4),
+    .radius_ml_dist4(u_leaf.dml_old_s4)
 );
