@@ -266,16 +266,16 @@ bypass of the write in the same cycle.
 The set-up of a new level compares the center with each multiple of r beside
 the subtraction that forms its offset, so the zigzag order does not wait for
 a sum and its zero test. The negated multiples for these compares are formed
-in stage 1. The worst engine path then lies in the turn rules, from the
-context count to the position that stage 4 writes back. Synthesis spends
-spare time on area, so the worst paths of the engine all end within some
-tens of picoseconds of one another, whatever their depth.
+in stage 1. At the default aim of 0.95 the worst engine path is then the
+bound unit's stage 2, from the pending level to the thresholds of its own
+bits. At aim 1 the engine keeps +58 ps, from the context count to the
+position that stage 4 writes back.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine                    +58 ps    ``slot_q`` to ``pos_q``                          ``make synth-unit UNIT=hsd_engine``
+one engine, aim 0.95          +194 ps   ``level2`` to the thresholds of ``u_bound``      ``make synth-unit UNIT=hsd_engine``
 QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
 whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
 ============================= ========= ================================================ ==================================
@@ -284,7 +284,7 @@ Synthesis spends any spare time on area, so a unit's slack in its own run
 settles near zero unless its logic is far shorter than the period. We
 therefore also run each unit with ``SYNTH_AIM=0.95``, which builds for 95%
 of the period and keeps the rest as margin for layout. Every unit then keeps
-at least 130 ps, one engine +144 ps.
+at least 130 ps, one engine +194 ps.
 
 ================== ======== ====== ======= ============ ============ =================================================
 unit               cells    flops  area    slack        slack at     worst path at aim 1
