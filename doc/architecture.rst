@@ -245,20 +245,37 @@ Timing
 
 The engine's loop is the block's critical timing. Each context's next
 operands are picked a cycle ahead, because the rotation of contexts is fixed,
-so no context multiplexer sits in front of the stage-1 products. The leaf
-processor keeps each context's ML point, counter distances and radius state
-in the entry of the stage that holds the context, and the entries move on
-with the contexts, so the bound unit and the completion record read them
-without a context select. The cost is that this state, about 1,300 bits a
-context, switches every cycle. The worst engine path now lies in the set-up
-of a new level, from its center to the zigzag order of its lists, outside
-the selection.
+so no context multiplexer sits in front of the stage-1 products.
+
+The leaf processor holds each context's ML point, counter distances and
+radius state in place, about 1,400 bits a context. Stage 3 writes the point
+and stage 4 the spheres, each for its own context alone. The state of the
+context that enters stage 1 is read a cycle ahead into a stage-1 view, with
+the spheres that its stage 4 writes in that cycle and the reset of a load,
+and the view moves on into a stage-2 view. The bound unit and the completion
+record read the two views without a context select. The views are the only
+leaf state that loads every cycle (2,720 flops), and the held state loads
+only on a leaf or a radius update.
+
+We kept the stage-2 view in flops. Read through a context select instead, it
+made the engine larger and put the select on its worst path. A register file
+behind ``hsd_ram_1r1w`` does not pay either, because four entries fill a
+sixteenth of a 64-row tile and the read of the context ahead would need a
+bypass of the write in the same cycle.
+
+The set-up of a new level compares the center with each multiple of r beside
+the subtraction that forms its offset, so the zigzag order does not wait for
+a sum and its zero test. The negated multiples for these compares are formed
+in stage 1. At the default aim of 0.95 the worst engine path is then the
+bound unit's stage 2, from the pending level to the thresholds of its own
+bits. At aim 1 the engine keeps +58 ps, from the context count to the
+position that stage 4 writes back.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3``   ``make synth-unit UNIT=hsd_engine``
+one engine, aim 0.95          +194 ps   ``level2`` to the thresholds of ``u_bound``      ``make synth-unit UNIT=hsd_engine``
 QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
 whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
 ============================= ========= ================================================ ==================================
@@ -267,7 +284,7 @@ Synthesis spends any spare time on area, so a unit's slack in its own run
 settles near zero unless its logic is far shorter than the period. We
 therefore also run each unit with ``SYNTH_AIM=0.95``, which builds for 95%
 of the period and keeps the rest as margin for layout. Every unit then keeps
-at least 130 ps, one engine +144 ps.
+at least 130 ps, one engine +194 ps.
 
 ================== ======== ====== ======= ============ ============ =================================================
 unit               cells    flops  area    slack        slack at     worst path at aim 1
