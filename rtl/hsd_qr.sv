@@ -78,18 +78,19 @@ module hsd_qr
   logic adv;
   logic accept;
   logic out_load;
-  logic out_due;
+  logic out_due_q;  // registered, because it stalls every step
   logic [DUE_W-1:0] time_q;
   logic [DUE_W-1:0] tail_q;  // advancing cycles until the last scheduled output
   logic [DUE_W-1:0] own_delay;
   logic [DUE_W-1:0] delay;
   logic [CTX_W:0] flight_q;  // groups accepted and not yet sent
+  logic [CTX_W:0] flight_next;
 
-  assign stall = out_due && (rstore_pend_q || rotate_pend_q);
+  assign stall = out_due_q && (rstore_pend_q || rotate_pend_q);
   assign adv = !stall;
   assign qr_ingest_ready = run_q && adv && (gap_q == GAP_LAST);
   assign accept = ingest_qr_valid && qr_ingest_ready;
-  assign out_load = adv && out_due;
+  assign out_load = adv && out_due_q;
   assign own_delay = (ingest_qr_group.order_mode == ORDER_MIN_RESIDUAL) ? DUE_W'(STEP_OUT_MR + 1)
       : DUE_W'(STEP_OUT + 1);
   assign delay = (tail_q + DUE_W'(OUT_GAP) > own_delay) ? tail_q + DUE_W'(OUT_GAP) : own_delay;
@@ -118,7 +119,7 @@ module hsd_qr
       end else if (adv && gap_q != GAP_LAST) begin
         gap_q <= gap_q + 1'b1;
       end
-      flight_q <= flight_q + (CTX_W + 1)'(accept) - (CTX_W + 1)'(out_load);
+      flight_q <= flight_next;
     end
   end
 
@@ -305,6 +306,8 @@ module hsd_qr
   // The slot of the group at each step follows the step chain.
   logic [CTX_W-1:0] meta_slot_q;
   logic [CTX_W-1:0] out_slot_q;
+  logic [CTX_W-1:0] out_slot_next;
+  logic out_due_next;
   logic [CTX-1:0][GRP_W-1:0] meta_grp_q;
   logic [CTX-1:0][2:0] meta_layers_q;
   logic [CTX-1:0][3:0] meta_qm_q;
@@ -329,10 +332,18 @@ module hsd_qr
     end
   end
 
+  // A group accepted into the next output slot is due far later than the
+  // next cycle, so its own write is not looked through.
+  assign out_slot_next = out_load ? next_slot(out_slot_q) : out_slot_q;
+  assign flight_next = flight_q + (CTX_W + 1)'(accept) - (CTX_W + 1)'(out_load);
+  assign out_due_next = flight_next != '0 && !(accept && meta_slot_q == out_slot_next)
+      && meta_due_q[out_slot_next] == time_q + DUE_W'(adv);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_slot_q <= '0;
       out_slot_q  <= '0;
+      out_due_q   <= 1'b0;
     end else begin
       if (accept) begin
         meta_slot_q <= next_slot(meta_slot_q);
@@ -340,10 +351,9 @@ module hsd_qr
       if (out_load) begin
         out_slot_q <= next_slot(out_slot_q);
       end
+      out_due_q <= out_due_next;
     end
   end
-
-  assign out_due = flight_q != '0 && meta_due_q[out_slot_q] == time_q;
 
   // ROW INPUTS
   // Row k reads the Schur complement left by row k-1 (or the Gram matrix)

@@ -19,6 +19,7 @@ module hsd_qr_node
     input  vu_cplx_t                v_op,
     // At the update step
     input  acc_t      [ SLOT_N-1:0] s_in,
+    // A step later
     input  acc_cplx_t [ PAIR_N-1:0] a_in,
     input  vu_cplx_t  [ SLOT_N-1:0] v_in,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,7 +31,7 @@ module hsd_qr_node
     output logic      [RECIP_W-1:0] row_recip,  // exact M
     output logic      [SHIFT_W-1:0] row_shift,  // 18 minus the bit length of the diagonal
     output thr_t                    row_thr,    // slice thresholds of the diagonal
-    // Schur complement left, after the update step, and v a step later
+    // Schur complement left, s after the update step, a and v one and two steps later
     output acc_t      [ SLOT_N-1:0] s_out,
     output acc_cplx_t [ PAIR_N-1:0] a_out,
     output vu_cplx_t  [ SLOT_N-1:0] v_out
@@ -192,6 +193,8 @@ module hsd_qr_node
     logic signed [PROD_W-1:0] r_high_q[SLOTS][2];
     logic [2*LOW_W-1:0] r_low_q[SLOTS][2];
     logic signed [PROD_W-1:0] sq_q[SLOTS][2];
+    r_cplx_t [SLOTS-1:0] rop_q;  // the row again, for the products a step later
+    u_cplx_t uop_q;
     logic signed [UPROD_W-1:0] vprod_q[SLOTS][4];
     logic signed [VLOW_W+1:0] vlow_q[SLOTS][2];  // low bits of v and their carry
     logic signed [VHIGH_W-1:0] vin_high_q[SLOTS][2];
@@ -243,9 +246,11 @@ module hsd_qr_node
     end
 
     // The row's entries and u are taken off the columns left, as for the
-    // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u. The v update is split at
-    // its middle bit over the update step and the next, because one carry
-    // chain of 52 bits through three terms leaves too little of the period.
+    // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u. Only the squares are
+    // formed from the row register itself. The other products take a copy
+    // a step later, which keeps the row's fan-out off them. The v update is
+    // split at its middle bit over two steps, because one carry chain of 52
+    // bits through three terms leaves too little of the period.
     always_comb begin
       for (int unsigned c = 0; c < SLOTS; c++) begin
         vhigh[c][0] = vin_high_q[c][0] - VHIGH_W'(vprod_high_q[c][0])
@@ -257,18 +262,24 @@ module hsd_qr_node
 
     always_ff @(posedge clk) begin
       if (en[MR_ROW_STEP]) begin
+        rop_q <= row_r;
+        uop_q <= row_u;
         for (int unsigned c = 0; c < SLOTS; c++) begin
           sq_q[c][0] <= row_r[c].re * row_r[c].re;
           sq_q[c][1] <= row_r[c].im * row_r[c].im;
-          vprod_q[c][0] <= UPROD_W'(row_r[c].re) * UPROD_W'(row_u.re);
-          vprod_q[c][1] <= UPROD_W'(row_r[c].im) * UPROD_W'(row_u.im);
-          vprod_q[c][2] <= UPROD_W'(row_r[c].re) * UPROD_W'(row_u.im);
-          vprod_q[c][3] <= UPROD_W'(row_r[c].im) * UPROD_W'(row_u.re);
         end
       end
       if (en[MR_UPDATE_STEP]) begin
         for (int unsigned c = 0; c < SLOTS; c++) begin
           s_out[c] <= s_in[c] - ACC_W'(sq_q[c][0]) - ACC_W'(sq_q[c][1]);
+          vprod_q[c][0] <= UPROD_W'(rop_q[c].re) * UPROD_W'(uop_q.re);
+          vprod_q[c][1] <= UPROD_W'(rop_q[c].im) * UPROD_W'(uop_q.im);
+          vprod_q[c][2] <= UPROD_W'(rop_q[c].re) * UPROD_W'(uop_q.im);
+          vprod_q[c][3] <= UPROD_W'(rop_q[c].im) * UPROD_W'(uop_q.re);
+        end
+      end
+      if (en[MR_A_STEP]) begin
+        for (int unsigned c = 0; c < SLOTS; c++) begin
           vlow_q[c][0] <= (VLOW_W + 2)'({2'b00, v_in[c].re[VLOW_W-1:0]})
               - (VLOW_W + 2)'({2'b00, vprod_q[c][0][VLOW_W-1:0]})
               - (VLOW_W + 2)'({2'b00, vprod_q[c][1][VLOW_W-1:0]});
@@ -289,34 +300,35 @@ module hsd_qr_node
         end
       end
     end
+
+    if (SLOTS > 1) begin : g_pairs
+      logic signed [PROD_W-1:0] pair_q[PAIR_N][4];
+
+      always_ff @(posedge clk) begin
+        if (en[MR_UPDATE_STEP]) begin
+          for (int unsigned i = 0; i < SLOTS; i++) begin
+            for (int unsigned j = i + 1; j < SLOTS; j++) begin
+              pair_q[pair_of(i, j)][0] <= rop_q[i].re * rop_q[j].re;
+              pair_q[pair_of(i, j)][1] <= rop_q[i].im * rop_q[j].im;
+              pair_q[pair_of(i, j)][2] <= rop_q[i].re * rop_q[j].im;
+              pair_q[pair_of(i, j)][3] <= rop_q[i].im * rop_q[j].re;
+            end
+          end
+        end
+        if (en[MR_A_STEP]) begin
+          for (int unsigned p = 0; p < PAIR_N; p++) begin
+            a_out[p].re <= a_in[p].re - ACC_W'(pair_q[p][0]) - ACC_W'(pair_q[p][1]);
+            a_out[p].im <= a_in[p].im - ACC_W'(pair_q[p][2]) + ACC_W'(pair_q[p][3]);
+          end
+        end
+      end
+    end else begin : g_no_pairs
+      assign a_out = '0;
+    end
   end else begin : g_no_cols
     assign row_r = '0;
     assign s_out = '0;
     assign v_out = '0;
-  end
-
-  if (SLOTS > 1) begin : g_pairs
-    logic signed [PROD_W-1:0] pair_q[PAIR_N][4];
-
-    always_ff @(posedge clk) begin
-      if (en[MR_ROW_STEP]) begin
-        for (int unsigned i = 0; i < SLOTS; i++) begin
-          for (int unsigned j = i + 1; j < SLOTS; j++) begin
-            pair_q[pair_of(i, j)][0] <= row_r[i].re * row_r[j].re;
-            pair_q[pair_of(i, j)][1] <= row_r[i].im * row_r[j].im;
-            pair_q[pair_of(i, j)][2] <= row_r[i].re * row_r[j].im;
-            pair_q[pair_of(i, j)][3] <= row_r[i].im * row_r[j].re;
-          end
-        end
-      end
-      if (en[MR_UPDATE_STEP]) begin
-        for (int unsigned p = 0; p < PAIR_N; p++) begin
-          a_out[p].re <= a_in[p].re - ACC_W'(pair_q[p][0]) - ACC_W'(pair_q[p][1]);
-          a_out[p].im <= a_in[p].im - ACC_W'(pair_q[p][2]) + ACC_W'(pair_q[p][3]);
-        end
-      end
-    end
-  end else begin : g_no_pairs
     assign a_out = '0;
   end
 

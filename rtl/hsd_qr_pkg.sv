@@ -27,15 +27,18 @@ package hsd_qr_pkg;
   // Level 0 takes a node every third step from step 2, levels 1 to 3 one
   // node (or sibling pair) per step for 12 steps, each level 15 steps after
   // the one above. A node's row is ready 13 steps after its start and the
-  // Schur complement it leaves 15 steps after.
+  // Schur diagonal it leaves 15 steps after. The off-diagonal entries and v
+  // follow one and two steps later, because no child reads them before its
+  // scaling step.
   localparam int unsigned MR_START = 2;
   localparam int unsigned MR_LEVEL_STEPS = 15;
   localparam int unsigned MR_ROOT_SPACING = 3;
   localparam int unsigned MR_NODES = 12;  // nodes of level 1, sibling pairs of levels 2 and 3
   localparam int unsigned MR_SCALE_STEP = 9;  // operands of the scaled products
   localparam int unsigned MR_ROW_STEP = 13;  // row ready
-  localparam int unsigned MR_UPDATE_STEP = 14;  // Schur complement update
-  localparam int unsigned MR_V_STEP = MR_UPDATE_STEP + 1;  // forward substitution update
+  localparam int unsigned MR_UPDATE_STEP = 14;  // Schur diagonal update
+  localparam int unsigned MR_A_STEP = MR_UPDATE_STEP + 1;  // off-diagonal update
+  localparam int unsigned MR_V_STEP = MR_A_STEP + 1;  // forward substitution update
   localparam int unsigned MR_BABAI_STEP = MR_START + 3 * MR_LEVEL_STEPS + MR_ROW_STEP;
   localparam int unsigned MR_BABAI_STAGES = 12;  // first slice to the best order
   localparam int unsigned MR_CHAIN_STEP = MR_BABAI_STEP + MR_NODES - 1 + MR_BABAI_STAGES;

@@ -55,8 +55,9 @@ module hsd_qr_row
 
   localparam int unsigned StepSel = BASE + LEAD;
   localparam int unsigned StepMux = StepSel + 1;
-  localparam int unsigned StepWideR = StepMux + DIAG_EST_STAGES;
-  localparam int unsigned StepScale = StepWideR - 1;
+  localparam int unsigned StepEst = StepMux + DIAG_EST_STAGES;
+  localparam int unsigned StepScale = StepEst - 1;
+  localparam int unsigned StepWideR = StepEst + 1;
   localparam int unsigned StepWideW = StepWideR + 1;
   localparam int unsigned StepRowR = StepMux + DIAG_STAGES;
   localparam int unsigned StepRowW = StepRowR + 1;
@@ -101,8 +102,9 @@ module hsd_qr_row
     // Four complex products per step: the six pairs in steps 1 and 2,
     // then one layer's four antennas in each of steps 3 to 6. The
     // operands are registered a step ahead to keep the step decode off the
-    // multipliers, which costs no latency because the updates are first
-    // read at the scaling step.
+    // multipliers, and the two products of each part are added a step
+    // before they are taken off. Neither costs latency, because the updates
+    // are first read at the scaling step.
     r_cplx_t upd_x[UPD_MULTS];
     r_cplx_t upd_y[UPD_MULTS];
     r_cplx_t upd_x_q[UPD_MULTS];
@@ -111,6 +113,8 @@ module hsd_qr_row
     logic signed [PROD_W-1:0] upd_ii_q[UPD_MULTS];
     logic signed [PROD_W-1:0] upd_ri_q[UPD_MULTS];
     logic signed [PROD_W-1:0] upd_ir_q[UPD_MULTS];
+    logic signed [PROD_W:0] upd_re_q[UPD_MULTS];  // real part of each complex product
+    logic signed [PROD_W:0] upd_im_q[UPD_MULTS];
     acc_t [PAIRS-1:0] a_upd_re_q;
     acc_t [PAIRS-1:0] a_upd_im_q;
     acc_t [MAX_LAYERS-1:0][NUM_ANT-1:0] v_upd_re_q;
@@ -156,25 +160,29 @@ module hsd_qr_row
           upd_ir_q[m] <= upd_x_q[m].im * upd_y_q[m].re;
         end
       end
-      if (adv && step_q[BASE+2]) begin
+      if (adv && (|step_q[BASE+7:BASE+2])) begin
         for (int unsigned m = 0; m < UPD_MULTS; m++) begin
-          a_upd_re_q[m] <= bank_a_re[m] - ACC_W'(upd_rr_q[m]) - ACC_W'(upd_ii_q[m]);
-          a_upd_im_q[m] <= bank_a_im[m] - ACC_W'(upd_ri_q[m]) + ACC_W'(upd_ir_q[m]);
+          upd_re_q[m] <= (PROD_W + 1)'(upd_rr_q[m]) + (PROD_W + 1)'(upd_ii_q[m]);
+          upd_im_q[m] <= (PROD_W + 1)'(upd_ri_q[m]) - (PROD_W + 1)'(upd_ir_q[m]);
         end
       end
       if (adv && step_q[BASE+3]) begin
+        for (int unsigned m = 0; m < UPD_MULTS; m++) begin
+          a_upd_re_q[m] <= bank_a_re[m] - ACC_W'(upd_re_q[m]);
+          a_upd_im_q[m] <= bank_a_im[m] - ACC_W'(upd_im_q[m]);
+        end
+      end
+      if (adv && step_q[BASE+4]) begin
         for (int unsigned m = 0; m < PAIRS - UPD_MULTS; m++) begin
-          a_upd_re_q[UPD_MULTS+m] <= bank_a_re[UPD_MULTS+m] - ACC_W'(upd_rr_q[m])
-              - ACC_W'(upd_ii_q[m]);
-          a_upd_im_q[UPD_MULTS+m] <= bank_a_im[UPD_MULTS+m] - ACC_W'(upd_ri_q[m])
-              + ACC_W'(upd_ir_q[m]);
+          a_upd_re_q[UPD_MULTS+m] <= bank_a_re[UPD_MULTS+m] - ACC_W'(upd_re_q[m]);
+          a_upd_im_q[UPD_MULTS+m] <= bank_a_im[UPD_MULTS+m] - ACC_W'(upd_im_q[m]);
         end
       end
       for (int unsigned c = 0; c < MAX_LAYERS; c++) begin
-        if (adv && step_q[BASE+4+c]) begin
+        if (adv && step_q[BASE+5+c]) begin
           for (int unsigned a = 0; a < NUM_ANT; a++) begin
-            v_upd_re_q[c][a] <= bank_v_re[c][a] - ACC_W'(upd_rr_q[a]) - ACC_W'(upd_ii_q[a]);
-            v_upd_im_q[c][a] <= bank_v_im[c][a] - ACC_W'(upd_ri_q[a]) + ACC_W'(upd_ir_q[a]);
+            v_upd_re_q[c][a] <= bank_v_re[c][a] - ACC_W'(upd_re_q[a]);
+            v_upd_im_q[c][a] <= bank_v_im[c][a] - ACC_W'(upd_im_q[a]);
           end
         end
       end
@@ -310,7 +318,10 @@ module hsd_qr_row
   end
 
   // WIDE PRODUCTS
-  // The R row goes first because the next row waits for it.
+  // The R row goes first because the next row waits for it. The estimate
+  // is registered before the products, which keeps its fan-out to the 16
+  // multipliers out of their step and leaves the rows where they were.
+  logic [RECIP_W-1:0] recip_q;
   scaled_t wide_in[WIDE_MULTS];
   logic signed [PROD_W-1:0] wide_high[WIDE_MULTS];
   logic [2*LOW_W-1:0] wide_low[WIDE_MULTS];
@@ -323,12 +334,15 @@ module hsd_qr_row
     for (int unsigned lane = 0; lane < WIDE_MULTS; lane++) begin
       wide_in[lane] = step_q[StepWideR] ? ns_r_q[lane] : ns_w_q[lane];
       wide_high[lane] =
-          PROD_W'($signed(wide_in[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_est}));
-      wide_low[lane] = (2 * LOW_W)'($unsigned(wide_in[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_est);
+          PROD_W'($signed(wide_in[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
+      wide_low[lane] = (2 * LOW_W)'($unsigned(wide_in[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_q);
     end
   end
 
   always_ff @(posedge clk) begin
+    if (adv && step_q[StepEst]) begin
+      recip_q <= recip_est;
+    end
     if (adv && step_q[StepWideR]) begin
       r_high_q <= wide_high;
       r_low_q  <= wide_low;

@@ -38,6 +38,15 @@ module hsd_qr_tree
   localparam int unsigned L3_START = L2_START + MR_LEVEL_STEPS;
   localparam int unsigned PAIR_STEP = MR_START + 4;  // Gram pairs ready
   localparam int unsigned PILOT_STEP = MR_START + 5;  // forward substitution numerators ready
+  // Steps at which a node's Schur complement is first seen
+  localparam int unsigned S_SEEN = MR_UPDATE_STEP + 1;
+  localparam int unsigned A_SEEN = MR_A_STEP + 1;
+  localparam int unsigned V_SEEN = MR_V_STEP + 1;
+  // Taps of the level-1 and level-2 delay lines that a child reads
+  localparam int unsigned A_OP_TAP = MR_LEVEL_STEPS + MR_SCALE_STEP - A_SEEN - 1;
+  localparam int unsigned V_OP_TAP = MR_LEVEL_STEPS + MR_SCALE_STEP - V_SEEN - 1;
+  localparam int unsigned S_IN_TAP = MR_LEVEL_STEPS + MR_UPDATE_STEP - S_SEEN - 1;
+  localparam int unsigned V_IN_TAP = MR_LEVEL_STEPS + MR_A_STEP - V_SEEN - 1;
 
   // Slot arrays of the roots have a fourth entry, always zero, so that every
   // two-bit slot number reads a defined entry.
@@ -125,10 +134,13 @@ module hsd_qr_tree
   logic [1:0] root_p;
   logic [1:0] root_p9;
   logic [1:0] root_p14;
+  logic [1:0] root_p15;
   logic root_par9;
   logic root_par14;
+  logic root_par15;
   logic [3:0][1:0] root_cols9;
   logic [3:0][1:0] root_cols14;
+  logic [3:0][1:0] root_cols15;
   acc_cplx_t [2:0] root_n;
   acc_t [2:0] root_s;
   acc_cplx_t [2:0] root_a;
@@ -144,15 +156,19 @@ module hsd_qr_tree
   logic [ROOTS-1:0] root_win9;
   logic [ROOTS-1:0] root_win14;
   logic [ROOTS-1:0] root_win15;
-  logic [ROOTS-1:0] root_win16;
+  logic [ROOTS-1:0] root_win_s;
+  logic [ROOTS-1:0] root_win_a;
+  logic [ROOTS-1:0] root_win_v;
 
   always_comb begin
     for (int unsigned i = 0; i < ROOTS; i++) begin
       root_win0[i]  = step_q[MR_START+MR_ROOT_SPACING*i];
       root_win9[i]  = step_q[MR_START+MR_ROOT_SPACING*i+MR_SCALE_STEP];
       root_win14[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_UPDATE_STEP];
-      root_win15[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_UPDATE_STEP+1];
-      root_win16[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_V_STEP+1];
+      root_win15[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_A_STEP];
+      root_win_s[i] = step_q[MR_START+MR_ROOT_SPACING*i+S_SEEN];
+      root_win_a[i] = step_q[MR_START+MR_ROOT_SPACING*i+A_SEEN];
+      root_win_v[i] = step_q[MR_START+MR_ROOT_SPACING*i+V_SEEN];
     end
   end
 
@@ -165,17 +181,20 @@ module hsd_qr_tree
   assign root_p14 = root_at(root_win14);
   assign root_par14 = step_slot_q[MR_START+MR_ROOT_SPACING*root_p14+MR_UPDATE_STEP][0];
   assign root_cols14 = others(root_p14);
+  assign root_p15 = root_at(root_win15);
+  assign root_par15 = step_slot_q[MR_START+MR_ROOT_SPACING*root_p15+MR_A_STEP][0];
+  assign root_cols15 = others(root_p15);
 
   always_comb begin
     for (int unsigned i = 0; i < 3; i++) begin
       root_n[i] = gram_at(root_par9, root_p9, root_cols9[i]);
       root_s[i] = gdiag_q[root_par14][root_cols14[i]];
-      root_v[i] = gv_q[root_par14][root_cols14[i]];
+      root_v[i] = gv_q[root_par15][root_cols15[i]];
     end
     for (int unsigned i = 0; i < 3; i++) begin
       for (int unsigned j = i + 1; j < 3; j++) begin
         root_a[slot_pair(2'(i), 2'(j))] =
-            gpair_q[root_par14][gram_pair(root_cols14[i], root_cols14[j])];
+            gpair_q[root_par15][gram_pair(root_cols15[i], root_cols15[j])];
       end
     end
   end
@@ -213,22 +232,28 @@ module hsd_qr_tree
   acc_t [3:0] root_s_q[2][ROOTS];
   acc_cplx_t [3:0] root_a_q[2][ROOTS];
   vu_cplx_t [3:0] root_v_q[2][ROOTS];
-  logic root_done_par;
-  logic [1:0] root_done_p;
+  logic root_s_par;
+  logic [1:0] root_s_p;
+  logic root_a_par;
+  logic [1:0] root_a_p;
   logic root_v_par;
   logic [1:0] root_v_p;
 
-  assign root_done_p   = root_at(root_win15);
-  assign root_done_par = step_slot_q[MR_START+MR_ROOT_SPACING*root_done_p+MR_UPDATE_STEP+1][0];
-  assign root_v_p      = root_at(root_win16);
-  assign root_v_par    = step_slot_q[MR_START+MR_ROOT_SPACING*root_v_p+MR_V_STEP+1][0];
+  assign root_s_p   = root_at(root_win_s);
+  assign root_s_par = step_slot_q[MR_START+MR_ROOT_SPACING*root_s_p+S_SEEN][0];
+  assign root_a_p   = root_at(root_win_a);
+  assign root_a_par = step_slot_q[MR_START+MR_ROOT_SPACING*root_a_p+A_SEEN][0];
+  assign root_v_p   = root_at(root_win_v);
+  assign root_v_par = step_slot_q[MR_START+MR_ROOT_SPACING*root_v_p+V_SEEN][0];
 
   always_ff @(posedge clk) begin
-    if (adv && (|root_win15)) begin
-      root_s_q[root_done_par][root_done_p] <= root_out.s;
-      root_a_q[root_done_par][root_done_p] <= root_out.a;
+    if (adv && (|root_win_s)) begin
+      root_s_q[root_s_par][root_s_p] <= root_out.s;
     end
-    if (adv && (|root_win16)) begin
+    if (adv && (|root_win_a)) begin
+      root_a_q[root_a_par][root_a_p] <= root_out.a;
+    end
+    if (adv && (|root_win_v)) begin
       root_v_q[root_v_par][root_v_p] <= root_out.v;
     end
   end
@@ -243,16 +268,19 @@ module hsd_qr_tree
   acc_t [3:0] l1_parent_s;
   logic [IDX_W-1:0] l1_n9;
   logic [IDX_W-1:0] l1_n14;
+  logic [IDX_W-1:0] l1_n15;
   acc_cplx_t [3:0] l1_parent9_a;
   vu_cplx_t [3:0] l1_parent9_v;
   acc_t [3:0] l1_parent14_s;
-  acc_cplx_t [3:0] l1_parent14_a;
-  vu_cplx_t [3:0] l1_parent14_v;
+  acc_cplx_t [3:0] l1_parent15_a;
+  vu_cplx_t [3:0] l1_parent15_v;
   logic l1_par9;
   logic l1_par14;
+  logic l1_par15;
   logic [1:0] l1_r9;
   logic [1:0][1:0] l1_rest9;
   logic [1:0][1:0] l1_rest14;
+  logic [1:0][1:0] l1_rest15;
   acc_cplx_t [1:0] l1_nop;
   acc_t [1:0] l1_s;
   vu_cplx_t [1:0] l1_v;
@@ -275,14 +303,17 @@ module hsd_qr_tree
   assign l1_n14 = node_at(step_q[L1_START+MR_UPDATE_STEP+:MR_NODES]);
   assign l1_par9 = step_slot_q[L1_START+MR_SCALE_STEP+32'(l1_n9)][0];
   assign l1_par14 = step_slot_q[L1_START+MR_UPDATE_STEP+32'(l1_n14)][0];
+  assign l1_n15 = node_at(step_q[L1_START+MR_A_STEP+:MR_NODES]);
+  assign l1_par15 = step_slot_q[L1_START+MR_A_STEP+32'(l1_n15)][0];
   assign l1_parent9_a = root_a_q[l1_par9][2'(l1_n9/3)];
   assign l1_parent9_v = root_v_q[l1_par9][2'(l1_n9/3)];
   assign l1_parent14_s = root_s_q[l1_par14][2'(l1_n14/3)];
-  assign l1_parent14_a = root_a_q[l1_par14][2'(l1_n14/3)];
-  assign l1_parent14_v = root_v_q[l1_par14][2'(l1_n14/3)];
+  assign l1_parent15_a = root_a_q[l1_par15][2'(l1_n15/3)];
+  assign l1_parent15_v = root_v_q[l1_par15][2'(l1_n15/3)];
   assign l1_r9 = 2'(l1_n9 % 3);
   assign l1_rest9 = rest(l1_r9);
   assign l1_rest14 = rest(2'(l1_n14 % 3));
+  assign l1_rest15 = rest(2'(l1_n15 % 3));
 
   // N of each column left: the pair entry with this node's column, conjugated
   // when the column left comes first.
@@ -294,7 +325,7 @@ module hsd_qr_tree
         l1_nop[i] = l1_parent9_a[slot_pair(l1_r9, l1_rest9[i])];
       end
       l1_s[i] = l1_parent14_s[l1_rest14[i]];
-      l1_v[i] = l1_parent14_v[l1_rest14[i]];
+      l1_v[i] = l1_parent15_v[l1_rest15[i]];
     end
   end
 
@@ -309,7 +340,7 @@ module hsd_qr_tree
       .n_op     (l1_nop),
       .v_op     (l1_parent9_v[l1_r9]),
       .s_in     (l1_s),
-      .a_in     (l1_parent14_a[slot_pair(l1_rest14[0], l1_rest14[1])]),
+      .a_in     (l1_parent15_a[slot_pair(l1_rest15[0], l1_rest15[1])]),
       .v_in     (l1_v),
       .row_r    (l1_row_r),
       .row_u    (l1_row.u),
@@ -324,23 +355,22 @@ module hsd_qr_tree
   );
 
   // Level-1 Schur complements wait in delay lines for the two siblings below.
-  // v leaves a node a step after s, so its line is a step shorter.
-  acc_t [1:0] l1_s_q[MR_UPDATE_STEP];
-  vu_cplx_t [1:0] l1_v_q[MR_UPDATE_STEP-1];
-  acc_cplx_t l1_a_q[MR_SCALE_STEP];
+  acc_t [1:0] l1_s_q[S_IN_TAP+1];
+  vu_cplx_t [1:0] l1_v_q[V_IN_TAP+1];
+  acc_cplx_t l1_a_q[A_OP_TAP+1];
 
   always_ff @(posedge clk) begin
     if (adv) begin
       l1_s_q[0] <= l1_out_s;
       l1_v_q[0] <= l1_out_v;
       l1_a_q[0] <= l1_out_a[0];
-      for (int unsigned i = 1; i < MR_UPDATE_STEP; i++) begin
+      for (int unsigned i = 1; i <= S_IN_TAP; i++) begin
         l1_s_q[i] <= l1_s_q[i-1];
       end
-      for (int unsigned i = 1; i < MR_UPDATE_STEP - 1; i++) begin
+      for (int unsigned i = 1; i <= V_IN_TAP; i++) begin
         l1_v_q[i] <= l1_v_q[i-1];
       end
-      for (int unsigned i = 1; i < MR_SCALE_STEP; i++) begin
+      for (int unsigned i = 1; i <= A_OP_TAP; i++) begin
         l1_a_q[i] <= l1_a_q[i-1];
       end
     end
@@ -365,7 +395,7 @@ module hsd_qr_tree
     logic l2_valid;
     acc_t [0:0] l2_out_s;
     vu_cplx_t [0:0] l2_out_v;
-    vu_cplx_t l2_v_q[MR_SCALE_STEP-1];
+    vu_cplx_t l2_v_q[V_OP_TAP+1];
     logic l3_valid;
 
     assign l2_valid = l2_on && meta_mr[l2_slot] && order_ok(
@@ -380,11 +410,11 @@ module hsd_qr_tree
         .adv      (adv),
         .in_valid (l2_valid),
         .d        (l1_out_s[j]),
-        .n_op     (conj_if(l1_a_q[MR_SCALE_STEP-1], 1'(j))),
-        .v_op     (l1_v_q[MR_SCALE_STEP-2][j]),
-        .s_in     (l1_s_q[MR_UPDATE_STEP-1][1-j]),
+        .n_op     (conj_if(l1_a_q[A_OP_TAP], 1'(j))),
+        .v_op     (l1_v_q[V_OP_TAP][j]),
+        .s_in     (l1_s_q[S_IN_TAP][1-j]),
         .a_in     ('0),
-        .v_in     (l1_v_q[MR_UPDATE_STEP-2][1-j]),
+        .v_in     (l1_v_q[V_IN_TAP][1-j]),
         .row_r    (l2_row_r[j]),
         .row_u    (l2_row[j].u),
         .row_rdiag(l2_row[j].rdiag),
@@ -408,7 +438,7 @@ module hsd_qr_tree
         .in_valid (l3_valid),
         .d        (l2_out_s[0]),
         .n_op     ('0),
-        .v_op     (l2_v_q[MR_SCALE_STEP-2]),
+        .v_op     (l2_v_q[V_OP_TAP]),
         .s_in     ('0),
         .a_in     ('0),
         .v_in     ('0),
@@ -427,7 +457,7 @@ module hsd_qr_tree
     always_ff @(posedge clk) begin
       if (adv) begin
         l2_v_q[0] <= l2_out_v[0];
-        for (int unsigned i = 1; i < MR_SCALE_STEP - 1; i++) begin
+        for (int unsigned i = 1; i <= V_OP_TAP; i++) begin
           l2_v_q[i] <= l2_v_q[i-1];
         end
       end

@@ -142,7 +142,7 @@ bind hsd_qr hsd_qr_chk #(
     .qr_rotate_group(qr_rotate_group),
     .step_q         (step_q),
     .adv            (adv),
-    .out_due        (out_due),
+    .out_due        (out_due_q),
     .mr_start       (u_select.u_wchain.start),
     .mr_best_valid  (u_select.best_valid_q)
 );
