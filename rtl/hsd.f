@@ -8,6 +8,7 @@ hsd_qr_pkg.sv
 hsd_qr_rsqrt_rom.sv
 hsd_qr_recip_rom.sv
 hsd_qr_diag.sv
+hsd_qr_delay.sv
 hsd_qr_row.sv
 hsd_qr_node.sv
 hsd_qr_babai.sv

@@ -49,12 +49,12 @@ module hsd_qr
   localparam int unsigned STEP_OUT_MR = MR_STEP_OUT;
   localparam int unsigned STEPS = STEP_OUT_MR + 1;
 
-  // Results wait in rings until the output step. Groups write a ring at
-  // least 16 steps apart, and a group behind a minimum-residual group can
-  // wait for it, so the slots cover step 1 to STEP_OUT_MR, rounded up to a
-  // power of two.
-  localparam int unsigned CTX_W = $clog2((STEP_OUT_MR - 1) / SPACING + 1);
-  localparam int unsigned CTX = 1 << CTX_W;
+  // Results wait in rings until the output step. A group leaves at most
+  // STEP_OUT_MR + 1 steps after it was accepted, also behind a
+  // minimum-residual group, and the group that takes its slot again comes
+  // CTX accepts of 16 steps later.
+  localparam int unsigned CTX = (STEP_OUT_MR + 1) / SPACING + 1;
+  localparam int unsigned CTX_W = $clog2(CTX);
 
   function automatic logic [CTX_W-1:0] next_slot(logic [CTX_W-1:0] slot);
     return (slot == CTX_W'(CTX - 1)) ? '0 : slot + 1'b1;

@@ -11,10 +11,10 @@ module hsd_qr_babai
     input  amp_t                     in_amp_max,
     input  u_cplx_t [MAX_LAYERS-1:0] in_u,
     input  thr_t                     in_thr_top,  // thresholds of level 3
-    input  mr_rec_t                  in_rec,
+    input  r_cplx_t [     PAIRS-1:0] in_r,        // R[k][j] by pair id
+    input  logic    [MAX_LAYERS-1:0][ROOT_W-1:0] in_rdiag,
     output logic                     out_valid,
-    output logic    [   SCORE_W-1:0] out_score,
-    output mr_rec_t                  out_rec
+    output logic    [   SCORE_W-1:0] out_score
 );
 
   localparam int unsigned TOP = MAX_LAYERS - 1;
@@ -55,21 +55,37 @@ module hsd_qr_babai
 
   assign en = {valid_q, in_valid} & {(LAST + 1) {adv}};
 
-  // RECORD AND LEVELS
-  mr_rec_t rec_q[1:LAST];
+  // ROW ENTRIES AND LEVELS
+  // Each stage keeps the entries that a later stage reads, and the record
+  // of the order itself waits outside.
+  localparam int unsigned R_LAST = st_slice(1) + 1;
+  localparam int unsigned RDIAG_LAST = st_slice(0) + 1;
+
+  r_cplx_t [PAIRS-1:0] r_q[1:R_LAST];
+  logic [MAX_LAYERS-1:0][ROOT_W-1:0] rdiag_q[1:RDIAG_LAST];
   logic [MAX_LAYERS-1:0] lv_q[1:LAST];
   amp_t amp_q[1:st_slice(0)];
 
   always_ff @(posedge clk) begin
     if (en[0]) begin
-      rec_q[1] <= in_rec;
-      lv_q[1]  <= in_levels;
-      amp_q[1] <= in_amp_max;
+      r_q[1]     <= in_r;
+      rdiag_q[1] <= in_rdiag;
+      lv_q[1]    <= in_levels;
+      amp_q[1]   <= in_amp_max;
+    end
+    for (int unsigned s = 1; s < R_LAST; s++) begin
+      if (en[s]) begin
+        r_q[s+1] <= r_q[s];
+      end
+    end
+    for (int unsigned s = 1; s < RDIAG_LAST; s++) begin
+      if (en[s]) begin
+        rdiag_q[s+1] <= rdiag_q[s];
+      end
     end
     for (int unsigned s = 1; s < LAST; s++) begin
       if (en[s]) begin
-        rec_q[s+1] <= rec_q[s];
-        lv_q[s+1]  <= lv_q[s];
+        lv_q[s+1] <= lv_q[s];
       end
     end
     for (int unsigned s = 1; s < st_slice(0); s++) begin
@@ -98,7 +114,7 @@ module hsd_qr_babai
         for (int unsigned top = 1; top < MAX_LAYERS; top++) begin
           if (s == st_slice(top) + 1) begin
             for (int unsigned i = 0; i < top; i++) begin
-              num_q[s+1][i] <= num_sub(num_q[s][i], rec_q[s].r[upper_id(i, top)], t_q[top]);
+              num_q[s+1][i] <= num_sub(num_q[s][i], r_q[s][upper_id(i, top)], t_q[top]);
             end
           end
         end
@@ -106,7 +122,7 @@ module hsd_qr_babai
     end
     for (int unsigned k = 0; k < TOP; k++) begin
       if (en[st_slice(k)-1]) begin
-        thr_q[k] <= multiples(rec_q[st_slice(k)-1].rdiag[k]);
+        thr_q[k] <= multiples(rdiag_q[st_slice(k)-1][k]);
       end
     end
   end
@@ -170,7 +186,7 @@ module hsd_qr_babai
         .clk    (clk),
         .en     (adv),
         .num    (num_q[St+1][k].re),
-        .diag   (r_part_t'(rec_q[St+1].rdiag[k])),
+        .diag   (r_part_t'(rdiag_q[St+1][k])),
         .amp    (t_q[k].i),
         .sq_dist(dist_re[k])
     );
@@ -179,7 +195,7 @@ module hsd_qr_babai
         .clk    (clk),
         .en     (adv),
         .num    (num_q[St+1][k].im),
-        .diag   (r_part_t'(rec_q[St+1].rdiag[k])),
+        .diag   (r_part_t'(rdiag_q[St+1][k])),
         .amp    (t_q[k].q),
         .sq_dist(dist_im[k])
     );
@@ -277,7 +293,6 @@ module hsd_qr_babai
     if (en[LAST]) begin
       out_score <= (q0_sum > DSUM_W'(DMAX)) ? with_max_q
           : with_q1_q + SCORE_W'(inc_re[0]) + SCORE_W'(inc_im[0]);
-      out_rec <= rec_q[LAST];
     end
   end
 

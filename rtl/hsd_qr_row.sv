@@ -102,9 +102,32 @@ module hsd_qr_row
     // Four complex products per step: the six pairs in steps 1 and 2,
     // then one layer's four antennas in each of steps 3 to 6. The
     // operands are registered a step ahead to keep the step decode off the
-    // multipliers, and the two products of each part are added a step
-    // before they are taken off. Neither costs latency, because the updates
-    // are first read at the scaling step.
+    // multipliers. The products are taken off in two halves, the low half
+    // with its carry in the step after the products and the high half a
+    // step later, because one carry chain of 42 bits leaves too little of
+    // the period. Neither costs latency, because the updates are first read
+    // at the scaling step.
+    localparam int unsigned LOW_BITS = ACC_W / 2;
+    localparam int unsigned HIGH_BITS = ACC_W - LOW_BITS;
+    localparam int unsigned PHIGH_W = PROD_W - LOW_BITS;
+
+    typedef logic signed [LOW_BITS+1:0] low_t;  // low half and its carry
+    typedef logic signed [PHIGH_W-1:0] phigh_t;
+    typedef logic signed [HIGH_BITS-1:0] high_t;
+
+    // bank - p - q, or bank - p + q, over the low bits
+    function automatic low_t low_diff(logic [LOW_BITS-1:0] bank, logic [LOW_BITS-1:0] p,
+                                      logic [LOW_BITS-1:0] q, logic q_add);
+      return q_add ? low_t'({2'b00, bank}) - low_t'({2'b00, p}) + low_t'({2'b00, q})
+          : low_t'({2'b00, bank}) - low_t'({2'b00, p}) - low_t'({2'b00, q});
+    endfunction
+
+    function automatic high_t high_diff(high_t bank, phigh_t p, phigh_t q, logic q_add,
+                                        logic signed [1:0] carry);
+      return q_add ? bank - high_t'(p) + high_t'(q) + high_t'(carry)
+          : bank - high_t'(p) - high_t'(q) + high_t'(carry);
+    endfunction
+
     r_cplx_t upd_x[UPD_MULTS];
     r_cplx_t upd_y[UPD_MULTS];
     r_cplx_t upd_x_q[UPD_MULTS];
@@ -113,8 +136,18 @@ module hsd_qr_row
     logic signed [PROD_W-1:0] upd_ii_q[UPD_MULTS];
     logic signed [PROD_W-1:0] upd_ri_q[UPD_MULTS];
     logic signed [PROD_W-1:0] upd_ir_q[UPD_MULTS];
-    logic signed [PROD_W:0] upd_re_q[UPD_MULTS];  // real part of each complex product
-    logic signed [PROD_W:0] upd_im_q[UPD_MULTS];
+    phigh_t upd_rr_high_q[UPD_MULTS];
+    phigh_t upd_ii_high_q[UPD_MULTS];
+    phigh_t upd_ri_high_q[UPD_MULTS];
+    phigh_t upd_ir_high_q[UPD_MULTS];
+    logic signed [1:0] carry_re_q[UPD_MULTS];
+    logic signed [1:0] carry_im_q[UPD_MULTS];
+    acc_cplx_t low_bank[UPD_MULTS];  // the entry each lane updates, by half
+    acc_cplx_t high_bank[UPD_MULTS];
+    low_t low_re[UPD_MULTS];
+    low_t low_im[UPD_MULTS];
+    high_t high_re[UPD_MULTS];
+    high_t high_im[UPD_MULTS];
     acc_t [PAIRS-1:0] a_upd_re_q;
     acc_t [PAIRS-1:0] a_upd_im_q;
     acc_t [MAX_LAYERS-1:0][NUM_ANT-1:0] v_upd_re_q;
@@ -162,29 +195,87 @@ module hsd_qr_row
       end
       if (adv && (|step_q[BASE+7:BASE+2])) begin
         for (int unsigned m = 0; m < UPD_MULTS; m++) begin
-          upd_re_q[m] <= (PROD_W + 1)'(upd_rr_q[m]) + (PROD_W + 1)'(upd_ii_q[m]);
-          upd_im_q[m] <= (PROD_W + 1)'(upd_ri_q[m]) - (PROD_W + 1)'(upd_ir_q[m]);
+          upd_rr_high_q[m] <= upd_rr_q[m][PROD_W-1:LOW_BITS];
+          upd_ii_high_q[m] <= upd_ii_q[m][PROD_W-1:LOW_BITS];
+          upd_ri_high_q[m] <= upd_ri_q[m][PROD_W-1:LOW_BITS];
+          upd_ir_high_q[m] <= upd_ir_q[m][PROD_W-1:LOW_BITS];
+          carry_re_q[m] <= low_re[m][LOW_BITS+1:LOW_BITS];
+          carry_im_q[m] <= low_im[m][LOW_BITS+1:LOW_BITS];
+        end
+      end
+      // Pairs 0 to 3, pairs 4 and 5, then the W columns, low halves first
+      if (adv && step_q[BASE+2]) begin
+        for (int unsigned m = 0; m < UPD_MULTS; m++) begin
+          a_upd_re_q[m][LOW_BITS-1:0] <= low_re[m][LOW_BITS-1:0];
+          a_upd_im_q[m][LOW_BITS-1:0] <= low_im[m][LOW_BITS-1:0];
         end
       end
       if (adv && step_q[BASE+3]) begin
         for (int unsigned m = 0; m < UPD_MULTS; m++) begin
-          a_upd_re_q[m] <= bank_a_re[m] - ACC_W'(upd_re_q[m]);
-          a_upd_im_q[m] <= bank_a_im[m] - ACC_W'(upd_im_q[m]);
+          a_upd_re_q[m][ACC_W-1:LOW_BITS] <= high_re[m];
+          a_upd_im_q[m][ACC_W-1:LOW_BITS] <= high_im[m];
+        end
+        for (int unsigned m = 0; m < PAIRS - UPD_MULTS; m++) begin
+          a_upd_re_q[UPD_MULTS+m][LOW_BITS-1:0] <= low_re[m][LOW_BITS-1:0];
+          a_upd_im_q[UPD_MULTS+m][LOW_BITS-1:0] <= low_im[m][LOW_BITS-1:0];
         end
       end
       if (adv && step_q[BASE+4]) begin
         for (int unsigned m = 0; m < PAIRS - UPD_MULTS; m++) begin
-          a_upd_re_q[UPD_MULTS+m] <= bank_a_re[UPD_MULTS+m] - ACC_W'(upd_re_q[m]);
-          a_upd_im_q[UPD_MULTS+m] <= bank_a_im[UPD_MULTS+m] - ACC_W'(upd_im_q[m]);
+          a_upd_re_q[UPD_MULTS+m][ACC_W-1:LOW_BITS] <= high_re[m];
+          a_upd_im_q[UPD_MULTS+m][ACC_W-1:LOW_BITS] <= high_im[m];
         end
       end
       for (int unsigned c = 0; c < MAX_LAYERS; c++) begin
-        if (adv && step_q[BASE+5+c]) begin
+        if (adv && step_q[BASE+4+c]) begin
           for (int unsigned a = 0; a < NUM_ANT; a++) begin
-            v_upd_re_q[c][a] <= bank_v_re[c][a] - ACC_W'(upd_re_q[a]);
-            v_upd_im_q[c][a] <= bank_v_im[c][a] - ACC_W'(upd_im_q[a]);
+            v_upd_re_q[c][a][LOW_BITS-1:0] <= low_re[a][LOW_BITS-1:0];
+            v_upd_im_q[c][a][LOW_BITS-1:0] <= low_im[a][LOW_BITS-1:0];
           end
         end
+        if (adv && step_q[BASE+5+c]) begin
+          for (int unsigned a = 0; a < NUM_ANT; a++) begin
+            v_upd_re_q[c][a][ACC_W-1:LOW_BITS] <= high_re[a];
+            v_upd_im_q[c][a][ACC_W-1:LOW_BITS] <= high_im[a];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned m = 0; m < UPD_MULTS; m++) begin
+        low_bank[m]  = '0;
+        high_bank[m] = '0;
+        if (step_q[BASE+2]) begin
+          low_bank[m] = {bank_a_im[m], bank_a_re[m]};
+        end
+        if (step_q[BASE+3]) begin
+          high_bank[m] = {bank_a_im[m], bank_a_re[m]};
+        end
+        if (m < PAIRS - UPD_MULTS) begin
+          if (step_q[BASE+3]) begin
+            low_bank[m] = {bank_a_im[UPD_MULTS+m], bank_a_re[UPD_MULTS+m]};
+          end
+          if (step_q[BASE+4]) begin
+            high_bank[m] = {bank_a_im[UPD_MULTS+m], bank_a_re[UPD_MULTS+m]};
+          end
+        end
+        for (int unsigned c = 0; c < MAX_LAYERS; c++) begin
+          if (step_q[BASE+4+c]) begin
+            low_bank[m] = {bank_v_im[c][m], bank_v_re[c][m]};
+          end
+          if (step_q[BASE+5+c]) begin
+            high_bank[m] = {bank_v_im[c][m], bank_v_re[c][m]};
+          end
+        end
+        low_re[m] = low_diff(low_bank[m].re[LOW_BITS-1:0], upd_rr_q[m][LOW_BITS-1:0],
+                             upd_ii_q[m][LOW_BITS-1:0], 1'b0);
+        low_im[m] = low_diff(low_bank[m].im[LOW_BITS-1:0], upd_ri_q[m][LOW_BITS-1:0],
+                             upd_ir_q[m][LOW_BITS-1:0], 1'b1);
+        high_re[m] = high_diff(high_bank[m].re[ACC_W-1:LOW_BITS], upd_rr_high_q[m],
+                               upd_ii_high_q[m], 1'b0, carry_re_q[m]);
+        high_im[m] = high_diff(high_bank[m].im[ACC_W-1:LOW_BITS], upd_ri_high_q[m],
+                               upd_ir_high_q[m], 1'b1, carry_im_q[m]);
       end
     end
 
@@ -427,15 +518,32 @@ module hsd_qr_row
     end
     if (adv && step_q[StepRowR]) begin
       next_rprev  <= rrow;
-      next_s      <= s_cur;
-      next_a_re   <= a_re_cur;
-      next_a_im   <= a_im_cur;
-      next_v_re   <= v_re_cur;
-      next_v_im   <= v_im_cur;
       next_chosen <= chosen_q;
       next_layers <= layers_q;
       next_mode   <= mode_q;
     end
+  end
+
+  if (ROW == 0) begin : g_handoff_copy
+    // The next group writes the Gram sums again before row 1 has read them all.
+    always_ff @(posedge clk) begin
+      if (adv && step_q[StepRowR]) begin
+        next_s    <= s_cur;
+        next_a_re <= a_re_cur;
+        next_a_im <= a_im_cur;
+        next_v_re <= v_re_cur;
+        next_v_im <= v_im_cur;
+      end
+    end
+  end else begin : g_handoff_direct
+    // The next row starts 15 steps after this one and reads each half of
+    // every entry at least a step before this row writes it again for the
+    // next group, 16 steps on, so it reads the updates in place.
+    assign next_s    = s_cur;
+    assign next_a_re = a_re_cur;
+    assign next_a_im = a_im_cur;
+    assign next_v_re = v_re_cur;
+    assign next_v_im = v_im_cur;
   end
 
 endmodule

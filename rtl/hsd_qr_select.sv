@@ -32,10 +32,9 @@ module hsd_qr_select
     output w_mat_t                               mr_w
 );
 
-  localparam int unsigned ROOTS = MAX_LAYERS;
-  localparam int unsigned ROOT_CTX = 4;  // groups whose roots' rows wait for the residuals
   localparam int unsigned SIBS = 2;
   localparam int unsigned IDX_W = MR_IDX_W;
+  localparam int unsigned ROOT_DELAY = MR_BABAI_STEP - (MR_START + MR_ROW_STEP);
   localparam int unsigned L1_DELAY = MR_BABAI_STEP - (MR_START + MR_LEVEL_STEPS + MR_ROW_STEP);
   localparam int unsigned L2_DELAY = MR_BABAI_STEP - (MR_START + 2 * MR_LEVEL_STEPS + MR_ROW_STEP);
   localparam int unsigned COMPARE_STEP = MR_BABAI_STEP + MR_BABAI_STAGES - 1;
@@ -44,7 +43,7 @@ module hsd_qr_select
   // Hn waits by slot for the W rows of the best order.
   hn_part_t [MAX_LAYERS-1:0][NUM_ANT-1:0] hn_re_q[CTX];
   hn_part_t [MAX_LAYERS-1:0][NUM_ANT-1:0] hn_im_q[CTX];
-  hn_cplx_t [MAX_LAYERS-1:0][NUM_ANT-1:0] chain_hn_q;  // the group's Hn, a step ahead
+  hn_cplx_t [MAX_LAYERS-1:0][NUM_ANT-1:0] chain_hn_q;  // the group's Hn by level, a step ahead
 
   always_ff @(posedge clk) begin
     if (adv && step_q[1]) begin
@@ -58,52 +57,69 @@ module hsd_qr_select
   end
 
   // ROWS FOR THE RESIDUALS
-  // Roots' rows wait by slot, the other levels' rows in delay lines, until
-  // the orders below them reach the residuals.
-  logic [ROOTS-1:0] root_win;
-  logic [1:0] root_row_p;
-  mr_row_t root_row_q[ROOT_CTX][ROOTS];
-  r_cplx_t [3:0] root_r_q[ROOT_CTX][ROOTS];
-  mr_row_t l1_row_q[L1_DELAY];
-  r_cplx_t [1:0] l1_r_q[L1_DELAY];
-  mr_row_t l2_row_q[SIBS][L2_DELAY];
-  r_cplx_t l2_r_q[SIBS][L2_DELAY];
+  // Every level's rows wait in a delay line until the orders below them
+  // reach the residuals. A root's row comes out of its line for the first
+  // of its three children and is held for the other two.
+  typedef struct packed {
+    mr_row_t row;
+    r_cplx_t [2:0] r;
+  } root_entry_t;
+
+  typedef struct packed {
+    mr_row_t row;
+    r_cplx_t [1:0] r;
+  } l1_entry_t;
+
+  typedef struct packed {
+    mr_row_t row;
+    r_cplx_t r;
+  } l2_entry_t;
+
+  root_entry_t root_line;
+  root_entry_t root_hold_q;
+  l1_entry_t l1_line;
+  l2_entry_t [SIBS-1:0] l2_in;
+  l2_entry_t [SIBS-1:0] l2_line;
+
+  hsd_qr_delay #(
+      .WIDTH($bits(root_entry_t)),
+      .DELAY(ROOT_DELAY)
+  ) u_root_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .adv     (adv),
+      .in_data ({root_row, root_row_r}),
+      .out_data(root_line)
+  );
+
+  hsd_qr_delay #(
+      .WIDTH($bits(l1_entry_t)),
+      .DELAY(L1_DELAY)
+  ) u_l1_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .adv     (adv),
+      .in_data ({l1_row, l1_row_r}),
+      .out_data(l1_line)
+  );
 
   always_comb begin
-    root_row_p = '0;
-    for (int unsigned i = 0; i < ROOTS; i++) begin
-      root_win[i] = step_q[MR_START+MR_ROOT_SPACING*i+MR_ROW_STEP];
-      if (root_win[i]) begin
-        root_row_p = 2'(i);
-      end
+    for (int unsigned j = 0; j < SIBS; j++) begin
+      l2_in[j].row = l2_row[j];
+      l2_in[j].r   = l2_row_r[j];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (adv && (|root_win)) begin
-      root_row_q[step_slot_q[MR_START+MR_ROOT_SPACING*root_row_p+MR_ROW_STEP][1:0]][root_row_p] <=
-          root_row;
-      root_r_q[step_slot_q[MR_START+MR_ROOT_SPACING*root_row_p+MR_ROW_STEP][1:0]][root_row_p] <= {
-        r_cplx_t'(0), root_row_r
-      };
-    end
-    if (adv) begin
-      l1_row_q[0] <= l1_row;
-      l1_r_q[0]   <= l1_row_r;
-      for (int unsigned i = 1; i < L1_DELAY; i++) begin
-        l1_row_q[i] <= l1_row_q[i-1];
-        l1_r_q[i]   <= l1_r_q[i-1];
-      end
-      for (int unsigned j = 0; j < SIBS; j++) begin
-        l2_row_q[j][0] <= l2_row[j];
-        l2_r_q[j][0]   <= l2_row_r[j];
-        for (int unsigned i = 1; i < L2_DELAY; i++) begin
-          l2_row_q[j][i] <= l2_row_q[j][i-1];
-          l2_r_q[j][i]   <= l2_r_q[j][i-1];
-        end
-      end
-    end
-  end
+  hsd_qr_delay #(
+      .WIDTH($bits(l2_in)),
+      .DELAY(L2_DELAY)
+  ) u_l2_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .adv     (adv),
+      .in_data (l2_in),
+      .out_data(l2_line)
+  );
 
   // RESIDUALS OF EACH ORDER
   logic feed_on;
@@ -115,14 +131,16 @@ module hsd_qr_select
   logic [MAX_LAYERS-1:0] feed_levels;
   logic [3:0][1:0] feed_cols;
   logic [1:0][1:0] feed_rest;
+  root_entry_t feed_root_entry;
   mr_row_t feed_root;
-  r_cplx_t [3:0] feed_root_r;
+  r_cplx_t [3:0] feed_root_r;  // a fourth entry, always zero, for every slot number
   mr_row_t feed_l1;
   r_cplx_t [1:0] feed_l1_r;
   amp_t feed_amp_max;
   logic [SIBS-1:0] cand_valid;
   logic [SCORE_W-1:0] cand_score[SIBS];
-  mr_rec_t cand_rec[SIBS];
+  mr_rec_t [SIBS-1:0] feed_rec;
+  mr_rec_t [SIBS-1:0] cand_rec;
 
   assign feed_on = |step_q[MR_BABAI_STEP+:MR_NODES];
   assign feed_n = node_at(step_q[MR_BABAI_STEP+:MR_NODES]);
@@ -132,10 +150,17 @@ module hsd_qr_select
   assign feed_layers = meta_layers[feed_slot];
   assign feed_cols = others(feed_p0);
   assign feed_rest = rest(feed_r1);
-  assign feed_root = root_row_q[feed_slot[1:0]][feed_p0];
-  assign feed_root_r = root_r_q[feed_slot[1:0]][feed_p0];
-  assign feed_l1 = l1_row_q[L1_DELAY-1];
-  assign feed_l1_r = l1_r_q[L1_DELAY-1];
+  assign feed_root_entry = (feed_r1 == 2'd0) ? root_line : root_hold_q;
+  assign feed_root = feed_root_entry.row;
+  assign feed_root_r = {r_cplx_t'(0), feed_root_entry.r};
+  assign feed_l1 = l1_line.row;
+  assign feed_l1_r = l1_line.r;
+
+  always_ff @(posedge clk) begin
+    if (adv && feed_on && feed_r1 == 2'd0) begin
+      root_hold_q <= root_line;
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
@@ -157,7 +182,7 @@ module hsd_qr_select
 
     assign level[0] = feed_root;
     assign level[1] = feed_l1;
-    assign level[2] = l2_row_q[j][L2_DELAY-1];
+    assign level[2] = l2_line[j].row;
     assign level[3] = l3_row[j];
     assign order_valid = feed_on && meta_mr[feed_slot] && order_ok(
         feed_layers, feed_p0, feed_r1, 1'(j)
@@ -183,8 +208,10 @@ module hsd_qr_select
       rec.r[upper_id(0, 3)] = feed_levels[3] ? feed_root_r[feed_rest[1-j]] : '0;
       rec.r[upper_id(1, 2)] = feed_levels[2] ? feed_l1_r[j] : '0;
       rec.r[upper_id(1, 3)] = feed_levels[3] ? feed_l1_r[1-j] : '0;
-      rec.r[upper_id(2, 3)] = feed_levels[3] ? l2_r_q[j][L2_DELAY-1] : '0;
+      rec.r[upper_id(2, 3)] = feed_levels[3] ? l2_line[j].r : '0;
     end
+
+    assign feed_rec[j] = rec;
 
     hsd_qr_babai u_babai (
         .clk       (clk),
@@ -195,12 +222,24 @@ module hsd_qr_select
         .in_amp_max(feed_amp_max),
         .in_u      (u),
         .in_thr_top(l3_thr[j]),
-        .in_rec    (rec),
+        .in_r      (rec.r),
+        .in_rdiag  (rec.rdiag),
         .out_valid (cand_valid[j]),
-        .out_score (cand_score[j]),
-        .out_rec   (cand_rec[j])
+        .out_score (cand_score[j])
     );
   end
+
+  // The records of both orders wait for their scores in a delay line.
+  hsd_qr_delay #(
+      .WIDTH($bits(feed_rec)),
+      .DELAY(MR_BABAI_STAGES - 1)
+  ) u_rec_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .adv     (adv),
+      .in_data (feed_rec),
+      .out_data(cand_rec)
+  );
 
   // BEST ORDER
   // Orders arrive in index order, two a step, so ties go to the earlier.
@@ -245,12 +284,19 @@ module hsd_qr_select
     end
   end
 
+  // The columns are put in level order in the step of the last compare,
+  // by the order that it leaves as the best, so that no order select
+  // sits in front of the chain's first products.
+  order_t chain_order;
+
+  assign chain_order = take ? cand_rec[pick_sib].order : best_rec_q.order;
+
   always_ff @(posedge clk) begin
     if (adv && step_q[MR_CHAIN_STEP-1]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         for (int unsigned a = 0; a < NUM_ANT; a++) begin
-          chain_hn_q[k][a].re <= hn_re_q[step_slot_q[MR_CHAIN_STEP-1]][k][a];
-          chain_hn_q[k][a].im <= hn_im_q[step_slot_q[MR_CHAIN_STEP-1]][k][a];
+          chain_hn_q[k][a].re <= hn_re_q[step_slot_q[MR_CHAIN_STEP-1]][chain_order[k]][a];
+          chain_hn_q[k][a].im <= hn_im_q[step_slot_q[MR_CHAIN_STEP-1]][chain_order[k]][a];
         end
       end
     end

@@ -9,7 +9,7 @@ module hsd_qr_wchain
     input  logic                                   start,      // the order is final
     input  mr_rec_t                                in_rec,
     input  logic     [MAX_LAYERS-1:0]              in_levels,  // levels below L
-    input  hn_cplx_t [MAX_LAYERS-1:0][NUM_ANT-1:0] in_hn,      // H << sh by layer
+    input  hn_cplx_t [MAX_LAYERS-1:0][NUM_ANT-1:0] in_hn,      // H << sh by level
     output order_t                                 out_order,
     output logic     [MAX_LAYERS-1:0]              out_zd,
     output logic     [MAX_LAYERS-1:0][ ROOT_W-1:0] out_rdiag,
@@ -79,8 +79,8 @@ module hsd_qr_wchain
     for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
       recip_s[k] = $signed({1'b0, in_rec.recip[k]});
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        hn_re[k][a] = in_hn[in_rec.order[k]][a].re;
-        hn_im[k][a] = in_hn[in_rec.order[k]][a].im;
+        hn_re[k][a] = in_hn[k][a].re;
+        hn_im[k][a] = in_hn[k][a].im;
       end
     end
   end

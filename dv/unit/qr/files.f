@@ -1,8 +1,10 @@
 rtl/hsd_pkg.sv
+rtl/hsd_ram_1r1w.sv
 rtl/hsd_qr_pkg.sv
 rtl/hsd_qr_rsqrt_rom.sv
 rtl/hsd_qr_recip_rom.sv
 rtl/hsd_qr_diag.sv
+rtl/hsd_qr_delay.sv
 rtl/hsd_qr_row.sv
 rtl/hsd_rotate_slice.sv
 rtl/hsd_rotate_sqdist.sv
