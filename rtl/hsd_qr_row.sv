@@ -413,6 +413,7 @@ module hsd_qr_row
   // is registered before the products, which keeps its fan-out to the 16
   // multipliers out of their step and leaves the rows where they were.
   logic [RECIP_W-1:0] recip_q;
+  logic wide_r_q;  // the R row's step, from a flop of its own for the lane selects
   scaled_t wide_in[WIDE_MULTS];
   logic signed [PROD_W-1:0] wide_high[WIDE_MULTS];
   logic [2*LOW_W-1:0] wide_low[WIDE_MULTS];
@@ -423,10 +424,18 @@ module hsd_qr_row
 
   always_comb begin
     for (int unsigned lane = 0; lane < WIDE_MULTS; lane++) begin
-      wide_in[lane] = step_q[StepWideR] ? ns_r_q[lane] : ns_w_q[lane];
+      wide_in[lane] = wide_r_q ? ns_r_q[lane] : ns_w_q[lane];
       wide_high[lane] =
           PROD_W'($signed(wide_in[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
       wide_low[lane] = (2 * LOW_W)'($unsigned(wide_in[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_r_q <= 1'b0;
+    end else if (adv) begin
+      wide_r_q <= step_q[StepWideR-1];
     end
   end
 

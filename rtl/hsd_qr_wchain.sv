@@ -126,6 +126,21 @@ module hsd_qr_wchain
   w_cplx_t [NUM_ANT-1:0] w_next;
   logic [1:0] row_done;  // row whose W is formed in this stage
 
+  // Z - P as two halves, the high half formed for both borrows, because one
+  // carry chain of 62 bits leaves too little of the period.
+  localparam int unsigned ZLOW_W = Z_W / 2;
+  localparam int unsigned ZHIGH_W = Z_W - ZLOW_W;
+
+  function automatic z_part_t z_minus(z_part_t z, z_part_t p);
+    logic [ZLOW_W:0] low;
+    logic [ZHIGH_W-1:0] high_borrow;
+    logic [ZHIGH_W-1:0] high_clear;
+    low = {1'b0, z[ZLOW_W-1:0]} - {1'b0, p[ZLOW_W-1:0]};
+    high_borrow = z[Z_W-1:ZLOW_W] + ~p[Z_W-1:ZLOW_W];
+    high_clear = z[Z_W-1:ZLOW_W] + ~p[Z_W-1:ZLOW_W] + 1'b1;
+    return {low[ZLOW_W] ? high_borrow : high_clear, low[ZLOW_W-1:0]};
+  endfunction
+
   function automatic z_part_t round_term(logic [SHIFT_W-1:0] shift);
     return z_part_t'(1) <<< (SCALE_EXP - 1 - 32'(shift));
   endfunction
@@ -187,8 +202,8 @@ module hsd_qr_wchain
         for (int unsigned slot = 0; slot < BANK; slot++) begin
           if (done + 1 + slot < MAX_LAYERS) begin
             for (int unsigned a = 0; a < NUM_ANT; a++) begin
-              z_re_q[done+1+slot][a] <= z_re_q[done+1+slot][a] - Z_W'(prod_re_q[slot][a]);
-              z_im_q[done+1+slot][a] <= z_im_q[done+1+slot][a] - Z_W'(prod_im_q[slot][a]);
+              z_re_q[done+1+slot][a] <= z_minus(z_re_q[done+1+slot][a], Z_W'(prod_re_q[slot][a]));
+              z_im_q[done+1+slot][a] <= z_minus(z_im_q[done+1+slot][a], Z_W'(prod_im_q[slot][a]));
             end
           end
         end
