@@ -316,6 +316,9 @@ asserts it.
 * Trimmed grant, below the pool's offer (``test_dr9_budget_above_supply``).
 * Grant above the average budget (``test_pool_borrowing_hard_res``).
 * ZDIAG set in natural and sorted order (``test_zero_diagonal``).
+* A zero R diagonal leaving QR, the checker's ``zero_diagonal_cover``
+  (``test_qr.test_directed`` in natural and sorted order,
+  ``test_qr.test_mr_zero_diagonal`` in minimum-residual order).
 * LLR of one step from a rounded near tie (``test_dr8_near_tie``).
 * Partial LLR beat between and inside symbols (``test_partial_flush_*``).
 * Erased REs in the middle and at the end of an allocation

@@ -123,6 +123,11 @@ module hsd_qr_chk
   assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !qr_ingest_ready
                    && !qr_rstore_valid && !qr_rotate_valid);
 
+  // COVER
+  // A layer whose Schur diagonal fell below the threshold leaves with its flag.
+  zero_diagonal_cover :
+  cover property (rstore_fire && qr_rstore_entry.zdiag != '0);
+
 endmodule
 
 bind hsd_qr hsd_qr_chk #(
