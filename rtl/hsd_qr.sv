@@ -74,11 +74,12 @@ module hsd_qr
   logic run_q;
   logic rstore_pend_q;
   logic rotate_pend_q;
-  logic stall;
+  logic stall_q;  // registered, because it holds every register of QR
+  logic stall_next;
   logic adv;
   logic accept;
   logic out_load;
-  logic out_due_q;  // registered, because it stalls every step
+  logic out_due_q;
   logic [DUE_W-1:0] time_q;
   logic [DUE_W-1:0] tail_q;  // advancing cycles until the last scheduled output
   logic [DUE_W-1:0] own_delay;
@@ -86,8 +87,7 @@ module hsd_qr
   logic [CTX_W:0] flight_q;  // groups accepted and not yet sent
   logic [CTX_W:0] flight_next;
 
-  assign stall = out_due_q && (rstore_pend_q || rotate_pend_q);
-  assign adv = !stall;
+  assign adv = !stall_q;
   assign qr_ingest_ready = run_q && adv && (gap_q == GAP_LAST);
   assign accept = ingest_qr_valid && qr_ingest_ready;
   assign out_load = adv && out_due_q;
@@ -338,12 +338,15 @@ module hsd_qr
   assign flight_next = flight_q + (CTX_W + 1)'(accept) - (CTX_W + 1)'(out_load);
   assign out_due_next = flight_next != '0 && !(accept && meta_slot_q == out_slot_next)
       && meta_due_q[out_slot_next] == time_q + DUE_W'(adv);
+  assign stall_next = out_due_next && (out_load || (rstore_pend_q && !rstore_qr_ready)
+      || (rotate_pend_q && !rotate_qr_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_slot_q <= '0;
       out_slot_q  <= '0;
       out_due_q   <= 1'b0;
+      stall_q     <= 1'b0;
     end else begin
       if (accept) begin
         meta_slot_q <= next_slot(meta_slot_q);
@@ -352,6 +355,7 @@ module hsd_qr
         out_slot_q <= next_slot(out_slot_q);
       end
       out_due_q <= out_due_next;
+      stall_q   <= stall_next;
     end
   end
 

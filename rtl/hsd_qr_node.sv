@@ -42,6 +42,8 @@ module hsd_qr_node
   localparam int unsigned ROOT_STEP = 8;  // root ready
   localparam int unsigned ROUND_STEP = MR_ROW_STEP - 1;
   localparam int unsigned UPROD_W = R_W + U_W;
+  localparam int unsigned UHALF_W = U_W / 2;  // low half of u, taken as unsigned
+  localparam int unsigned UPART_W = R_W + UHALF_W + 1;  // R times one half of u
   localparam int unsigned UHIGH_W = USCALED_W - LOW_W + RECIP_W + 1;
   localparam int unsigned VLOW_W = VU_W / 2;  // v bits settled in the update step
   localparam int unsigned VHIGH_W = VU_W - VLOW_W;
@@ -195,8 +197,10 @@ module hsd_qr_node
     logic signed [PROD_W-1:0] sq_q[SLOTS][2];
     r_cplx_t [SLOTS-1:0] rop_q;  // the row again, for the products a step later
     u_cplx_t uop_q;
-    logic signed [UPROD_W-1:0] vprod_q[SLOTS][4];
-    logic signed [VLOW_W+1:0] vlow_q[SLOTS][2];  // low bits of v and their carry
+    logic signed [UPART_W-1:0] vph_q[SLOTS][4];  // R times the high half of u
+    logic signed [UPART_W-1:0] vpl_q[SLOTS][4];  // R times the low half
+    logic [VLOW_W+2:0] vlow_term[SLOTS][4];  // each product below bit VLOW_W
+    logic signed [VLOW_W+2:0] vlow_q[SLOTS][2];  // low bits of v and their carry
     logic signed [VHIGH_W-1:0] vin_high_q[SLOTS][2];
     logic signed [VPHIGH_W-1:0] vprod_high_q[SLOTS][4];
     logic [VHIGH_W-1:0] vhigh[SLOTS][2];
@@ -248,15 +252,20 @@ module hsd_qr_node
     // The row's entries and u are taken off the columns left, as for the
     // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u. Only the squares are
     // formed from the row register itself. The other products take a copy
-    // a step later, which keeps the row's fan-out off them. The v update is
-    // split at its middle bit over two steps, because one carry chain of 52
-    // bits through three terms leaves too little of the period.
+    // a step later, which keeps the row's fan-out off them. The products
+    // with u are formed for each half of u and added in the update. The v
+    // update is split at its middle bit over two steps, because one carry
+    // chain of 52 bits through three terms leaves too little of the period.
     always_comb begin
       for (int unsigned c = 0; c < SLOTS; c++) begin
         vhigh[c][0] = vin_high_q[c][0] - VHIGH_W'(vprod_high_q[c][0])
-            - VHIGH_W'(vprod_high_q[c][1]) + VHIGH_W'($signed(vlow_q[c][0][VLOW_W+1:VLOW_W]));
+            - VHIGH_W'(vprod_high_q[c][1]) + VHIGH_W'($signed(vlow_q[c][0][VLOW_W+2:VLOW_W]));
         vhigh[c][1] = vin_high_q[c][1] - VHIGH_W'(vprod_high_q[c][2])
-            + VHIGH_W'(vprod_high_q[c][3]) + VHIGH_W'($signed(vlow_q[c][1][VLOW_W+1:VLOW_W]));
+            + VHIGH_W'(vprod_high_q[c][3]) + VHIGH_W'($signed(vlow_q[c][1][VLOW_W+2:VLOW_W]));
+        for (int unsigned k = 0; k < 4; k++) begin
+          vlow_term[c][k] = (VLOW_W + 3)'({vph_q[c][k][VLOW_W-UHALF_W-1:0], UHALF_W'(0)})
+              + (VLOW_W + 3)'(vpl_q[c][k][VLOW_W-1:0]);
+        end
       end
     end
 
@@ -272,24 +281,25 @@ module hsd_qr_node
       if (en[MR_UPDATE_STEP]) begin
         for (int unsigned c = 0; c < SLOTS; c++) begin
           s_out[c] <= s_in[c] - ACC_W'(sq_q[c][0]) - ACC_W'(sq_q[c][1]);
-          vprod_q[c][0] <= UPROD_W'(rop_q[c].re) * UPROD_W'(uop_q.re);
-          vprod_q[c][1] <= UPROD_W'(rop_q[c].im) * UPROD_W'(uop_q.im);
-          vprod_q[c][2] <= UPROD_W'(rop_q[c].re) * UPROD_W'(uop_q.im);
-          vprod_q[c][3] <= UPROD_W'(rop_q[c].im) * UPROD_W'(uop_q.re);
+          vph_q[c][0] <= UPART_W'(rop_q[c].re) * UPART_W'($signed(uop_q.re[U_W-1:UHALF_W]));
+          vph_q[c][1] <= UPART_W'(rop_q[c].im) * UPART_W'($signed(uop_q.im[U_W-1:UHALF_W]));
+          vph_q[c][2] <= UPART_W'(rop_q[c].re) * UPART_W'($signed(uop_q.im[U_W-1:UHALF_W]));
+          vph_q[c][3] <= UPART_W'(rop_q[c].im) * UPART_W'($signed(uop_q.re[U_W-1:UHALF_W]));
+          vpl_q[c][0] <= UPART_W'(rop_q[c].re) * UPART_W'($signed({1'b0, uop_q.re[UHALF_W-1:0]}));
+          vpl_q[c][1] <= UPART_W'(rop_q[c].im) * UPART_W'($signed({1'b0, uop_q.im[UHALF_W-1:0]}));
+          vpl_q[c][2] <= UPART_W'(rop_q[c].re) * UPART_W'($signed({1'b0, uop_q.im[UHALF_W-1:0]}));
+          vpl_q[c][3] <= UPART_W'(rop_q[c].im) * UPART_W'($signed({1'b0, uop_q.re[UHALF_W-1:0]}));
         end
       end
       if (en[MR_A_STEP]) begin
         for (int unsigned c = 0; c < SLOTS; c++) begin
-          vlow_q[c][0] <= (VLOW_W + 2)'({2'b00, v_in[c].re[VLOW_W-1:0]})
-              - (VLOW_W + 2)'({2'b00, vprod_q[c][0][VLOW_W-1:0]})
-              - (VLOW_W + 2)'({2'b00, vprod_q[c][1][VLOW_W-1:0]});
-          vlow_q[c][1] <= (VLOW_W + 2)'({2'b00, v_in[c].im[VLOW_W-1:0]})
-              - (VLOW_W + 2)'({2'b00, vprod_q[c][2][VLOW_W-1:0]})
-              + (VLOW_W + 2)'({2'b00, vprod_q[c][3][VLOW_W-1:0]});
+          vlow_q[c][0] <= (VLOW_W + 3)'(v_in[c].re[VLOW_W-1:0]) - vlow_term[c][0] - vlow_term[c][1];
+          vlow_q[c][1] <= (VLOW_W + 3)'(v_in[c].im[VLOW_W-1:0]) - vlow_term[c][2] + vlow_term[c][3];
           vin_high_q[c][0] <= v_in[c].re[VU_W-1:VLOW_W];
           vin_high_q[c][1] <= v_in[c].im[VU_W-1:VLOW_W];
           for (int unsigned k = 0; k < 4; k++) begin
-            vprod_high_q[c][k] <= vprod_q[c][k][UPROD_W-1:VLOW_W];
+            vprod_high_q[c][k] <= VPHIGH_W'($signed(vph_q[c][k][UPART_W-1:VLOW_W-UHALF_W]))
+                + VPHIGH_W'($signed(vpl_q[c][k][UPART_W-1:VLOW_W]));
           end
         end
       end

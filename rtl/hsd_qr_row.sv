@@ -377,7 +377,7 @@ module hsd_qr_row
   acc_t n_re[MAX_LAYERS];
   acc_t n_im[MAX_LAYERS];
   scaled_t ns_r_q[2*MAX_LAYERS];
-  scaled_t ns_w_q[2*NUM_ANT];
+  scaled_t wide_q[WIDE_MULTS];  // operands of the products, those of R, then those of W
 
   always_comb begin
     for (int unsigned c = 0; c < MAX_LAYERS; c++) begin
@@ -395,15 +395,22 @@ module hsd_qr_row
     end
   end
 
+  // The W operands take the product register once the R products are
+  // formed, which keeps a select off the multipliers. They hold for the
+  // W row's rounding, and V is not written again before then.
   always_ff @(posedge clk) begin
     if (adv && step_q[StepScale]) begin
       for (int unsigned c = 0; c < MAX_LAYERS; c++) begin
         ns_r_q[2*c]   <= clamp_shift(n_re[c], shift_q);
         ns_r_q[2*c+1] <= clamp_shift(n_im[c], shift_q);
+        wide_q[2*c]   <= clamp_shift(n_re[c], shift_q);
+        wide_q[2*c+1] <= clamp_shift(n_im[c], shift_q);
       end
+    end
+    if (adv && step_q[StepWideR]) begin
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        ns_w_q[2*a]   <= clamp_shift(v_re_cur[pick_q][a], shift_q);
-        ns_w_q[2*a+1] <= clamp_shift(v_im_cur[pick_q][a], shift_q);
+        wide_q[2*a]   <= clamp_shift(v_re_cur[pick_q][a], shift_q);
+        wide_q[2*a+1] <= clamp_shift(v_im_cur[pick_q][a], shift_q);
       end
     end
   end
@@ -413,8 +420,6 @@ module hsd_qr_row
   // is registered before the products, which keeps its fan-out to the 16
   // multipliers out of their step and leaves the rows where they were.
   logic [RECIP_W-1:0] recip_q;
-  logic wide_r_q;  // the R row's step, from a flop of its own for the lane selects
-  scaled_t wide_in[WIDE_MULTS];
   logic signed [PROD_W-1:0] wide_high[WIDE_MULTS];
   logic [2*LOW_W-1:0] wide_low[WIDE_MULTS];
   logic signed [PROD_W-1:0] r_high_q[WIDE_MULTS];
@@ -424,18 +429,9 @@ module hsd_qr_row
 
   always_comb begin
     for (int unsigned lane = 0; lane < WIDE_MULTS; lane++) begin
-      wide_in[lane] = wide_r_q ? ns_r_q[lane] : ns_w_q[lane];
       wide_high[lane] =
-          PROD_W'($signed(wide_in[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
-      wide_low[lane] = (2 * LOW_W)'($unsigned(wide_in[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_q);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wide_r_q <= 1'b0;
-    end else if (adv) begin
-      wide_r_q <= step_q[StepWideR-1];
+          PROD_W'($signed(wide_q[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
+      wide_low[lane] = (2 * LOW_W)'($unsigned(wide_q[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_q);
     end
   end
 
@@ -471,9 +467,9 @@ module hsd_qr_row
             scale_round(r_high_q[2*c+1], r_low_q[2*c+1], ns_r_q[2*c+1], recip_up, recip_down);
       end
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        wrow[a].re = scale_round(w_high_q[2*a], w_low_q[2*a], ns_w_q[2*a], recip_up, recip_down);
+        wrow[a].re = scale_round(w_high_q[2*a], w_low_q[2*a], wide_q[2*a], recip_up, recip_down);
         wrow[a].im =
-            scale_round(w_high_q[2*a+1], w_low_q[2*a+1], ns_w_q[2*a+1], recip_up, recip_down);
+            scale_round(w_high_q[2*a+1], w_low_q[2*a+1], wide_q[2*a+1], recip_up, recip_down);
       end
     end
   end
