@@ -137,9 +137,16 @@ module hsd_qr_node
   uscaled_t nu_hold_q[2][EST_STEP+1:ROUND_STEP];
   logic signed [UHIGH_W-1:0] u_high_q[2];
   logic [2*LOW_W-1:0] u_low_q[2];
-  logic signed [RECIP_W:0] recip_signed;
+  logic [RECIP_W-1:0] recip_u_q;  // the estimate again, for the products with u
 
-  assign recip_signed = {1'b0, recip_q[EST_STEP+1]};
+  // The copy for u is loaded in every step rather than by the node's own
+  // enable, so that it stays a register of its own and halves the fan-out
+  // of the estimate into the products.
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      recip_u_q <= recip_est;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (en[MR_SCALE_STEP]) begin
@@ -160,9 +167,9 @@ module hsd_qr_node
       for (int unsigned part = 0; part < 2; part++) begin
         u_high_q[part] <= UHIGH_W'($signed(
             nu_hold_q[part][EST_STEP+1][USCALED_W-1:LOW_W]
-        ) * recip_signed);
+        ) * $signed({1'b0, recip_u_q}));
         u_low_q[part] <= (2 * LOW_W)'(nu_hold_q[part][EST_STEP+1][LOW_W-1:0])
-            * (2 * LOW_W)'(recip_q[EST_STEP+1]);
+            * (2 * LOW_W)'(recip_u_q);
       end
     end
   end
@@ -231,7 +238,7 @@ module hsd_qr_node
           for (int unsigned part = 0; part < 2; part++) begin
             r_high_q[c][part] <= PROD_W'($signed(
                 ns_hold_q[c][part][EST_STEP+1][SCALED_W-1:LOW_W]
-            ) * recip_signed);
+            ) * $signed({1'b0, recip_q[EST_STEP+1]}));
             r_low_q[c][part] <= (2 * LOW_W)'(ns_hold_q[c][part][EST_STEP+1][LOW_W-1:0])
                 * (2 * LOW_W)'(recip_q[EST_STEP+1]);
           end

@@ -420,6 +420,7 @@ module hsd_qr_row
   // is registered before the products, which keeps its fan-out to the 16
   // multipliers out of their step and leaves the rows where they were.
   logic [RECIP_W-1:0] recip_q;
+  logic [RECIP_W-1:0] recip_low_q;  // the estimate again, for the low products
   logic signed [PROD_W-1:0] wide_high[WIDE_MULTS];
   logic [2*LOW_W-1:0] wide_low[WIDE_MULTS];
   logic signed [PROD_W-1:0] r_high_q[WIDE_MULTS];
@@ -431,11 +432,17 @@ module hsd_qr_row
     for (int unsigned lane = 0; lane < WIDE_MULTS; lane++) begin
       wide_high[lane] =
           PROD_W'($signed(wide_q[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
-      wide_low[lane] = (2 * LOW_W)'($unsigned(wide_q[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_q);
+      wide_low[lane] = (2 * LOW_W)'($unsigned(wide_q[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_low_q);
     end
   end
 
+  // The copy for the low products is loaded in every step, which keeps it a
+  // register of its own. The estimate holds until the next group's, so both
+  // copies agree while the products are formed.
   always_ff @(posedge clk) begin
+    if (adv) begin
+      recip_low_q <= recip_est;
+    end
     if (adv && step_q[StepEst]) begin
       recip_q <= recip_est;
     end
