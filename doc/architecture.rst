@@ -50,7 +50,8 @@ unit                        module             instances storage
 =========================== ================== ========= ==================================================
 Allocation control          ``hsd_alloc_ctrl`` 1         16 descriptors in flops
 Ingest                      ``hsd_ingest``     1         64-RE staging RAM, column staging
-QR and ordering             ``hsd_qr``         1         pipeline registers
+QR and ordering             ``hsd_qr``         1         the order search's row and record delay lines in
+                                                         1R1W register files, the rest in flops
 Rotation                    ``hsd_rotate``     1         W FIFO of two groups
 R store                     ``hsd_rstore``     1         16 entries, 1R1W RAM
 Dispatcher and budget pool  ``hsd_dispatch``   1         pool registers
@@ -78,6 +79,19 @@ with a running count, whose low four bits are its R store entry. QR works on
 whole groups and hands R to the R store and W to rotation. Rotation pairs
 each RE with its group's W in order, forms the rotated vector and walks the
 first descent, so an engine's first turn is already the first leaf.
+
+Inside QR, a value that is written once and read a fixed number of steps
+later waits in a circular buffer in a 1R1W register file (``hsd_qr_delay``).
+These are the rows of the order tree's roots and of its first two levels on
+their way to the pilot residuals, and the records of each pair of orders
+until their scores are known. The buffers are 174 to 832 bits wide and 16
+to 64 entries deep, and take 25 ``fakeregfile_64x64`` tiles. The record
+buffer uses 16 of the 64 entries of its 13 tiles, which costs about the area
+of the flops it replaces. The Schur complements that a level of the
+tree hands to the next are read 7 to 16 steps after they are formed, at two
+or three delays each, so a buffer for each delay would cost more area than
+the flops. They stay in flops, as do the results that wait in six slots for
+the output.
 
 The dispatcher reserves the RE's reorder slot, reads its R store entry one RE
 ahead, sets the grant from the budget pool and loads the RE into a free
@@ -254,13 +268,24 @@ context, switches every cycle. The worst engine path now lies in the set-up
 of a new level, from its center to the zigzag order of its lists, outside
 the selection.
 
+In QR the stall that holds every register comes from a flop, and a wide sum
+is not left in one step with a product where the schedule has room. The
+Cholesky rows take their updates off in two halves over two steps, the order
+tree forms its products with u for each half of u, and the W chain of the
+minimum-residual order subtracts in two halves with the upper one formed for
+both borrows. None of this changes QR's latency. The worst QR paths are now
+the products of the W chain and the order tree's scaled products, and the
+whole block times the latter with longer wires than the run of QR alone.
+
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
 one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3``   ``make synth-unit UNIT=hsd_engine``
-QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
-whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
+QR, aim 0.95                  +145 ps   ``u_select.u_wchain.bank_w_q`` to                ``make synth-unit UNIT=hsd_qr``
+                                        ``prod_im_q``
+whole block, aim 0.95         +14 ps    ``u_qr.u_tree.g_sib[1].u_level3.recip_u_q`` to   ``make synth``
+                                        ``u_high_q``
 ============================= ========= ================================================ ==================================
 
 Synthesis spends any spare time on area, so a unit's slack in its own run
