@@ -44,7 +44,7 @@ module hsd_qr_node
   localparam int unsigned UPROD_W = R_W + U_W;
   localparam int unsigned UHALF_W = U_W / 2;  // low half of u, taken as unsigned
   localparam int unsigned UPART_W = R_W + UHALF_W + 1;  // R times one half of u
-  localparam int unsigned UHIGH_W = USCALED_W - LOW_W + RECIP_W + 1;
+  localparam int unsigned UHIGH_W = USCALED_W - ULOW_W + RECIP_W + 1;
   localparam int unsigned VLOW_W = VU_W / 2;  // v bits settled in the update step
   localparam int unsigned VHIGH_W = VU_W - VLOW_W;
   localparam int unsigned VPHIGH_W = UPROD_W - VLOW_W;
@@ -136,7 +136,7 @@ module hsd_qr_node
   uscaled_t nu_q[2];
   uscaled_t nu_hold_q[2][EST_STEP+1:ROUND_STEP];
   logic signed [UHIGH_W-1:0] u_high_q[2];
-  logic [2*LOW_W-1:0] u_low_q[2];
+  logic [ULOW_W+RECIP_W-1:0] u_low_q[2];
   logic [RECIP_W-1:0] recip_u_q;  // the estimate again, for the products with u
 
   // The copy for u is loaded in every step rather than by the node's own
@@ -166,10 +166,10 @@ module hsd_qr_node
     if (en[EST_STEP+1]) begin
       for (int unsigned part = 0; part < 2; part++) begin
         u_high_q[part] <= UHIGH_W'($signed(
-            nu_hold_q[part][EST_STEP+1][USCALED_W-1:LOW_W]
+            nu_hold_q[part][EST_STEP+1][USCALED_W-1:ULOW_W]
         ) * $signed({1'b0, recip_u_q}));
-        u_low_q[part] <= (2 * LOW_W)'(nu_hold_q[part][EST_STEP+1][LOW_W-1:0])
-            * (2 * LOW_W)'(recip_u_q);
+        u_low_q[part] <= (ULOW_W + RECIP_W)'(nu_hold_q[part][EST_STEP+1][ULOW_W-1:0])
+            * (ULOW_W + RECIP_W)'(recip_u_q);
       end
     end
   end

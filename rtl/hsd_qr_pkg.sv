@@ -11,6 +11,7 @@ package hsd_qr_pkg;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned SCALED_W = 39;  // N or V clamped and shifted by the root shift
   localparam int unsigned LOW_W = 19;  // lower part of a scaled value
+  localparam int unsigned ULOW_W = 23;  // lower part of a scaled v, near half of it
   localparam int unsigned WIDE_W = 60;
   localparam int unsigned PROD_W = 2 * R_W;
   localparam int unsigned SCALE_EXP = 35;  // b + 17 with R normalized to 18 bits
@@ -231,15 +232,15 @@ package hsd_qr_pkg;
     return r_part_t'(rounded);
   endfunction
 
-  function automatic u_part_t scale_round_u(logic signed [USCALED_W-LOW_W+RECIP_W:0] high,
-                                            logic [2*LOW_W-1:0] low, uscaled_t operand, logic up,
-                                            logic down);
+  function automatic u_part_t scale_round_u(logic signed [USCALED_W-ULOW_W+RECIP_W:0] high,
+                                            logic [ULOW_W+RECIP_W-1:0] low, uscaled_t operand,
+                                            logic up, logic down);
     logic signed [UWIDE_W-1:0] sum;
     logic signed [UWIDE_W-1:0] fix;
     logic signed [UWIDE_W-SCALE_EXP-1:0] rounded;
     fix = up ? UWIDE_W'(operand) : down ? -UWIDE_W'(operand) : UWIDE_W'(0);
-    sum = (UWIDE_W'(high) <<< LOW_W) + $signed({{(UWIDE_W - 2 * LOW_W) {1'b0}}, low}) + fix +
-        (UWIDE_W'(1) <<< (SCALE_EXP - 1));
+    sum = (UWIDE_W'(high) <<< ULOW_W) + $signed({{(UWIDE_W - ULOW_W - RECIP_W) {1'b0}}, low})
+        + fix + (UWIDE_W'(1) <<< (SCALE_EXP - 1));
     rounded = (UWIDE_W - SCALE_EXP)'(sum >>> SCALE_EXP);
     if (rounded > (UWIDE_W - SCALE_EXP)'((1 <<< (U_W - 1)) - 1)) begin
       return u_part_t'((1 <<< (U_W - 1)) - 1);
