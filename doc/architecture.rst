@@ -273,19 +273,20 @@ is not left in one step with a product where the schedule has room. The
 Cholesky rows take their updates off in two halves over two steps, the order
 tree forms its products with u for each half of u, and the W chain of the
 minimum-residual order subtracts in two halves with the upper one formed for
-both borrows. None of this changes QR's latency. The worst QR paths are now
-the products of the W chain and the order tree's scaled products, and the
-whole block times the latter with longer wires than the run of QR alone.
+both borrows. The scaled v of the order tree is split near its middle, so
+that both of its products with the reciprocal are short. None of this
+changes QR's latency. The worst QR paths are now the products of the W
+chain.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
 one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3``   ``make synth-unit UNIT=hsd_engine``
-QR, aim 0.95                  +145 ps   ``u_select.u_wchain.bank_w_q`` to                ``make synth-unit UNIT=hsd_qr``
-                                        ``prod_im_q``
-whole block, aim 0.95         +14 ps    ``u_qr.u_tree.g_sib[1].u_level3.recip_u_q`` to   ``make synth``
-                                        ``u_high_q``
+QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
+                                        ``u_select.u_wchain.y_re_q``
+whole block, aim 0.95         +62 ps    an engine's ``u_level.diff_i_s3`` to the         ``make synth``
+                                        ``u_lists`` register file
 ============================= ========= ================================================ ==================================
 
 Synthesis spends any spare time on area, so a unit's slack in its own run
@@ -300,6 +301,7 @@ unit               cells    flops  area    slack        slack at     worst path 
 ================== ======== ====== ======= ============ ============ =================================================
 ``hsd_alloc_ctrl`` 6,572    1,620  977     +268 ps      +325 ps      ``re_valid_q1`` to ``nodes_total_q``
 ``hsd_ingest``     13,619   3,770  2,916   +481 ps      +185 ps      ``held_valid_q`` to ``held_user_q``
+``hsd_qr``         729,292  92,117 109,781 +36 ps       +178 ps      ``u_level2.g_cols.sq_q`` to ``u_level2.s_out``
 ``hsd_rotate``     101,383  16,245 15,042  +18 ps       +167 ps      ``y_q0`` to ``prod_q1``
 ``hsd_rstore``     423      17     1,414   +1,073 ps    +1,073 ps    ``qr_rstore_entry`` to ``rstore_qr_ready``
 ``hsd_dispatch``   10,126   2,703  1,482   +52 ps       +133 ps      ``engine_dispatch_ready`` to ``dispatch_rstore_rd_grp``
