@@ -50,7 +50,8 @@ unit                        module             instances storage
 =========================== ================== ========= ==================================================
 Allocation control          ``hsd_alloc_ctrl`` 1         16 descriptors in flops
 Ingest                      ``hsd_ingest``     1         64-RE staging RAM, column staging
-QR and ordering             ``hsd_qr``         1         pipeline registers
+QR and ordering             ``hsd_qr``         1         the order search's row and record delay lines in
+                                                         1R1W register files, the rest in flops
 Rotation                    ``hsd_rotate``     1         W FIFO of two groups
 R store                     ``hsd_rstore``     1         16 entries, 1R1W RAM
 Dispatcher and budget pool  ``hsd_dispatch``   1         pool registers
@@ -78,6 +79,19 @@ with a running count, whose low four bits are its R store entry. QR works on
 whole groups and hands R to the R store and W to rotation. Rotation pairs
 each RE with its group's W in order, forms the rotated vector and walks the
 first descent, so an engine's first turn is already the first leaf.
+
+Inside QR, a value that is written once and read a fixed number of steps
+later waits in a circular buffer in a 1R1W register file (``hsd_qr_delay``).
+These are the rows of the order tree's roots and of its first two levels on
+their way to the pilot residuals, and the records of each pair of orders
+until their scores are known. The buffers are 174 to 832 bits wide and 16
+to 64 entries deep, and take 25 ``fakeregfile_64x64`` tiles. The record
+buffer uses 16 of the 64 entries of its 13 tiles, which costs about the area
+of the flops it replaces. The Schur complements that a level of the
+tree hands to the next are read 7 to 16 steps after they are formed, at two
+or three delays each, so a buffer for each delay would cost more area than
+the flops. They stay in flops, as do the results that wait in six slots for
+the output.
 
 The dispatcher reserves the RE's reorder slot, reads its R store entry one RE
 ahead, sets the grant from the budget pool and loads the RE into a free
@@ -271,13 +285,25 @@ bound unit's stage 2, from the pending level to the thresholds of its own
 bits. At aim 1 the engine keeps +58 ps, from the context count to the
 position that stage 4 writes back.
 
+In QR the stall that holds every register comes from a flop, and a wide sum
+is not left in one step with a product where the schedule has room. The
+Cholesky rows take their updates off in two halves over two steps, the order
+tree forms its products with u for each half of u, and the W chain of the
+minimum-residual order subtracts in two halves with the upper one formed for
+both borrows. The scaled v of the order tree is split near its middle, so
+that both of its products with the reciprocal are short. None of this
+changes QR's latency. The worst QR paths are now the products of the W
+chain.
+
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
 one engine, aim 0.95          +194 ps   ``level2`` to the thresholds of ``u_bound``      ``make synth-unit UNIT=hsd_engine``
-QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
-whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
+QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
+                                        ``u_select.u_wchain.y_re_q``
+whole block, aim 0.95         +62 ps    an engine's ``u_level.diff_i_s3`` to the         ``make synth``
+                                        ``u_lists`` register file
 ============================= ========= ================================================ ==================================
 
 Synthesis spends any spare time on area, so a unit's slack in its own run
@@ -292,6 +318,7 @@ unit               cells    flops  area    slack        slack at     worst path 
 ================== ======== ====== ======= ============ ============ =================================================
 ``hsd_alloc_ctrl`` 6,572    1,620  977     +268 ps      +325 ps      ``re_valid_q1`` to ``nodes_total_q``
 ``hsd_ingest``     13,619   3,770  2,916   +481 ps      +185 ps      ``held_valid_q`` to ``held_user_q``
+``hsd_qr``         729,292  92,117 109,781 +36 ps       +178 ps      ``u_level2.g_cols.sq_q`` to ``u_level2.s_out``
 ``hsd_rotate``     101,383  16,245 15,042  +18 ps       +167 ps      ``y_q0`` to ``prod_q1``
 ``hsd_rstore``     423      17     1,414   +1,073 ps    +1,073 ps    ``qr_rstore_entry`` to ``rstore_qr_ready``
 ``hsd_dispatch``   10,126   2,703  1,482   +52 ps       +133 ps      ``engine_dispatch_ready`` to ``dispatch_rstore_rd_grp``

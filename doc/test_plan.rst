@@ -427,6 +427,9 @@ asserts it.
   (``test_budget_modes``).
 * A top-up limited by the finish-by time (``test_topup_near_finish_by``).
 * ZDIAG set in natural and sorted order (``test_zero_diagonal``).
+* A zero R diagonal leaving QR, the checker's ``zero_diagonal_cover``
+  (``test_qr.test_directed`` in natural and sorted order,
+  ``test_qr.test_mr_zero_diagonal`` in minimum-residual order).
 * LLR of one step from a rounded near tie (``test_dr8_near_tie``).
 * Partial LLR beat between and inside symbols (``test_partial_flush_*``).
 * Erased REs in the middle and at the end of an allocation

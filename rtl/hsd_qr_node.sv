@@ -19,6 +19,7 @@ module hsd_qr_node
     input  vu_cplx_t                v_op,
     // At the update step
     input  acc_t      [ SLOT_N-1:0] s_in,
+    // A step later
     input  acc_cplx_t [ PAIR_N-1:0] a_in,
     input  vu_cplx_t  [ SLOT_N-1:0] v_in,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,7 +31,7 @@ module hsd_qr_node
     output logic      [RECIP_W-1:0] row_recip,  // exact M
     output logic      [SHIFT_W-1:0] row_shift,  // 18 minus the bit length of the diagonal
     output thr_t                    row_thr,    // slice thresholds of the diagonal
-    // Schur complement left, after the update step, and v a step later
+    // Schur complement left, s after the update step, a and v one and two steps later
     output acc_t      [ SLOT_N-1:0] s_out,
     output acc_cplx_t [ PAIR_N-1:0] a_out,
     output vu_cplx_t  [ SLOT_N-1:0] v_out
@@ -41,7 +42,9 @@ module hsd_qr_node
   localparam int unsigned ROOT_STEP = 8;  // root ready
   localparam int unsigned ROUND_STEP = MR_ROW_STEP - 1;
   localparam int unsigned UPROD_W = R_W + U_W;
-  localparam int unsigned UHIGH_W = USCALED_W - LOW_W + RECIP_W + 1;
+  localparam int unsigned UHALF_W = U_W / 2;  // low half of u, taken as unsigned
+  localparam int unsigned UPART_W = R_W + UHALF_W + 1;  // R times one half of u
+  localparam int unsigned UHIGH_W = USCALED_W - ULOW_W + RECIP_W + 1;
   localparam int unsigned VLOW_W = VU_W / 2;  // v bits settled in the update step
   localparam int unsigned VHIGH_W = VU_W - VLOW_W;
   localparam int unsigned VPHIGH_W = UPROD_W - VLOW_W;
@@ -133,10 +136,17 @@ module hsd_qr_node
   uscaled_t nu_q[2];
   uscaled_t nu_hold_q[2][EST_STEP+1:ROUND_STEP];
   logic signed [UHIGH_W-1:0] u_high_q[2];
-  logic [2*LOW_W-1:0] u_low_q[2];
-  logic signed [RECIP_W:0] recip_signed;
+  logic [ULOW_W+RECIP_W-1:0] u_low_q[2];
+  logic [RECIP_W-1:0] recip_u_q;  // the estimate again, for the products with u
 
-  assign recip_signed = {1'b0, recip_q[EST_STEP+1]};
+  // The copy for u is loaded in every step rather than by the node's own
+  // enable, so that it stays a register of its own and halves the fan-out
+  // of the estimate into the products.
+  always_ff @(posedge clk) begin
+    if (adv) begin
+      recip_u_q <= recip_est;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (en[MR_SCALE_STEP]) begin
@@ -156,10 +166,10 @@ module hsd_qr_node
     if (en[EST_STEP+1]) begin
       for (int unsigned part = 0; part < 2; part++) begin
         u_high_q[part] <= UHIGH_W'($signed(
-            nu_hold_q[part][EST_STEP+1][USCALED_W-1:LOW_W]
-        ) * recip_signed);
-        u_low_q[part] <= (2 * LOW_W)'(nu_hold_q[part][EST_STEP+1][LOW_W-1:0])
-            * (2 * LOW_W)'(recip_q[EST_STEP+1]);
+            nu_hold_q[part][EST_STEP+1][USCALED_W-1:ULOW_W]
+        ) * $signed({1'b0, recip_u_q}));
+        u_low_q[part] <= (ULOW_W + RECIP_W)'(nu_hold_q[part][EST_STEP+1][ULOW_W-1:0])
+            * (ULOW_W + RECIP_W)'(recip_u_q);
       end
     end
   end
@@ -192,8 +202,12 @@ module hsd_qr_node
     logic signed [PROD_W-1:0] r_high_q[SLOTS][2];
     logic [2*LOW_W-1:0] r_low_q[SLOTS][2];
     logic signed [PROD_W-1:0] sq_q[SLOTS][2];
-    logic signed [UPROD_W-1:0] vprod_q[SLOTS][4];
-    logic signed [VLOW_W+1:0] vlow_q[SLOTS][2];  // low bits of v and their carry
+    r_cplx_t [SLOTS-1:0] rop_q;  // the row again, for the products a step later
+    u_cplx_t uop_q;
+    logic signed [UPART_W-1:0] vph_q[SLOTS][4];  // R times the high half of u
+    logic signed [UPART_W-1:0] vpl_q[SLOTS][4];  // R times the low half
+    logic [VLOW_W+2:0] vlow_term[SLOTS][4];  // each product below bit VLOW_W
+    logic signed [VLOW_W+2:0] vlow_q[SLOTS][2];  // low bits of v and their carry
     logic signed [VHIGH_W-1:0] vin_high_q[SLOTS][2];
     logic signed [VPHIGH_W-1:0] vprod_high_q[SLOTS][4];
     logic [VHIGH_W-1:0] vhigh[SLOTS][2];
@@ -224,7 +238,7 @@ module hsd_qr_node
           for (int unsigned part = 0; part < 2; part++) begin
             r_high_q[c][part] <= PROD_W'($signed(
                 ns_hold_q[c][part][EST_STEP+1][SCALED_W-1:LOW_W]
-            ) * recip_signed);
+            ) * $signed({1'b0, recip_q[EST_STEP+1]}));
             r_low_q[c][part] <= (2 * LOW_W)'(ns_hold_q[c][part][EST_STEP+1][LOW_W-1:0])
                 * (2 * LOW_W)'(recip_q[EST_STEP+1]);
           end
@@ -243,42 +257,56 @@ module hsd_qr_node
     end
 
     // The row's entries and u are taken off the columns left, as for the
-    // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u. The v update is split at
-    // its middle bit over the update step and the next, because one carry
+    // Gram pairs: conj(R[c]) R[c] and conj(R[c]) u. Only the squares are
+    // formed from the row register itself. The other products take a copy
+    // a step later, which keeps the row's fan-out off them. The products
+    // with u are formed for each half of u and added in the update. The v
+    // update is split at its middle bit over two steps, because one carry
     // chain of 52 bits through three terms leaves too little of the period.
     always_comb begin
       for (int unsigned c = 0; c < SLOTS; c++) begin
         vhigh[c][0] = vin_high_q[c][0] - VHIGH_W'(vprod_high_q[c][0])
-            - VHIGH_W'(vprod_high_q[c][1]) + VHIGH_W'($signed(vlow_q[c][0][VLOW_W+1:VLOW_W]));
+            - VHIGH_W'(vprod_high_q[c][1]) + VHIGH_W'($signed(vlow_q[c][0][VLOW_W+2:VLOW_W]));
         vhigh[c][1] = vin_high_q[c][1] - VHIGH_W'(vprod_high_q[c][2])
-            + VHIGH_W'(vprod_high_q[c][3]) + VHIGH_W'($signed(vlow_q[c][1][VLOW_W+1:VLOW_W]));
+            + VHIGH_W'(vprod_high_q[c][3]) + VHIGH_W'($signed(vlow_q[c][1][VLOW_W+2:VLOW_W]));
+        for (int unsigned k = 0; k < 4; k++) begin
+          vlow_term[c][k] = (VLOW_W + 3)'({vph_q[c][k][VLOW_W-UHALF_W-1:0], UHALF_W'(0)})
+              + (VLOW_W + 3)'(vpl_q[c][k][VLOW_W-1:0]);
+        end
       end
     end
 
     always_ff @(posedge clk) begin
       if (en[MR_ROW_STEP]) begin
+        rop_q <= row_r;
+        uop_q <= row_u;
         for (int unsigned c = 0; c < SLOTS; c++) begin
           sq_q[c][0] <= row_r[c].re * row_r[c].re;
           sq_q[c][1] <= row_r[c].im * row_r[c].im;
-          vprod_q[c][0] <= UPROD_W'(row_r[c].re) * UPROD_W'(row_u.re);
-          vprod_q[c][1] <= UPROD_W'(row_r[c].im) * UPROD_W'(row_u.im);
-          vprod_q[c][2] <= UPROD_W'(row_r[c].re) * UPROD_W'(row_u.im);
-          vprod_q[c][3] <= UPROD_W'(row_r[c].im) * UPROD_W'(row_u.re);
         end
       end
       if (en[MR_UPDATE_STEP]) begin
         for (int unsigned c = 0; c < SLOTS; c++) begin
           s_out[c] <= s_in[c] - ACC_W'(sq_q[c][0]) - ACC_W'(sq_q[c][1]);
-          vlow_q[c][0] <= (VLOW_W + 2)'({2'b00, v_in[c].re[VLOW_W-1:0]})
-              - (VLOW_W + 2)'({2'b00, vprod_q[c][0][VLOW_W-1:0]})
-              - (VLOW_W + 2)'({2'b00, vprod_q[c][1][VLOW_W-1:0]});
-          vlow_q[c][1] <= (VLOW_W + 2)'({2'b00, v_in[c].im[VLOW_W-1:0]})
-              - (VLOW_W + 2)'({2'b00, vprod_q[c][2][VLOW_W-1:0]})
-              + (VLOW_W + 2)'({2'b00, vprod_q[c][3][VLOW_W-1:0]});
+          vph_q[c][0] <= UPART_W'(rop_q[c].re) * UPART_W'($signed(uop_q.re[U_W-1:UHALF_W]));
+          vph_q[c][1] <= UPART_W'(rop_q[c].im) * UPART_W'($signed(uop_q.im[U_W-1:UHALF_W]));
+          vph_q[c][2] <= UPART_W'(rop_q[c].re) * UPART_W'($signed(uop_q.im[U_W-1:UHALF_W]));
+          vph_q[c][3] <= UPART_W'(rop_q[c].im) * UPART_W'($signed(uop_q.re[U_W-1:UHALF_W]));
+          vpl_q[c][0] <= UPART_W'(rop_q[c].re) * UPART_W'($signed({1'b0, uop_q.re[UHALF_W-1:0]}));
+          vpl_q[c][1] <= UPART_W'(rop_q[c].im) * UPART_W'($signed({1'b0, uop_q.im[UHALF_W-1:0]}));
+          vpl_q[c][2] <= UPART_W'(rop_q[c].re) * UPART_W'($signed({1'b0, uop_q.im[UHALF_W-1:0]}));
+          vpl_q[c][3] <= UPART_W'(rop_q[c].im) * UPART_W'($signed({1'b0, uop_q.re[UHALF_W-1:0]}));
+        end
+      end
+      if (en[MR_A_STEP]) begin
+        for (int unsigned c = 0; c < SLOTS; c++) begin
+          vlow_q[c][0] <= (VLOW_W + 3)'(v_in[c].re[VLOW_W-1:0]) - vlow_term[c][0] - vlow_term[c][1];
+          vlow_q[c][1] <= (VLOW_W + 3)'(v_in[c].im[VLOW_W-1:0]) - vlow_term[c][2] + vlow_term[c][3];
           vin_high_q[c][0] <= v_in[c].re[VU_W-1:VLOW_W];
           vin_high_q[c][1] <= v_in[c].im[VU_W-1:VLOW_W];
           for (int unsigned k = 0; k < 4; k++) begin
-            vprod_high_q[c][k] <= vprod_q[c][k][UPROD_W-1:VLOW_W];
+            vprod_high_q[c][k] <= VPHIGH_W'($signed(vph_q[c][k][UPART_W-1:VLOW_W-UHALF_W]))
+                + VPHIGH_W'($signed(vpl_q[c][k][UPART_W-1:VLOW_W]));
           end
         end
       end
@@ -289,34 +317,35 @@ module hsd_qr_node
         end
       end
     end
+
+    if (SLOTS > 1) begin : g_pairs
+      logic signed [PROD_W-1:0] pair_q[PAIR_N][4];
+
+      always_ff @(posedge clk) begin
+        if (en[MR_UPDATE_STEP]) begin
+          for (int unsigned i = 0; i < SLOTS; i++) begin
+            for (int unsigned j = i + 1; j < SLOTS; j++) begin
+              pair_q[pair_of(i, j)][0] <= rop_q[i].re * rop_q[j].re;
+              pair_q[pair_of(i, j)][1] <= rop_q[i].im * rop_q[j].im;
+              pair_q[pair_of(i, j)][2] <= rop_q[i].re * rop_q[j].im;
+              pair_q[pair_of(i, j)][3] <= rop_q[i].im * rop_q[j].re;
+            end
+          end
+        end
+        if (en[MR_A_STEP]) begin
+          for (int unsigned p = 0; p < PAIR_N; p++) begin
+            a_out[p].re <= a_in[p].re - ACC_W'(pair_q[p][0]) - ACC_W'(pair_q[p][1]);
+            a_out[p].im <= a_in[p].im - ACC_W'(pair_q[p][2]) + ACC_W'(pair_q[p][3]);
+          end
+        end
+      end
+    end else begin : g_no_pairs
+      assign a_out = '0;
+    end
   end else begin : g_no_cols
     assign row_r = '0;
     assign s_out = '0;
     assign v_out = '0;
-  end
-
-  if (SLOTS > 1) begin : g_pairs
-    logic signed [PROD_W-1:0] pair_q[PAIR_N][4];
-
-    always_ff @(posedge clk) begin
-      if (en[MR_ROW_STEP]) begin
-        for (int unsigned i = 0; i < SLOTS; i++) begin
-          for (int unsigned j = i + 1; j < SLOTS; j++) begin
-            pair_q[pair_of(i, j)][0] <= row_r[i].re * row_r[j].re;
-            pair_q[pair_of(i, j)][1] <= row_r[i].im * row_r[j].im;
-            pair_q[pair_of(i, j)][2] <= row_r[i].re * row_r[j].im;
-            pair_q[pair_of(i, j)][3] <= row_r[i].im * row_r[j].re;
-          end
-        end
-      end
-      if (en[MR_UPDATE_STEP]) begin
-        for (int unsigned p = 0; p < PAIR_N; p++) begin
-          a_out[p].re <= a_in[p].re - ACC_W'(pair_q[p][0]) - ACC_W'(pair_q[p][1]);
-          a_out[p].im <= a_in[p].im - ACC_W'(pair_q[p][2]) + ACC_W'(pair_q[p][3]);
-        end
-      end
-    end
-  end else begin : g_no_pairs
     assign a_out = '0;
   end
 
