@@ -50,7 +50,8 @@ unit                        module             instances storage
 =========================== ================== ========= ==================================================
 Allocation control          ``hsd_alloc_ctrl`` 1         16 descriptors in flops
 Ingest                      ``hsd_ingest``     1         64-RE staging RAM, column staging
-QR and ordering             ``hsd_qr``         1         pipeline registers
+QR and ordering             ``hsd_qr``         1         the order search's row and record delay lines in
+                                                         1R1W register files, the rest in flops
 Rotation                    ``hsd_rotate``     1         W FIFO of two groups
 R store                     ``hsd_rstore``     1         16 entries, 1R1W RAM
 Dispatcher and budget pool  ``hsd_dispatch``   1         pool registers
@@ -78,6 +79,19 @@ with a running count, whose low four bits are its R store entry. QR works on
 whole groups and hands R to the R store and W to rotation. Rotation pairs
 each RE with its group's W in order, forms the rotated vector and walks the
 first descent, so an engine's first turn is already the first leaf.
+
+Inside QR, a value that is written once and read a fixed number of steps
+later waits in a circular buffer in a 1R1W register file (``hsd_qr_delay``).
+These are the rows of the order tree's roots and of its first two levels on
+their way to the pilot residuals, and the records of each pair of orders
+until their scores are known. The buffers are 174 to 832 bits wide and 16
+to 64 entries deep, and take 25 ``fakeregfile_64x64`` tiles. The record
+buffer uses 16 of the 64 entries of its 13 tiles, which costs about the area
+of the flops it replaces. The Schur complements that a level of the
+tree hands to the next are read 7 to 16 steps after they are formed, at two
+or three delays each, so a buffer for each delay would cost more area than
+the flops. They stay in flops, as do the results that wait in six slots for
+the output.
 
 The dispatcher reserves the RE's reorder slot, reads its R store entry one RE
 ahead, sets the grant from the budget pool and loads the RE into a free
@@ -207,25 +221,114 @@ the sink is ready. The finish-by time leaves 128 cycles for the path behind
 the engine (completion arbiter, LLR unit, reorder and egress, the RE's own
 beats), and the wait before dispatch comes out of the same 200 cycles.
 
+Latency at high SNR
+-------------------
+
+The worst latency grows with SNR, although a 30 dB RE needs few nodes. We
+timed every RE of the throughput runs at each handshake on its path
+(``make measure HSD_FULL=1 HSD_MEASURE_WAITS=1``). The table gives the mean
+cycles per stage over the four copies at group 4.
+
+=============================== =============== ===============
+stage                           10 dB           30 dB
+=============================== =============== ===============
+ingest staging and QR           102             103
+rotation                        23              21
+dispatch                        5               3
+search                          270             139
+reorder buffer and egress       161             1,067
+nodes per RE, mean and highest  64.2 and 164    31.2 and 512
+worst RE latency                811             2,199
+=============================== =============== ===============
+
+At 10 dB every RE spends its own budget, so the pool stays nearly empty and
+no RE runs far past 64 nodes. At 30 dB most REs end well below it and
+return the rest to the pool, which fills to POOL_MAX, and the few hard REs
+draw top-ups up to their cap. Such an RE searches at one node every four
+cycles, 2,067 cycles for 512 nodes, and in-order egress holds every RE
+behind it in the reorder buffer. The worst RE at group 4 and 30 dB is such
+an RE itself, and at group 12 it is one that waited 1,418 cycles behind
+another. Ingest, QR, rotation and dispatch take the same time at every SNR
+and no admission limit binds, so there is no stall to remove. The bound
+holds because the finish-by time ends every RE by ``arrival + 4 C' + 128``.
+The wait shrinks only where the pool lends less to a single RE, which is a
+question for the budget rule.
+
 Timing
 ------
 
 The engine's loop is the block's critical timing. Each context's next
 operands are picked a cycle ahead, because the rotation of contexts is fixed,
-so no context multiplexer sits in front of the stage-1 products. The leaf
-processor keeps each context's ML point, counter distances and radius state
-in the entry of the stage that holds the context, and the entries move on
-with the contexts, so the bound unit and the completion record read them
-without a context select. The cost is that this state, about 1,300 bits a
-context, switches every cycle. The worst engine path now lies in the set-up
-of a new level, from its center to the zigzag order of its lists, outside
-the selection.
+so no context multiplexer sits in front of the stage-1 products.
+
+The leaf processor holds each context's ML point, counter distances and
+radius state in place, about 1,400 bits a context. Stage 3 writes the point
+and stage 4 the spheres, each for its own context alone. The state of the
+context that enters stage 1 is read a cycle ahead into a stage-1 view, with
+the spheres that its stage 4 writes in that cycle and the reset of a load,
+and the view moves on into a stage-2 view. The bound unit and the completion
+record read the two views without a context select. The views are the only
+leaf state that loads every cycle (2,720 flops), and the held state loads
+only on a leaf or a radius update.
+
+We kept the stage-2 view in flops. Read through a context select instead, it
+made the engine larger and put the select on its worst path. A register file
+behind ``hsd_ram_1r1w`` does not pay either, because four entries fill a
+sixteenth of a 64-row tile and the read of the context ahead would need a
+bypass of the write in the same cycle.
+
+The set-up of a new level compares the center with each multiple of r beside
+the subtraction that forms its offset, so the zigzag order does not wait for
+a sum and its zero test. The negated multiples for these compares are formed
+in stage 1. At the default aim of 0.95 the worst engine path is then the
+bound unit's stage 2, from the pending level to the thresholds of its own
+bits. At aim 1 the engine keeps +58 ps, from the context count to the
+position that stage 4 writes back.
+
+In QR the stall that holds every register comes from a flop, and a wide sum
+is not left in one step with a product where the schedule has room. The
+Cholesky rows take their updates off in two halves over two steps, the order
+tree forms its products with u for each half of u, and the W chain of the
+minimum-residual order subtracts in two halves with the upper one formed for
+both borrows. The scaled v of the order tree is split near its middle, so
+that both of its products with the reciprocal are short. None of this
+changes QR's latency. The worst QR paths are now the products of the W
+chain.
 
 ============================= ========= ================================================ ==================================
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine                    +37 ps    ``u_level.center_s2`` to ``u_level.diff_q_s3``   ``make synth-unit UNIT=hsd_engine``
-QR                            +24 ps    ``g_row[3].u_row.g_update`` in the row update    ``make synth-unit UNIT=hsd_qr``
-whole block                   -7 ps     ``u_qr.u_tree.u_root.row_r`` to ``vprod_q``      ``make synth``
+one engine, aim 0.95          +194 ps   ``level2`` to the thresholds of ``u_bound``      ``make synth-unit UNIT=hsd_engine``
+QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
+                                        ``u_select.u_wchain.y_re_q``
+whole block, aim 0.95         +62 ps    an engine's ``u_level.diff_i_s3`` to the         ``make synth``
+                                        ``u_lists`` register file
 ============================= ========= ================================================ ==================================
+
+Synthesis spends any spare time on area, so a unit's slack in its own run
+settles near zero unless its logic is far shorter than the period. We
+therefore also run each unit with ``SYNTH_AIM=0.95``, which builds for 95%
+of the period and keeps the rest as margin for layout. Every unit then keeps
+at least 130 ps, one engine +194 ps.
+
+================== ======== ====== ======= ============ ============ =================================================
+unit               cells    flops  area    slack        slack at     worst path at aim 1
+                                   (um2)   at aim 1     aim 0.95
+================== ======== ====== ======= ============ ============ =================================================
+``hsd_alloc_ctrl`` 6,572    1,620  977     +268 ps      +325 ps      ``re_valid_q1`` to ``nodes_total_q``
+``hsd_ingest``     13,619   3,770  2,916   +481 ps      +185 ps      ``held_valid_q`` to ``held_user_q``
+``hsd_qr``         729,292  92,117 109,781 +36 ps       +178 ps      ``u_level2.g_cols.sq_q`` to ``u_level2.s_out``
+``hsd_rotate``     101,383  16,245 15,042  +18 ps       +167 ps      ``y_q0`` to ``prod_q1``
+``hsd_rstore``     423      17     1,414   +1,073 ps    +1,073 ps    ``qr_rstore_entry`` to ``rstore_qr_ready``
+``hsd_dispatch``   10,126   2,703  1,482   +52 ps       +133 ps      ``engine_dispatch_ready`` to ``dispatch_rstore_rd_grp``
+``hsd_llr``        49,010   5,133  6,925   +21 ps       +145 ps      ``half_ctl_q1`` to ``lane_prod_hi_q2``
+``hsd_rob``        2,451    523    8,656   +1,157 ps    +1,152 ps    ``read_slot_q`` to ``rob_egress_rd_data``
+``hsd_egress``     13,944   3,552  2,057   +57 ps       +300 ps      ``stage_count_q`` to ``stage_data_q``
+================== ======== ====== ======= ============ ============ =================================================
+
+The figures come from ``make synth-unit UNIT=name``, with ``SYNTH_AIM=0.95``
+for the second slack column. Cells, flops and area are those of the run at
+aim 1. The multiplier stages of rotation and the LLR unit and the port-to-port
+path of the dispatcher, from an engine's ready to the R store read address,
+are the ones that need the margin kept by the aim.
