@@ -172,6 +172,28 @@ never asks for a top-up. A completion, a dispatch and a top-up in one cycle
 are applied in that order. The completion and the dispatch share one clamp,
 because B does not change between them.
 
+A context is in its tail from the turn that starts with its node count at
+its average budget. The bound unit forms the switch in stage 1 from the
+context's count and A. Above the leaf level it then hands D to the selection
+as the base and as both radii of the level and passes the pending node only
+below D, so the enumeration and the turn rules need no change. The leaf
+level keeps its usual test. The completion record sets TAIL when a budgeted
+RE counted more nodes than A.
+
+Each context keeps the grant that it held when its turn in flight entered
+stage 1, and the turn ends the search when the count reaches that grant. A
+top-up that lands later counts from the next turn. The completion record
+carries both grants, the grant of the last turn for GRANT and the grant with
+every top-up for the pool's credit. A context asks for a top-up only while
+its grant is below its reach, which is its count plus the turns that start
+before its finish-by time, counted from the start of its turn in flight,
+less the set-up turns still to come. The reach stays the same from turn to
+turn, so a waiting request keeps the need it was raised with, unless a cap
+broadcast moves the finish-by time while it waits. A context's request
+drops in stage 4 of the turn that ends its search, and in stage 3 of a turn
+that reaches its grant, so no top-up is served to it from the cycle after
+its last turn on.
+
 Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 128``. Ingest
 broadcasts the cap of every budgeted allocation that starts, and every RE
 already accepted takes the smaller cap, so an RE ahead ends in time for the

@@ -464,6 +464,12 @@ asserts it.
 * A top-up request waiting on an empty pool and a trimmed grant, as the
   dispatcher's checker sees them (``c_topup_refused_empty``,
   ``c_grant_trimmed``, ``make unit-dispatch``).
+* The switch of an RE to its tail (``tail_switch_cover``), the switch right
+  after the first leaf with A = L (``tail_switch_first_leaf_cover``,
+  ``test_engine.tail_after_first_leaf``), the switch while the context's
+  top-up request waits (``tail_switch_topup_asked_cover``) and a tail node
+  below the base that the tail turns away (``tail_failed_node_cover``), in
+  the engine's tail checker (``make unit-engine``).
 
 The engine's checker adds cover properties on the search. The engine
 testbench (``make unit-engine``) hits every one of them, and the hits in the

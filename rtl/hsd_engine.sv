@@ -38,6 +38,7 @@ module hsd_engine
   enum_state_t [NUM_CTX-1:0][ENUM_LEVELS-1:0] enum_q;  // entry l is level l + 1
   node_t [NUM_CTX-1:0][ENUM_LEVELS-1:0] next_q;  // ready candidate of each level
   nodes_t [NUM_CTX-1:0] nodes_q;
+  nodes_t [NUM_CTX-1:0] turn_grant;  // held at the start of each turn, in u_topup
   logic [NUM_CTX-1:0] exh_q, capl_q, cut_q, nlim_q, done_q;
   budget_t [NUM_CTX-1:0] cap_eff_q;
   time_t [NUM_CTX-1:0] finish_by_q;
@@ -292,9 +293,13 @@ module hsd_engine
       .rst_n                    (rst_n),
       .leaf_bound_lam_s1        (leaf_lam1),
       .leaf_bound_ml_bits_s1    (leaf_ml_bits1),
+      .leaf_bound_ml_dist_s1    (leaf_ml_dist1),
       .leaf_bound_clip_s1       (leaf_clip1),
       .leaf_bound_sphere_s1     (leaf_sphere1),
       .engine_bound_valid_s1    (turn1),
+      .engine_bound_unlimited_s1(cfg1.unlimited),
+      .engine_bound_avg_s1      (cfg1.avg),
+      .engine_bound_nodes_s1    (nodes_q[ctx1]),
       .engine_bound_below_s1    (below1),
       .engine_bound_above_s1    (above1),
       .engine_bound_bit_valid_s1(bit_valid1),
@@ -474,7 +479,7 @@ module hsd_engine
       .engine_turn_target  (target4),
       .engine_turn_pass    (pass4),
       .engine_turn_layers  (cfg4.layers),
-      .engine_turn_limit   (cfg4.unlimited ? NODE_LIMIT : re4.grant),
+      .engine_turn_limit   (cfg4.unlimited ? NODE_LIMIT : turn_grant[ctx4]),
       .engine_turn_nodes   (nodes_q[ctx4]),
       .engine_turn_pos     (pos4),
       .engine_turn_enum    (enum_q[ctx4]),
@@ -568,18 +573,29 @@ module hsd_engine
   always_comb begin
     for (int c = 0; c < int'(NUM_CTX); c++) begin
       topup_ending[c] = (ctx4 == CTX_W'(c) && (finish4 || cut4))
-          || (turn3 && ctx3 == CTX_W'(c) && nodes_q[c] + 1'b1 == re_q[c].grant);
+          || (turn3 && ctx3 == CTX_W'(c) && nodes_q[c] + 1'b1 == turn_grant[c]);
     end
   end
 
   hsd_engine_topup u_topup (
       .clk(clk),
       .rst_n(rst_n),
+      .engine_topup_load(load_take),
+      .engine_topup_load_ctx(load_ctx),
+      .engine_topup_load_grant(load_re.grant),
+      .engine_topup_turn(turn1),
+      .engine_topup_turn_ctx(ctx1),
       .engine_topup_live({
         mode_q[3] inside {CTX_SETUP, CTX_RUN},
         mode_q[2] inside {CTX_SETUP, CTX_RUN},
         mode_q[1] inside {CTX_SETUP, CTX_RUN},
         mode_q[0] inside {CTX_SETUP, CTX_RUN}
+      }),
+      .engine_topup_setup({
+        mode_q[3] == CTX_SETUP,
+        mode_q[2] == CTX_SETUP,
+        mode_q[1] == CTX_SETUP,
+        mode_q[0] == CTX_SETUP
       }),
       .engine_topup_ending(topup_ending),
       .engine_topup_unlimited({
@@ -588,6 +604,13 @@ module hsd_engine
         re_q[1].tag.cfg.unlimited,
         re_q[0].tag.cfg.unlimited
       }),
+      .engine_topup_layers({
+        re_q[3].tag.cfg.layers,
+        re_q[2].tag.cfg.layers,
+        re_q[1].tag.cfg.layers,
+        re_q[0].tag.cfg.layers
+      }),
+      .engine_topup_step({pos_q[3].step, pos_q[2].step, pos_q[1].step, pos_q[0].step}),
       .engine_topup_avg({
         re_q[3].tag.cfg.avg, re_q[2].tag.cfg.avg, re_q[1].tag.cfg.avg, re_q[0].tag.cfg.avg
       }),
@@ -596,6 +619,9 @@ module hsd_engine
       }),
       .engine_topup_grant({re_q[3].grant, re_q[2].grant, re_q[1].grant, re_q[0].grant}),
       .engine_topup_nodes(nodes_q),
+      .engine_topup_finish_by(finish_by_q),
+      .engine_topup_now(ingest_now),
+      .topup_engine_turn_grant(turn_grant),
       .engine_dispatch_topup_req(engine_dispatch_topup_req),
       .engine_dispatch_topup_need(engine_dispatch_topup_need),
       .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
@@ -647,8 +673,8 @@ module hsd_engine
             if (finish4) begin
               mode_q[c] <= CTX_FINISH;
               done_q[c] <= exhausted4;
-              exh_q[c]  <= !exhausted4 && !cfg4.unlimited;
-              capl_q[c] <= !exhausted4 && !cfg4.unlimited && re4.grant == nodes_t'(cfg4.cap);
+              exh_q[c] <= !exhausted4 && !cfg4.unlimited;
+              capl_q[c] <= !exhausted4 && !cfg4.unlimited && turn_grant[ctx4] == nodes_t'(cfg4.cap);
               nlim_q[c] <= !exhausted4 && cfg4.unlimited;
             end
           end
@@ -685,7 +711,8 @@ module hsd_engine
     flush_record.order = re1.order;
     flush_record.zdiag = re1.zdiag;
     flush_record.nodes = nodes_q[ctx1];
-    flush_record.grant = re1.grant;
+    flush_record.grant = turn_grant[ctx1];
+    flush_record.held = re1.grant;
     flush_record.exh = exh_q[ctx1];
     flush_record.capl = capl_q[ctx1];
     flush_record.cut = cut_q[ctx1];

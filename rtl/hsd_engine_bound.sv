@@ -9,9 +9,13 @@ module hsd_engine_bound
     // Stage 1
     input level_dist_t                   leaf_bound_lam_s1,
     input level_bits_t                   leaf_bound_ml_bits_s1,
+    input dist_t                         leaf_bound_ml_dist_s1,      // D
     input dist_t                         leaf_bound_clip_s1,         // D + RCLIP
     input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s1,       // D + rho
     input logic                          engine_bound_valid_s1,
+    input logic                          engine_bound_unlimited_s1,
+    input budget_t                       engine_bound_avg_s1,
+    input nodes_t                        engine_bound_nodes_s1,      // n at the start of the turn
     input logic        [ MAX_LAYERS-1:0] engine_bound_below_s1,      // levels wholly in the base
     input logic        [ MAX_LAYERS-1:0] engine_bound_above_s1,      // levels above the pending one
     input level_bits_t                   engine_bound_bit_valid_s1,  // bits of the RE's layers
@@ -91,10 +95,15 @@ module hsd_engine_bound
 
   // Radius of each dimension of the pending level. The compares take the
   // leaf state alone and the level only steers the pick, which keeps them
-  // beside the level decode.
+  // beside the level decode. In the tail D replaces every counter distance
+  // above the leaf level, whose test stays as it was.
+  logic tail_s1;
   logic [MAX_LAYERS-1:0] at_level_s1;
   logic [MAX_SPHERES-1:0] sphere_below_clip_s1;
   dist_t [1:0] clip_s1;
+
+  assign tail_s1 = !engine_bound_unlimited_s1 && !at_level_s1[0]
+      && engine_bound_nodes_s1 >= nodes_t'(engine_bound_avg_s1);
 
   always_comb begin
     at_level_s1[0] = engine_bound_above_s1[1];
@@ -118,15 +127,20 @@ module hsd_engine_bound
           sphere_low |= sphere_below_clip_s1[sphere_of(engine_bound_mode_s1, k, dim)];
         end
       end
-      case (engine_bound_mode_s1)
-        RADIUS_NONE:  clip_s1[dim] = DMAX;
-        RADIUS_FIXED: clip_s1[dim] = leaf_bound_clip_s1;
-        default:      clip_s1[dim] = sphere_low ? sphere : leaf_bound_clip_s1;
-      endcase
+      if (tail_s1) begin
+        clip_s1[dim] = leaf_bound_ml_dist_s1;
+      end else begin
+        case (engine_bound_mode_s1)
+          RADIUS_NONE:  clip_s1[dim] = DMAX;
+          RADIUS_FIXED: clip_s1[dim] = leaf_bound_clip_s1;
+          default:      clip_s1[dim] = sphere_low ? sphere : leaf_bound_clip_s1;
+        endcase
+      end
     end
   end
 
-  logic valid_s2;
+  logic valid_s2, tail_s2;
+  dist_t ml_dist_s2;
   dist_t [1:0] clip_s2;
   dist_t [GROUPS-1:0] group_s2;
 
@@ -141,12 +155,14 @@ module hsd_engine_bound
   always_ff @(posedge clk) begin
     if (engine_bound_valid_s1) begin
       group_s2 <= group_s1;
-      clip_s2  <= clip_s1;
+      clip_s2 <= clip_s1;
+      tail_s2 <= tail_s1;
+      ml_dist_s2 <= leaf_bound_ml_dist_s1;
     end
   end
 
   // STAGE 2: base, the level's own distances and the pending node's own bits
-  dist_t base_s2;
+  dist_t base_s2, base_tail_s2;
   dist_t [LEVEL_BITS-1:0] rel_bit_s2;
   dist_t [1:0] rel_clip_s2;
   logic own_s2;
@@ -165,6 +181,8 @@ module hsd_engine_bound
       if (win[a]) base_s2 |= group_s2[a];
     end
   end
+
+  assign base_tail_s2 = tail_s2 ? ml_dist_s2 : base_s2;
 
   always_comb begin
     level_dist_t lam;
@@ -193,10 +211,10 @@ module hsd_engine_bound
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      base_s3 <= base_s2;
+      base_s3 <= base_tail_s2;
       ped_s3 <= engine_bound_ped_s2;
       own_s3 <= own_s2;
-      bound_engine_rel_base_s3 <= dist_above(base_s2, engine_bound_above_s2);
+      bound_engine_rel_base_s3 <= dist_above(base_tail_s2, engine_bound_above_s2);
       bound_engine_rel_bit_s3 <= rel_bit_s2;
       bound_engine_rel_clip_s3 <= rel_clip_s2;
       bound_engine_ml_bits_s3 <= ml_level_s2;

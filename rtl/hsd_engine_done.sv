@@ -43,9 +43,12 @@ module hsd_engine_done
     end
   end
 
-  // Level-indexed bits are packed as k Qm + q
+  // Level-indexed bits are packed as k Qm + q. A budgeted RE that counted a
+  // node past its average budget searched under the tail rule.
   always_comb begin
     record = engine_done_record;
+    record.tail = !engine_done_record.tag.cfg.unlimited
+        && engine_done_record.nodes > nodes_t'(engine_done_record.tag.cfg.avg);
     record.ml_bits = '0;
     record.lam = {MAX_BITS{DMAX}};
     for (int k = 0; k < int'(MAX_LAYERS); k++) begin

@@ -63,7 +63,10 @@ module hsd_llr
 
   logic                    hold_valid_q0;
   logic                    hold_phase_q0;
+  // The pool's credit takes the held grant from the arbiter, so it is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
   eng_done_t               hold_done_q0;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign arb_req = {dispatch_llr_erase_valid, engine_llr_valid};
   assign arb_req_above = arb_req & ~((NUM_REQ'(2) << arb_last_q) - NUM_REQ'(1));
@@ -122,7 +125,7 @@ module hsd_llr
     if (arb_take && !arb_take_erase) begin
       llr_dispatch_credit.unlimited <= arb_done.tag.cfg.unlimited;
       llr_dispatch_credit.avg <= arb_done.tag.cfg.avg;
-      llr_dispatch_credit.grant <= arb_done.grant;
+      llr_dispatch_credit.grant <= arb_done.held;
       llr_dispatch_credit.nodes <= arb_done.nodes;
     end
   end

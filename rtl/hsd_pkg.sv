@@ -250,7 +250,8 @@ package hsd_pkg;
     order_t order;
     logic [MAX_LAYERS-1:0] zdiag;
     nodes_t nodes;
-    nodes_t grant;
+    nodes_t grant;  // node limit of the last turn
+    nodes_t held;  // grant with every top-up served, for the pool
     logic exh;
     logic capl;
     logic cut;

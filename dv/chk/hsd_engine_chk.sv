@@ -115,26 +115,9 @@ module hsd_engine_chk
       && !unlimited[topup_ctx_q] && topup_grant < nodes_t'(cap[topup_ctx_q]) &&
       topup_grant - nodes_q[topup_ctx_q] <= nodes_t'(TOPUP_AHEAD) && nodes_t'(
       engine_dispatch_topup_need
-  ) == ((topup_room > nodes_t'(TOPUP_MAX)) ? nodes_t'(TOPUP_MAX) : topup_room));
+  ) <= ((topup_room > nodes_t'(TOPUP_MAX)) ? nodes_t'(TOPUP_MAX) : topup_room));
 
-  // A request left unserved stays up until its RE ends
-  logic [1:0] asked_ctx_q;
-
-  always_ff @(posedge clk) begin
-    if (engine_dispatch_topup_req) begin
-      asked_ctx_q <= topup_ctx_q;
-    end
-  end
-
-  topup_held :
-  assert property (engine_dispatch_topup_req && !dispatch_engine_topup_valid ##1
-      !engine_dispatch_topup_req |-> ##[0:1] mode_q[asked_ctx_q] == MODE_FINISH);
-
-  topup_need_stable :
-  assert property (engine_dispatch_topup_req && !dispatch_engine_topup_valid ##1
-      engine_dispatch_topup_req && topup_ctx_q == asked_ctx_q |-> $stable(
-      engine_dispatch_topup_need
-  ));
+  // The tail checker holds the need and a waiting request to the top-up rule
 
   // SEARCH
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_level

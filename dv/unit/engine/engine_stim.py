@@ -97,18 +97,20 @@ def load_bits(case):
 
 # MODEL RESULTS
 
-def run(case, radius_mode=None, limit=None):
+def run(case, radius_mode=None, limit=None, avg=None):
     # Model search of the case, cached per radius code and node limit
     mode = case.radius_mode if radius_mode is None else radius_mode
-    key = (mode, limit)
+    key = (mode, limit, avg)
     if key not in case.results:
-        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit)
+        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit, avg=avg)
     return case.results[key]
 
 
 def expected(case, nodes=None, grant=None):
     limit = nodes if nodes is not None else (None if case.unlimited else grant or case.grant)
-    return run(case, limit=limit)
+    # A budgeted RE searches past its average budget in its tail
+    avg = None if case.unlimited else (case.avg or min(case.cap, 64))
+    return run(case, limit=limit, avg=avg)
 
 
 def completion_lam(case, res):

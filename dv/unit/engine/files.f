@@ -14,3 +14,4 @@ rtl/hsd_engine_done.sv
 rtl/hsd_leaf.sv
 rtl/hsd_engine.sv
 dv/chk/hsd_engine_chk.sv
+dv/chk/hsd_engine_tail_chk.sv

@@ -105,9 +105,14 @@ class Bench:
 
 def differences(rec, case, topup=0):
     """Fields of one completion that differ from the model, first one first."""
-    grant = case.grant + topup
+    # The grant held counts every top-up, and a top-up served while the last
+    # turn was in flight is not in the grant of that turn, which the model replays
+    held = case.grant + topup
+    grant = rec["grant"] if case.grant <= rec["grant"] <= held else held
     nodes = rec["nodes"]
     out = []
+    if rec["held"] != held:
+        out.append(("held", rec["held"], held))
     if rec["cut"]:
         # The model replays a cut RE from the engine's node count
         if nodes < case.layers:
@@ -548,13 +553,13 @@ async def topups(dut):
     await ClockCycles(dut.clk, 20)
     score(bench)
     done = {rec["tag"]["seq"]: rec for rec in bench.done}
-    topped = [seq for seq in bench.topup if done[seq]["grant"] > bench.sent[seq].grant]
+    topped = [seq for seq in bench.topup if done[seq]["held"] > bench.sent[seq].grant]
     unserved = [seq for seq in responder.asked if seq not in bench.topup and done[seq]["exh"]]
     at_cap = [seq for seq in topped if done[seq]["capl"]]
     dut._log.info(f"{responder.served} top-ups to {len(topped)} REs, {len(at_cap)} of them reached the cap, "
                   f"{len(unserved)} REs ended before a top-up, {responder.empty_waits} cycles on an empty pool")
     assert topped and at_cap and unserved and responder.empty_waits
-    assert sum(bench.topup.values()) == sum(rec["grant"] - bench.sent[seq].grant for seq, rec in done.items())
+    assert sum(bench.topup.values()) == sum(rec["held"] - bench.sent[seq].grant for seq, rec in done.items())
     # An RE that spent its grant below the cap without asking found the one request of its engine
     # held by other REs over its last turns, apart from the single idle cycle after a service
     for seq, case in bench.sent.items():
@@ -566,6 +571,33 @@ async def topups(dut):
         idle = [t for t in range(begin, end) if t not in responder.asking]
         pairs = [t for t in idle if t + 1 in idle]
         assert not pairs, f"seq {seq}: request idle at {pairs[0]} while its grant ran out"
+
+
+@cocotb.test()
+async def tail_after_first_leaf(dut):
+    """REs with A = L enter their tail right after the first leaf when a top-up comes in time."""
+    bench = Bench(dut, 85)
+    await bench.start()
+    Responder(bench, delay=(0, 12), refill=0.05)
+    rng = np.random.default_rng(85)
+    rnd = random.Random(85)
+    cases = []
+    for seq in range(24):
+        layers = rnd.choice([2, 3, 4])
+        qm = rnd.choice([4, 6, 8])
+        cap = rnd.choice([layers + 8, 64, 300])
+        snr = rnd.choice([5.0, 10.0, 20.0])
+        case = make_case(rng, seq, layers, qm, rnd.choice(hm.RADIUS_CODES), snr, grant=layers, cap=cap,
+                         name="first_leaf_tail")
+        case.avg = layers
+        cases.append(case)
+    await bench.drive(cases, max_gap=20)
+    await bench.wait_all(len(cases))
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+    tails = [rec["tag"]["seq"] for rec in bench.done if rec["nodes"] > bench.sent[rec["tag"]["seq"]].avg]
+    dut._log.info(f"{len(tails)} of {len(cases)} REs searched in their tail from node L + 1")
+    assert tails, "no RE with A = L reached its tail"
 
 
 REGRESSION_SEED = 1001

@@ -82,6 +82,7 @@ def random_done(rng, seq, erased=False):
         zdiag=rng.randint(0, 15) if rng.random() < 0.3 else 0,
         nodes=rng.randint(layers - 1, grant),
         grant=grant,
+        held=grant if cfg["unlimited"] else rng.randint(grant, 512),
         exh=rng.randint(0, 1),
         capl=rng.randint(0, 1),
         cut=rng.randint(0, 1),
@@ -256,7 +257,7 @@ class Bench:
         exp = dict(
             unlimited=done["tag"]["cfg"]["unlimited"],
             avg=done["tag"]["cfg"]["avg"],
-            grant=done["grant"],
+            grant=done["held"],
             nodes=done["nodes"],
         )
         if credit != exp:
