@@ -19,7 +19,8 @@ target       what it runs                                          how it fails
 ============ ===================================================== ===============================
 ``test``     model self-tests, unit testbenches, top-level tests   any failure not listed as known
 ``measure``  the requirements' figures (``HSD_FULL=1`` full size)  any target missed
-``formal``   SymbiYosys proofs of the reorder buffer and the pool  a proof that does not pass
+``formal``   SymbiYosys proofs of the reorder buffer, the pool and  a proof that does not pass
+             the tail rule's tests
 ``coverage`` the same cocotb tests on Verilator with coverage      below 90% lines or branches
 ``mutants``  planted faults on copies of the RTL                   a mutant that survives
 ============ ===================================================== ===============================
@@ -91,18 +92,39 @@ rob      prove k-induction 4     full                     pass
 rob      cover bmc         12    full                     4 of 4 reached
 dispatch prove k-induction 10    POOL_MAX 64 to 4,095     pass
 dispatch cover bmc         30    POOL_MAX 64 to 4,095     15 of 15 reached
+bound    prove k-induction 4     full                     pass
+bound    cover bmc         6     full                     4 of 4 reached
 ======== ===== =========== ===== ======================== ================
 
-``make formal`` also plants eleven faults in copies of the RTL, and each
+The tail rule is proved on the bound unit alone. Every input is free in
+every cycle, except that the level masks describe one pending level. The
+harness follows each turn from stage 1 to stage 3 with its own switch
+(``n >= A`` for a budgeted RE, above the leaf level) and its own D. In the
+tail a node must pass exactly when its partial distance is below D
+(``a_tail_pass_below_ml``), and the base and both radii handed to the
+selection must be D less the partial distance above (``a_tail_base_at_ml``,
+``a_tail_clip_at_ml``), so the selection keeps no candidate at or above D.
+A second copy of the unit with the switch held off runs beside it, and every
+output of a turn outside the tail, leaf turns of a tail included, must equal
+that copy's (``a_plain_unchanged``). The properties hold without any
+assumption on the counter distances. The first three have twins in
+``hsd_engine_tail_chk``, which forms the switch from the context's own node
+count and A, so simulation also checks the wiring of the switch. The same
+checker holds the top-up rule (``a_topup_ask_rule``, ``a_topup_need_rule``)
+in simulation only, because the bound unit's harness has no contexts.
+
+``make formal`` also plants sixteen faults in copies of the RTL, and each
 must fail: a read clash compared with ``!=``, a free that clears every slot,
 a top-up that leaves P unchanged, a top-up sized before the completion and
 the dispatch, a top-up from an empty pool, two engines served at once, a
 dispatch that grants the cap, a completion that keeps B, a credit clamp that
-ignores B, a trimmed dispatch that gives nothing to P, and a top-up of 32
-whatever the need. Each fault runs with the depth of its proof and counts
-as caught only when the base case finds a trace from reset, because a failed
-induction step alone may start from an unreachable state. Every one fails
-within nine steps. The trim limit beyond L and C, the cap table and the order
+ignores B, a trimmed dispatch that gives nothing to P, a top-up of 32
+whatever the need, a tail base that keeps the counter distances, a tail
+radius that keeps the clip radius, a switch one node late, a pending test
+that ignores the radius and a switch of the leaf level. Each fault runs with
+the depth of its proof and counts as caught only when the base case finds a
+trace from reset, because a failed induction step alone may start from an
+unreachable state. Every one fails within nine steps. The trim limit beyond L and C, the cap table and the order
 in which engines are served are left to simulation.
 
 Coverage

@@ -7,7 +7,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-JOBS = ["rob", "dispatch"]
+JOBS = ["rob", "dispatch", "bound"]
 TASKS = {"prove": "PASS", "cover": "PASS"}
 
 # Planted faults, each applied to a copy of the RTL, that must make the proof fail
@@ -45,6 +45,21 @@ MUTANTS = [
     ("dispatch", "rtl/hsd_dispatch.sv",
      "< free_after_dispatch) ? topup_need",
      "< free_after_dispatch) ? topup_t'(TOPUP_MAX)"),
+    ("bound", "rtl/hsd_engine_bound.sv",
+     "assign base_tail_s2 = tail_s2 ? ml_dist_s2 : base_s2;",
+     "assign base_tail_s2 = base_s2;"),
+    ("bound", "rtl/hsd_engine_bound.sv",
+     "clip_s1[dim] = leaf_bound_ml_dist_s1;",
+     "clip_s1[dim] = leaf_bound_clip_s1;"),
+    ("bound", "rtl/hsd_engine_bound.sv",
+     "&& engine_bound_nodes_s1 >= nodes_t'(engine_bound_avg_s1);",
+     "&& engine_bound_nodes_s1 > nodes_t'(engine_bound_avg_s1);"),
+    ("bound", "rtl/hsd_engine_bound.sv",
+     "&& engine_bound_ped_s2 < clip_s2[q%2]) begin",
+     ") begin"),
+    ("bound", "rtl/hsd_engine_bound.sv",
+     "assign tail_s1 = !engine_bound_unlimited_s1 && !at_level_s1[0]",
+     "assign tail_s1 = !engine_bound_unlimited_s1"),
 ]
 
 
