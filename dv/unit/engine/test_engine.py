@@ -16,6 +16,8 @@ from hsd_pack import unpack
 PERIOD_NS = 2.604
 READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in cycles
 FLAGS = ("done", "exh", "capl", "cut", "nlim")
+TURN_CYCLES = 4  # one turn of a context every four cycles
+FINISH_MARGIN = 128  # K of the finish-by time
 
 
 class Bench:
@@ -31,6 +33,9 @@ class Bench:
         self.cap_events = []
         self.ctx_seq = {}
         self.load_time = {}
+        self.finish_by = {}  # seq: finish-by time in force, after cap broadcasts
+        self.load_ctx = {}  # seq: context that took the load
+        self.rotation_origin = 0  # time at the falling edge that ended the last reset
         self.topup = {}  # seq: nodes served
 
     async def start(self):
@@ -88,10 +93,29 @@ class Bench:
             self.sent[case.seq] = case
             self.ctx_seq[int(dut.load_ctx.value)] = case.seq
             self.load_time[case.seq] = self.now
+            self.finish_by[case.seq] = case.finish_by
+            self.load_ctx[case.seq] = int(dut.load_ctx.value)
             dut.dispatch_engine_load.value = load_bits(case)
             dut.dispatch_engine_load_valid.value = 1
         await FallingEdge(dut.clk)
         dut.dispatch_engine_load_valid.value = 0
+
+    async def broadcast_cap(self, cap):
+        """Offers one cap broadcast from the current falling edge, and lowers the finish-by time
+        of every RE in flight to its arrival plus 4 cap plus the margin where that is earlier."""
+        dut = self.dut
+        dut.ingest_cap_valid.value = 1
+        dut.ingest_cap.value = cap
+        finished = {rec["tag"]["seq"] for rec in self.done}
+        for seq, case in self.sent.items():
+            if seq in finished or case.unlimited:
+                continue
+            load = self.load_time[seq]
+            lowered = (case.arrival + TURN_CYCLES * cap + FINISH_MARGIN) & TIME_MASK
+            if since(load, lowered) < since(load, self.finish_by[seq]):
+                self.finish_by[seq] = lowered
+        await FallingEdge(dut.clk)
+        dut.ingest_cap_valid.value = 0
 
     async def wait_all(self, count, limit=400000):
         for _ in range(limit):
@@ -99,6 +123,48 @@ class Bench:
                 return
             await RisingEdge(self.dut.clk)
         raise AssertionError(f"only {len(self.done)} of {count} completions")
+
+
+# TURN TIMING
+# The contexts take turns in a fixed rotation from reset, context c in the
+# cycles whose time since the end of reset is c modulo 4. The time base counts
+# every cycle here. A load is taken at the clock edge that ends its load cycle,
+# and the context's first turn after that cycle starts the RE. Its first L - 1
+# turns set up the levels of the first descent and count no nodes, the count
+# starting at L - 1, and every later turn counts one node. The first turn that
+# starts at or after the finish-by time is the cut.
+
+def since(start, end):
+    """Cycles from start to end on the wrapping time base, negative when end is past."""
+    span = (end - start) & TIME_MASK
+    return span - (TIME_MASK + 1) if span > TIME_MASK >> 1 else span
+
+
+def nodes_at_cut(bench, seq, finish_by=None):
+    """Node count of an RE cut at its finish-by time, from its load cycle and context."""
+    layers = bench.sent[seq].layers
+    load = bench.load_time[seq]
+    finish = bench.finish_by[seq] if finish_by is None else finish_by
+    first_turn = load + 1 + (bench.rotation_origin + bench.load_ctx[seq] - load - 1) % TURN_CYCLES
+    first_node_turn = first_turn + TURN_CYCLES * (layers - 1)
+    node_turns = max(0, -(-since(first_node_turn, finish) // TURN_CYCLES))
+    return layers - 1 + node_turns
+
+
+def timing_differences(rec, bench, seq):
+    """Node count of a budgeted RE against the turns its finish-by time leaves."""
+    case = bench.sent[seq]
+    if case.unlimited or seq not in bench.finish_by:
+        return []
+    turns = nodes_at_cut(bench, seq)
+    if rec["cut"]:
+        if turns < case.layers + 1:
+            return [("finish-by time", turns, f"at least {case.layers + 1} turns for a test of the cut")]
+        if rec["nodes"] != turns:
+            return [("nodes at the cut", rec["nodes"], turns)]
+    elif rec["nodes"] > turns:
+        return [("nodes past the finish-by time", rec["nodes"], turns)]
+    return []
 
 
 # COMPARISON WITH THE MODEL
@@ -174,7 +240,7 @@ def score(bench, allow_cut=False):
         if rec["cut"] and not allow_cut:
             failures.append(f"{case.name} seq {seq}: unexpected cut after {rec['nodes']} nodes")
             continue
-        diffs = differences(rec, case, topup)
+        diffs = timing_differences(rec, bench, seq) + differences(rec, case, topup)
         if diffs:
             failures.append(describe(case, topup, diffs))
     for seq in sorted(set(bench.sent) - seen):
@@ -232,6 +298,8 @@ async def load_one(bench, case, cycles=64):
         raise AssertionError(f"seq {case.seq} not taken within {cycles} cycles")
     bench.sent[case.seq] = case
     bench.load_time[case.seq] = bench.now
+    bench.finish_by[case.seq] = case.finish_by
+    bench.load_ctx[case.seq] = int(dut.load_ctx.value)
     await FallingEdge(dut.clk)
     dut.dispatch_engine_load_valid.value = 0
 
@@ -263,6 +331,7 @@ async def reset_in_mid_search(dut):
     bench.sent = {}
     bench.done = []
     dut.rst_n.value = 1
+    bench.rotation_origin = bench.now
 
     # The first load is offered in the first cycle after reset
     for case in after:
@@ -392,7 +461,7 @@ async def cap_in_mid_search(dut):
 
 @cocotb.test()
 async def finish_by_cut(dut):
-    """An RE past its finish-by time ends cut, and the model replays it from its node count."""
+    """An RE past its finish-by time ends cut with the turns started before it, and the model replays it."""
     bench = Bench(dut, 61)
     await bench.start()
     cases, lost = directed(stim.FINISH_BY)
@@ -400,13 +469,24 @@ async def finish_by_cut(dut):
         case.arrival = 0
         case.finish_by = 150 + 40 * seq
     await bench.drive(cases, max_gap=0)
+
+    # A second round loaded in mid-search of the first, at every turn phase
+    later = [entry.case(len(cases) + n) for n, entry in enumerate(stim.FINISH_BY * 2)]
+    for n, case in enumerate(later):
+        case.arrival = 0
+        case.finish_by = 500 + 37 * n
+    await bench.drive(later, max_gap=6)
+    cases += later
     await bench.wait_all(len(cases))
     score(bench, allow_cut=True)
     assert not lost, lost[0]
     cut = [rec for rec in bench.done if rec["cut"]]
     assert len(cut) == len(cases), "every RE should be cut"
     for rec in cut:
-        case = bench.sent[rec["tag"]["seq"]]
+        seq = rec["tag"]["seq"]
+        case = bench.sent[seq]
+        turns = nodes_at_cut(bench, seq)
+        assert rec["nodes"] == turns, f"seq {seq}: {rec['nodes']} nodes at the cut, {turns} turns before it"
         assert case.layers < rec["nodes"] < case.grant
         # The cut turn starts at or after the finish-by time and the
         # completion leaves within a few turns of it.
@@ -427,18 +507,17 @@ async def cap_broadcast(dut):
     await bench.drive(cases, max_gap=0)
     await ClockCycles(dut.clk, 40)
     await FallingEdge(dut.clk)
-    dut.ingest_cap_valid.value = 1
-    dut.ingest_cap.value = 8
-    await FallingEdge(dut.clk)
-    dut.ingest_cap_valid.value = 0
+    await bench.broadcast_cap(8)
     await bench.wait_all(len(cases))
     score(bench, allow_cut=True)
     for rec in bench.done:
+        seq = rec["tag"]["seq"]
         assert rec["cut"], "broadcast cap 8 should cut every RE"
-        case = bench.sent[rec["tag"]["seq"]]
-        limit = case.arrival + 4 * 8 + 128
-        ended = bench.done_time[rec["tag"]["seq"]]
-        assert rec["nodes"] < 500
+        case = bench.sent[seq]
+        limit = case.arrival + TURN_CYCLES * 8 + FINISH_MARGIN
+        turns = nodes_at_cut(bench, seq, limit)
+        ended = bench.done_time[seq]
+        assert rec["nodes"] == turns, f"seq {seq}: {rec['nodes']} nodes at the cut, {turns} turns before it"
         assert limit <= ended <= limit + 24, (limit, ended)
 
 
