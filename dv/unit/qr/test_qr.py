@@ -332,13 +332,13 @@ class Bench:
         return counts
 
     def check_timing(self):
-        """Each output leaves by its pilot plus its mode's latency, or two cycles after the group ahead as seen."""
+        """Each output leaves at the later of its pilot plus its mode's latency and two cycles after the group ahead."""
         sent = list(self.sent)
         assert len(self.rstore_cycles) == len(self.rotate_cycles) == len(sent)
         late = []
         from_pilot = {mode: [] for mode in MODES}
         held = 0
-        early = 0
+        early = []
         gaps = []
         for output, cycles in (("R store", self.rstore_cycles), ("rotation", self.rotate_cycles)):
             for number, (case, leave) in enumerate(zip(sent, cycles)):
@@ -350,9 +350,11 @@ class Bench:
                     if cycles[number - 1] + LEAVE_SPACING > due:
                         due = cycles[number - 1] + LEAVE_SPACING
                         held += 1
-                early += leave < due
                 from_pilot[case.mode].append(leave - pilot)
                 after = f"after mode {sent[number - 1].mode}" if number else "first"
+                if leave < due:
+                    early.append(f"group {number} mode {case.mode} {after}, {output}: left {leave - pilot} cycles "
+                                 f"from its pilot, rule gives {due - pilot}")
                 if leave > due:
                     late.append(f"group {number} mode {case.mode} {after}, {output}: left {leave - pilot} cycles "
                                 f"from its pilot, rule allows {due - pilot}")
@@ -363,9 +365,10 @@ class Bench:
             if values:
                 self.dut._log.info(f"mode {mode}: {min(values)} to {max(values)} cycles from the pilot "
                                    f"over {len(values) // 2} groups")
-        self.dut._log.info(f"outputs held by the group ahead {held}, ahead of the rule {early}, "
+        self.dut._log.info(f"outputs held by the group ahead {held}, ahead of the rule {len(early)}, "
                            f"leave gaps {sorted(set(gaps))}")
         assert not late, f"{len(late)} late: " + " | ".join(late)
+        assert not early, f"{len(early)} early: " + " | ".join(early)
 
     def stats(self, sent):
         """Counts of the corner cases that the groups reach."""
