@@ -1,20 +1,36 @@
 #!/usr/bin/env bash
-# Draws mutant lines across the units and appends them to mutants.tsv.
-# Usage: draw.sh COUNT_CONTROL COUNT_DATA SEED
+# Draws mutant lines and appends them to mutants.tsv.
+# Usage: draw.sh COUNT_CONTROL COUNT_DATA SEED [UNIT...]
+# Without units the counts are drawn across all units together, and with
+# units they are drawn from each named unit in turn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 control=${1:?control count}
 data=${2:?data count}
 seed=${3:?seed}
+shift 3
 table=dv/mutants/mutants.tsv
 
-units="alloc_ctrl ingest qr rotate rstore dispatch engine leaf llr rob egress"
+# The engine's sub-units are units of their own. The rest of the engine is its
+# top level and the small helpers that it and the sub-units share.
+engine_parts="bound enum level turn done topup"
+units="alloc_ctrl ingest qr rotate rstore dispatch engine $(printf 'engine_%s ' $engine_parts)leaf llr rob egress"
+
+files_of() {
+  case $1 in
+    engine) echo rtl/hsd_engine.sv rtl/hsd_engine_pkg.sv rtl/hsd_engine_min.sv rtl/hsd_engine_dim.sv \
+      rtl/hsd_engine_square.sv rtl/hsd_engine_operand.sv ;;
+    engine_*) echo "rtl/hsd_$1.sv" ;;
+    *) echo rtl/hsd_"$1".sv rtl/hsd_"$1"_*.sv ;;
+  esac
+}
+
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 
 for unit in $units; do
-  for file in rtl/hsd_"$unit".sv rtl/hsd_"$unit"_*.sv; do
+  for file in $(files_of "$unit"); do
     [ -f "$file" ] || continue
     python3 dv/mutants/mutate.py lines "$file" "$unit" >> "$candidates"
   done
@@ -23,25 +39,40 @@ done
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' > "$table"
 next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^0*//;s/^$/0/") + 1))
 
+# Each unit's own testbench, where it has one
 test_of() {
   case $1 in
-    alloc_ctrl | ingest | qr | rotate | engine | llr) echo "unit-$1" ;;
-    leaf) echo "unit-engine" ;;
-    rstore | dispatch) echo "top-smoke" ;;
-    rob | egress) echo "top-flow" ;;
+    alloc_ctrl | ingest | qr | rotate | rstore | dispatch | engine | llr | rob | egress) echo "unit-$1" ;;
+    leaf | engine_*) echo "unit-engine" ;;
   esac
 }
 
 pick() {
-  local class=$1 count=$2
-  awk -F'\t' -v class="$class" 'NR == FNR { if (FNR > 1) drawn[$3 ":" $4] = 1; next }
-    $4 == class && !(($1 ":" $2) in drawn)' "$table" "$candidates" \
+  local class=$1 count=$2 unit=${3:-}
+  awk -F'\t' -v class="$class" -v unit="$unit" 'NR == FNR { if (FNR > 1) drawn[$3 ":" $4] = 1; next }
+    $4 == class && (unit == "" || $3 == unit) && !(($1 ":" $2) in drawn)' "$table" "$candidates" \
     | shuf --random-source=<(yes "$seed") -n "$count"
 }
 
-{ pick control "$control"; pick data "$data"; } | while IFS=$'\t' read -r file line unit class; do
-  row=$(python3 dv/mutants/mutate.py fault "$file" "$line") || continue
-  row=${row/%TBD/$(test_of "$unit")}
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$class" "$row" >> "$table"
-  next=$((next + 1))
-done
+draw() {
+  { pick control "$control" "${1:-}"; pick data "$data" "${1:-}"; } \
+    | while IFS=$'\t' read -r file line unit class; do
+      row=$(python3 dv/mutants/mutate.py fault "$file" "$line") || continue
+      row=${row/%TBD/$(test_of "$unit")}
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$unit" "$file" "$line" "$class" "$row" >> "$table"
+      next=$((next + 1))
+    done
+}
+
+if [ $# -eq 0 ]; then
+  draw
+else
+  for unit in "$@"; do
+    case " $units " in
+      *" $unit "*) ;;
+      *) echo "unknown unit $unit" >&2; exit 1 ;;
+    esac
+    next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^0*//;s/^$/0/") + 1))
+    draw "$unit"
+  done
+fi
