@@ -338,6 +338,158 @@ asserts it.
 * A refused push on a full queue counted twice in ERR_COUNT
   (``test_counters_after_errors``).
 
+Cover properties
+----------------
+
+The bound checkers carry cover properties, and ``make coverage`` fails on
+any that is never hit. Those of the dispatcher, the LLR unit, egress, the
+reorder buffer and the error kinds of allocation control are written on the
+unit's port signals, and a count that they need is rebuilt from the ports in
+the checker. Those of ingest, rotation and the R store and the queue cover of
+allocation control read internal state. The column on the right names the
+test modules whose runs hit each point in ``make coverage``, top-level
+modules by name and unit testbenches as units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - checker, property
+     - reached when
+     - hit by
+   * - dispatch ``c_rank1_during_rank4``
+     - a rank-1 RE is loaded within 16 cycles of a rank-4 load, so while
+       that RE is still in its engine
+     - ``mixed``, unit ``dispatch``
+   * - dispatch ``c_rank2_during_rank4``
+     - the same for a rank-2 RE
+     - ``mixed``, unit ``dispatch``
+   * - dispatch ``c_qm_change_during_rank4``
+     - an RE of another modulation is loaded while a rank-4 RE is searching
+     - ``mixed``, ``modes``
+   * - dispatch ``c_slots_all_reserved``
+     - all 512 reorder slots are reserved and the input waits
+     - ``flow``, unit ``dispatch``
+   * - rob ``c_rob_full``
+     - all 512 slots hold a record
+     - ``flow``, unit ``rob``
+   * - dispatch ``c_trimmed_grant``
+     - a budgeted RE is loaded with a grant below its average budget
+     - ``review``, unit ``dispatch``
+   * - dispatch ``c_topup_refused_empty``
+     - a top-up is asked for while P is 0 and none is served
+     - every top-level module, unit ``dispatch``
+   * - dispatch ``c_topup_short``
+     - a top-up is served below the need of its engine
+     - ``review``, ``targets``, unit ``dispatch``
+   * - dispatch ``c_credit_dispatch_topup``
+     - a credit, a load and a top-up in one cycle
+     - ``flow``, unit ``dispatch``
+   * - dispatch ``c_cap_broadcast_at_load``
+     - a cap broadcast in the cycle of a load
+     - ``modes``, unit ``dispatch``
+   * - dispatch ``c_erase_passed``
+     - an erased RE is handed to the LLR unit
+     - ``review``, ``counters``, unit ``dispatch``
+   * - llr ``c_completions_meet``
+     - two or more engines offer a completion in one cycle
+     - every top-level module, unit ``llr``
+   * - llr ``c_erase_meets_completion``
+     - an erasure and a completion are offered in one cycle
+     - ``counters``, ``review``, unit ``llr``
+   * - llr ``c_counter_never_reached``
+     - a completion is taken with a bit whose counter distance is DMAX
+     - every top-level module, unit ``llr``
+   * - llr ``c_searched_zero_llr``
+     - a searched RE's record holds a zero LLR, an exact tie
+     - ``mixed``, ``review``, unit ``llr``
+   * - llr ``c_erased_record``
+     - an erased RE's record is written
+     - ``counters``, ``review``, unit ``llr``
+   * - egress ``c_partial_flush``
+     - a partial LLR beat leaves before the end of its allocation
+     - ``flow``, unit ``egress``
+   * - egress ``c_llr_sink_stall``
+     - the LLR sink stalls while status beats leave
+     - ``flow``, unit ``egress``
+   * - egress ``c_stat_sink_stall``
+     - the status sink stalls while LLR beats leave
+     - ``flow``, unit ``egress``
+   * - egress ``c_read_retried``
+     - a reorder read is retried
+     - every top-level module, unit ``egress``
+   * - egress ``c_time_stopped``
+     - an output stall stops the time base
+     - ``flow``, ``review``, unit ``egress``
+   * - rob ``c_read_retried``
+     - a write and a read meet on one bank, so the read is retried
+     - every top-level module, unit ``rob``
+   * - rob ``c_write_and_free``
+     - a write and a free in one cycle
+     - every top-level module, unit ``rob``
+   * - alloc_ctrl ``queue_full_cover``
+     - 16 queue entries are held
+     - ``counters``, ``regs``, unit ``alloc_ctrl``
+   * - alloc_ctrl ``err_baddesc_cover``
+     - a push is refused with fewer than 16 entries held
+     - ``regs``, ``counters``, unit ``alloc_ctrl``
+   * - alloc_ctrl ``err_qfull_cover``
+     - a push is refused with 16 entries held
+     - ``regs``, ``counters``, unit ``alloc_ctrl``
+   * - alloc_ctrl ``err_misorder_cover``, ``err_short_cover``,
+       ``err_notlast_cover``
+     - ingest reports each stream error
+     - ``counters``, unit ``alloc_ctrl``
+   * - alloc_ctrl ``err_nlim_cover``
+     - an RE leaves with NLIM
+     - unit ``alloc_ctrl`` only, because no top-level test runs an RE to 2^18 - 1 nodes
+   * - alloc_ctrl ``err_poolwr_cover``
+     - a write of POOL_MAX is refused
+     - ``regs``, unit ``alloc_ctrl``
+   * - alloc_ctrl ``err_set_and_clear_cover``
+     - a W1C of a stream error bit meets the same error
+     - ``regs``, unit ``alloc_ctrl``
+   * - alloc_ctrl ``push_and_done_cover``
+     - a push and an allocation completion in one cycle
+     - unit ``alloc_ctrl``
+   * - ingest ``erased_group_end_cover``
+     - an RE of a group without its columns is erased
+     - ``counters``, ``review``, unit ``ingest``
+   * - ingest ``held_beat_cover``
+     - a beat is held while the source offers the next
+     - ``counters``, ``review``, unit ``ingest``
+   * - ingest ``short_symbol_cover``, ``missing_tlast_cover``
+     - SHORT and NOTLAST are reported
+     - ``counters``, unit ``ingest``
+   * - ingest ``skip_cover``, ``skip_again_cover``
+     - a flagged beat skips a pending descriptor, and does so again while
+       a beat is held
+     - ``counters`` (first only), unit ``ingest``
+   * - ingest ``pending_full_cover``
+     - 32 REs wait between ingest and dispatch
+     - every top-level module, unit ``ingest``
+   * - ingest ``columns_full_cover``
+     - four channel columns are staged
+     - every top-level module
+   * - rotate ``queue_full_cover``
+     - the W FIFO holds two groups
+     - ``modes``, ``review``, unit ``rotate``
+   * - rotate ``out_stall_cover``
+     - the dispatcher stalls rotation's output
+     - every top-level module, unit ``rotate``
+   * - rotate ``erased_bypass_cover``
+     - an erased RE passes while no group is waiting
+     - ``counters``, ``review``, unit ``rotate``
+   * - rstore ``all_held_cover``
+     - all 16 entries are held
+     - unit ``rstore``
+   * - rstore ``write_blocked_cover``
+     - QR offers an entry that is still held
+     - unit ``rstore``
+   * - rstore ``write_and_release_cover``
+     - a write and a release in one cycle
+     - ``review``, ``targets``, unit ``rstore``
+
 Readings of the specification
 -----------------------------
 

@@ -24,6 +24,11 @@ module hsd_alloc_ctrl_chk
     input logic  [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
     input logic  [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
     input logic                         ingest_ctrl_take,
+    input logic                         ingest_ctrl_err_misorder,
+    input logic                         ingest_ctrl_err_short,
+    input logic                         ingest_ctrl_err_notlast,
+    input logic                         egress_ctrl_re_valid,
+    input stat_beat_t                   egress_ctrl_re_stat,
     input logic                         egress_ctrl_alloc_done,
     input logic  [      TAG_W-1:0]      egress_ctrl_alloc_tag
 );
@@ -99,6 +104,53 @@ module hsd_alloc_ctrl_chk
   queue_full_cover :
   cover property (held_count_q == COUNT_W'(QUEUE_DEPTH));
 
+  // ERROR KINDS
+  // The queue count is rebuilt from the ports, from accepted pushes and
+  // completed allocations, to tell a full queue from a bad field.
+  logic               access;
+  logic               push;
+  logic [COUNT_W-1:0] pushed_q;
+
+  assign access = psel && penable && pready;
+  assign push   = access && pwrite && paddr == REG_PUSH;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+    end else begin
+      pushed_q <= pushed_q + COUNT_W'(push && !pslverr) - COUNT_W'(egress_ctrl_alloc_done);
+    end
+  end
+
+  err_baddesc_cover :
+  cover property (push && pslverr && pushed_q < COUNT_W'(QUEUE_DEPTH));
+
+  err_qfull_cover :
+  cover property (push && pslverr && pushed_q == COUNT_W'(QUEUE_DEPTH));
+
+  err_misorder_cover :
+  cover property (ingest_ctrl_err_misorder);
+
+  err_short_cover :
+  cover property (ingest_ctrl_err_short);
+
+  err_notlast_cover :
+  cover property (ingest_ctrl_err_notlast);
+
+  err_nlim_cover :
+  cover property (egress_ctrl_re_valid && egress_ctrl_re_stat.nlim);
+
+  err_poolwr_cover :
+  cover property (access && pwrite && paddr == REG_POOL_MAX && pslverr);
+
+  // Requests that meet
+  err_set_and_clear_cover :
+  cover property (access && pwrite && paddr == REG_ERR && ((pwdata[ERR_MISORDER] && ingest_ctrl_err_misorder)
+      || (pwdata[ERR_SHORT] && ingest_ctrl_err_short) || (pwdata[ERR_NOTLAST] && ingest_ctrl_err_notlast)));
+
+  push_and_done_cover :
+  cover property (push && !pslverr && egress_ctrl_alloc_done);
+
 endmodule
 
 bind hsd_alloc_ctrl hsd_alloc_ctrl_chk u_alloc_ctrl_chk (
@@ -122,6 +174,11 @@ bind hsd_alloc_ctrl hsd_alloc_ctrl_chk u_alloc_ctrl_chk (
     .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
     .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
     .ingest_ctrl_take        (ingest_ctrl_take),
+    .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
+    .ingest_ctrl_err_short   (ingest_ctrl_err_short),
+    .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
+    .egress_ctrl_re_valid    (egress_ctrl_re_valid),
+    .egress_ctrl_re_stat     (egress_ctrl_re_stat),
     .egress_ctrl_alloc_done  (egress_ctrl_alloc_done),
     .egress_ctrl_alloc_tag   (egress_ctrl_alloc_tag)
 );

@@ -430,6 +430,74 @@ module hsd_dispatch_chk
   ) !== 1'b1) topup_served |-> dispatch_engine_topup_nodes <= need_served)
   else fail("a_topup_within_need");
 
+  // COVER POINTS
+  // An RE stays in its engine for its set-up turns, its first leaf and its
+  // completion turn, so a rank-4 RE is still searching 16 cycles after its load.
+  localparam int unsigned RANK4_HELD = 4 * MAX_LAYERS;
+  localparam int unsigned SINCE_W = $clog2(RANK4_HELD + 1);
+
+  logic [ SINCE_W-1:0] since_rank4_q;
+  logic [         3:0] rank4_qm_q;
+  logic [    SLOT_W:0] slots_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_rank4_q <= SINCE_W'(RANK4_HELD);
+      rank4_qm_q <= '0;
+      slots_held_q <= '0;
+    end else begin
+      if (loading && load_cfg.layers == 3'(MAX_LAYERS)) begin
+        since_rank4_q <= '0;
+        rank4_qm_q <= load_cfg.qm;
+      end else if (since_rank4_q != SINCE_W'(RANK4_HELD)) begin
+        since_rank4_q <= since_rank4_q + SINCE_W'(1);
+      end
+      slots_held_q <= slots_held_q + (SLOT_W + 1)'(taking) - (SLOT_W + 1)'(egress_dispatch_free);
+    end
+  end
+
+  // Requirements' corner cases
+  c_rank1_during_rank4 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      loading && load_cfg.layers == 3'd1 && since_rank4_q != SINCE_W'(RANK4_HELD));
+
+  c_rank2_during_rank4 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      loading && load_cfg.layers == 3'd2 && since_rank4_q != SINCE_W'(RANK4_HELD));
+
+  c_qm_change_during_rank4 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      loading && since_rank4_q != SINCE_W'(RANK4_HELD) && load_cfg.qm != rank4_qm_q);
+
+  c_slots_all_reserved :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      slots_held_q == (SLOT_W + 1)'(ROB_SLOTS) && rotate_dispatch_valid && !dispatch_rotate_ready);
+
+  // Pool
+  c_trimmed_grant :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      load_budgeted && dispatch_engine_load.grant < nodes_t'(load_cfg.avg));
+
+  c_topup_refused_empty :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      engine_dispatch_topup_req != '0 && dispatch_ctrl_pool_free == '0 && !topup_served);
+
+  c_topup_short :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      topup_served && dispatch_engine_topup_nodes < need_served);
+
+  c_credit_dispatch_topup :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      llr_dispatch_credit_valid && loading && topup_served);
+
+  // Requests that meet
+  c_cap_broadcast_at_load :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) ingest_cap_valid && loading);
+
+  c_erase_passed :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dispatch_llr_erase_valid && llr_dispatch_erase_ready);
+
 endmodule
 
 bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (

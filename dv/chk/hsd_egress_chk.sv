@@ -19,6 +19,7 @@ module hsd_egress_chk
     input logic              m_axis_stat_tready,
     input logic [      63:0] m_axis_stat_tdata,
     input logic              m_axis_stat_tlast,
+    input logic              egress_ingest_stall,
     input logic [       2:0] rec_count_q,
     input logic [       4:0] leave_count_q
 );
@@ -102,6 +103,26 @@ module hsd_egress_chk
       egress_rob_free |-> egress_rob_free_slot == next_free_q)
   else fail("a_free_in_order");
 
+  // COVER POINTS
+  // A partial beat flushed before the end of its allocation
+  c_partial_flush :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tkeep != '1 && !m_axis_llr_tlast);
+
+  c_llr_sink_stall :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_axis_llr_tvalid && !m_axis_llr_tready && m_axis_stat_tvalid && m_axis_stat_tready);
+
+  c_stat_sink_stall :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_axis_stat_tvalid && !m_axis_stat_tready && m_axis_llr_tvalid && m_axis_llr_tready);
+
+  c_read_retried :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) rob_egress_rd_retry);
+
+  c_time_stopped :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) egress_ingest_stall);
+
 endmodule
 
 bind hsd_egress hsd_egress_chk u_hsd_egress_chk (
@@ -122,6 +143,7 @@ bind hsd_egress hsd_egress_chk u_hsd_egress_chk (
     .m_axis_stat_tready  (m_axis_stat_tready),
     .m_axis_stat_tdata   (m_axis_stat_tdata),
     .m_axis_stat_tlast   (m_axis_stat_tlast),
+    .egress_ingest_stall (egress_ingest_stall),
     .rec_count_q         (rec_count_q),
     .leave_count_q       (leave_count_q)
 );

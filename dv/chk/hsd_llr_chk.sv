@@ -98,6 +98,49 @@ module hsd_llr_chk
       llr_dispatch_erase_ready |=> !llr_dispatch_credit_valid)
   else fail("a_erased_no_credit");
 
+  // COVER POINTS
+  // A completion taken with a bit whose counter-hypothesis was never reached
+  function automatic logic unreached(input eng_done_t done);
+    int unsigned bits;
+    bits = int'(done.tag.cfg.layers) * int'(done.tag.cfg.qm);
+    unreached = 1'b0;
+    for (int b = 0; b < MAX_BITS; b++) begin
+      if (b < bits && done.lam[b] == DMAX) unreached = 1'b1;
+    end
+  endfunction
+
+  // A searched record with a zero LLR, an exact tie
+  function automatic logic zero_llr(input rob_rec_t rec);
+    zero_llr = 1'b0;
+    for (int b = 0; b < MAX_BITS; b++) begin
+      if (6'(b) < rec.nbytes && rec.llr[b*LLR_W+:LLR_W] == '0) zero_llr = 1'b1;
+    end
+  endfunction
+
+  logic [NUM_ENGINES-1:0] taken_unreached;
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_unreached
+    assign taken_unreached[engine] = engine_llr_valid[engine] && llr_engine_ready[engine]
+        && unreached(engine_llr_done[engine]);
+  end
+
+  c_completions_meet :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) $countones(engine_llr_valid) > 1);
+
+  c_erase_meets_completion :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      dispatch_llr_erase_valid && engine_llr_valid != '0);
+
+  c_counter_never_reached :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) taken_unreached != '0);
+
+  c_searched_zero_llr :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      llr_rob_valid && !llr_rob_rec.stat.erased && zero_llr(llr_rob_rec));
+
+  c_erased_record :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) llr_rob_valid && llr_rob_rec.stat.erased);
+
 endmodule
 
 bind hsd_llr hsd_llr_chk u_hsd_llr_chk (

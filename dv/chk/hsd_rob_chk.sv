@@ -156,6 +156,26 @@ module hsd_rob_chk
   ) !== 1'b1) egress_rob_rd_en && held_q[egress_rob_rd_slot] && !bank_clash |=> rob_egress_rd_valid)
   else fail("a_read_served");
 
+  // COVER POINTS
+  logic [SLOT_W:0] records_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_held_q <= '0;
+    end else begin
+      records_held_q <= records_held_q + (SLOT_W + 1)'(llr_rob_valid) - (SLOT_W + 1)'(egress_rob_free);
+    end
+  end
+
+  c_rob_full :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) records_held_q == (SLOT_W + 1)'(ROB_SLOTS));
+
+  c_read_retried :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) rob_egress_rd_retry);
+
+  c_write_and_free :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) llr_rob_valid && egress_rob_free);
+
 endmodule
 
 bind hsd_rob hsd_rob_chk u_hsd_rob_chk (
