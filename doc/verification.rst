@@ -93,6 +93,87 @@ dispatch prove k-induction 10    POOL_MAX 64 to 4,095     pass
 dispatch cover bmc         30    POOL_MAX 64 to 4,095     15 of 15 reached
 ======== ===== =========== ===== ======================== ================
 
+Every formal property is listed below with its proof and its concurrent twin
+in the bound checker. A k-induction proof holds at every depth, and the depth
+given is the induction length. A cover is reached by bounded model checking
+within the depth given, at the step shown. The four tasks were run with
+``sby`` on the RTL of these notes, all passing, and the eleven planted faults
+below were not run again with them. An assumption is a property of the unit's
+environment, and its twin checks that environment in simulation. The twins of
+the reorder buffer run in ``make unit-rob``, those of the pool in
+``make unit-dispatch``, and both in every top-level test and in
+``make coverage``.
+
+=========================== ================= ============================ ==========================================
+property                    proof             checker twin                 notes
+=========================== ================= ============================ ==========================================
+rob: writes to free slots   assumption        ``a_write_empty_slot``
+rob: no write to a slot     assumption        ``a_write_free_apart``
+being freed
+``a_owner``                 k-induction 4     ``a_owner``                  the checker tracks every slot
+``a_no_overwrite``          k-induction 4     ``a_no_overwrite``           per bank in the checker
+``a_answer_asked``          k-induction 4     ``a_answer_asked``
+``a_one_answer``            k-induction 4     ``a_one_answer``
+``a_answer_slot``           k-induction 4     ``a_answer_slot``
+``a_read_valid``            k-induction 4     ``a_read_valid``
+``a_read_data``             k-induction 4     ``a_read_data``
+``a_read_served``           k-induction 4     ``a_read_served``
+``a_read_valid_slot``       k-induction 4     ``a_read_valid_slot``
+``a_write_wins_bank``       k-induction 4     ``a_write_wins_bank``
+``h_word_kept``             k-induction 4     none                         invariant on the RAM words
+``c_read_served``           bmc 12, step 3    none
+``c_write_wins``            bmc 12, step 3    ``c_read_retried``           the twin covers any retry
+``c_read_and_free``         bmc 12, step 2    none
+``c_slot_reused``           bmc 12, step 3    none
+dispatch: descriptor fields assumption        ``a_input_cfg``
+dispatch: broadcast cap     assumption        ``a_cap_range``
+dispatch: need of 1 to 32   assumption        ``a_topup_need``
+dispatch: POOL_MAX of 64    assumption        none                         the register's range is
+or more                                                                    ``regs.test_pool_max_write``
+dispatch: POOL_MAX moves    assumption        ``a_max_idle``               the twin requires only that nothing is in
+with its reload                                                            flight
+dispatch: reload when idle  assumption        ``a_reload_idle``
+dispatch: credit of an RE   assumption        ``a_credit_known``
+still out
+dispatch: asking engine     assumption        ``a_topup_live``
+holds an RE
+dispatch: tracked RE        assumption        none                         the ports do not say which context asks
+dispatch: no ready with     assumption        none                         no checker states that an engine offers
+every context loaded                                                       ready only for a free context
+``a_pool_ceiling``          k-induction 10    ``a_pool_ceiling``
+``a_lent_no_wrap``          k-induction 10    ``a_lent_no_wrap``
+``a_free_no_wrap``          k-induction 10    ``a_free_no_wrap``
+``a_lent_sum``              k-induction 10    ``a_lent_sum``
+``a_grant_first``           k-induction 10    ``a_grant_first``
+``a_grant_cap``             k-induction 10    ``a_grant_cap``
+``a_grant_layers``          k-induction 10    ``a_grant_layers``
+``a_topup_one_hot``         k-induction 10    ``a_topup_one_hot``
+``a_topup_to_requester``    k-induction 10    ``a_topup_to_requester``
+``a_topup_waits_on_empty``  k-induction 10    ``a_topup_waits_on_empty``
+``a_topup_amount``          k-induction 10    ``a_topup_amount``
+``a_topup_within_need``     k-induction 10    ``a_topup_within_need``
+``a_topup_cap``             k-induction 10    none                         ``grant_within_cap`` of the engine checker
+                                                                           and ``test_dispatch.py`` instead
+``a_pool_step``             k-induction 10    ``a_pool_step``
+``h_init`` to ``h_track``   k-induction 10    none                         eleven invariants on the dispatcher's
+                                                                           stages and the harness
+``c_topup``                 bmc 30, step 6    none
+``c_topup_full``            bmc 30, step 6    none
+``c_topup_short``           bmc 30, step 8    ``c_topup_short``
+``c_topup_wait``            bmc 30, step 8    ``c_topup_refused_empty``
+``c_topup_turn``            bmc 30, step 6    none
+``c_credit_and_topup``      bmc 30, step 9    none
+``c_credit_dispatch_topup`` bmc 30, step 8    ``c_credit_dispatch_topup``
+``c_credit_clamp``          bmc 30, step 7    none
+``c_trimmed``               bmc 30, step 4    ``c_trimmed_grant``
+``c_trimmed_clamp``         bmc 30, step 4    none
+``c_credit_trimmed_topup``  bmc 30, step 8    none
+``c_track_topup``           bmc 30, step 6    none
+``c_track_to_cap``          bmc 30, step 6    none
+``c_track_credit``          bmc 30, step 7    none
+``c_reload``                bmc 30, step 1    none
+=========================== ================= ============================ ==========================================
+
 ``make formal`` also plants eleven faults in copies of the RTL, and each
 must fail: a read clash compared with ``!=``, a free that clears every slot,
 a top-up that leaves P unchanged, a top-up sized before the completion and
