@@ -495,6 +495,43 @@ async def finish_by_cut(dut):
 
 
 @cocotb.test()
+async def finish_by_cut_after_reset(dut):
+    """After a reset in mid-search the rotation starts again, and cut REs end on its turns."""
+    bench = Bench(dut, 63)
+    await bench.start()
+    rng = np.random.default_rng(63)
+    seq = 0
+    for hold in range(3):
+        dropped = [make_case(rng, seq + n, 4, 8, 0, 0.0, grant=512, cap=512, name="dropped") for n in range(2)]
+        seq += 2
+        await FallingEdge(dut.clk)
+        for case in dropped:
+            await load_one(bench, case)
+        await ClockCycles(dut.clk, 7 + hold)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 2 + hold)
+        await FallingEdge(dut.clk)
+        bench.sent = {}
+        bench.done = []
+        dut.rst_n.value = 1
+        bench.rotation_origin = bench.now
+
+        cases, lost = directed(stim.FINISH_BY)
+        for n, case in enumerate(cases):
+            case.seq = seq
+            seq += 1
+            case.arrival = 0
+            case.finish_by = (bench.now + 150 + 37 * n) & TIME_MASK
+        for case in cases:
+            await load_one(bench, case)
+        await bench.wait_all(len(cases), limit=4000)
+        score(bench, allow_cut=True)
+        assert not lost, lost[0]
+        assert all(rec["cut"] for rec in bench.done), "every RE should be cut"
+
+
+@cocotb.test()
 async def cap_broadcast(dut):
     """A lower broadcast cap moves the finish-by time of live REs forward."""
     bench = Bench(dut, 71)
