@@ -37,6 +37,18 @@ distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
 
+The engine testbench also checks the node count of every RE cut at its
+finish-by time against the turns that the time leaves, apart from the model's
+replay. The contexts take turns in a fixed rotation, context c in the cycles
+whose count since the end of reset is c modulo 4. The first turn after the
+load cycle starts the RE, its L - 1 set-up turns count no nodes while the
+count starts at L - 1, and the first turn that starts at or after the
+finish-by time is the cut. The architecture note fixes the rotation but not
+its phase after reset, so the phase is our reading, and the tests also cut
+REs after a reset in mid-search. The QR testbench fails a group that leaves
+earlier or later than the later of its pilot beat plus its mode's latency and
+two cycles after the group ahead.
+
 Formal proofs
 -------------
 
