@@ -261,6 +261,8 @@ def has_property(case, prop):
         # Budgeted search ended by its grant, past the given count
         over = int(prop[len("turns_over_"):])
         return run(case, limit=over + 1).ending == "grant"
+    if prop == "ends_at_grant":
+        return run(case, limit=case.grant).ending == "grant"
     count = unlimited_count(case)
     if count is None:
         return False
@@ -399,9 +401,9 @@ EXTREMES = [
     Directed("qpsk_1_budget", "whole_tree", "random", 0, 1, 2, 6, 5.0, grant=1, cap=1),
 ]
 
-# Unlimited counts above the grant, so the cap ends the search in mid-tree
+# Trees past the grant, so the cap ends the search in mid-tree
 CAPPED = [
-    Directed(f"cap_{code}", "turns_over_60", "random", seed, layers, qm, code, snr, grant=cap, cap=cap)
+    Directed(f"cap_{code}", "ends_at_grant", "random", seed, layers, qm, code, snr, grant=cap, cap=cap)
     for code, layers, qm, snr, cap, seed in [(0, 4, 6, 10.0, 20, 0), (1, 4, 8, 15.0, 60, 0), (2, 3, 6, 10.0, 33, 0),
                                              (5, 4, 4, 5.0, 47, 0), (6, 2, 8, 10.0, 25, 4), (7, 4, 8, 15.0, 12, 0)]
 ]
@@ -409,7 +411,7 @@ CAPPED = [
 # Trees past the grant, so a finish-by time of a few hundred cycles cuts them
 FINISH_BY = [
     Directed(f"cut_{code}", "turns_over_400", "random", seed, layers, qm, code, 5.0, grant=400, cap=512)
-    for code, layers, qm, seed in [(0, 4, 8, 0), (3, 4, 6, 0), (4, 3, 8, 1), (7, 4, 4, 0)]
+    for code, layers, qm, seed in [(0, 4, 8, 0), (3, 4, 6, 1), (4, 3, 8, 1), (7, 4, 4, 5)]
 ]
 
 # Whole trees long enough to keep four contexts busy at once
