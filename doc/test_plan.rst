@@ -14,7 +14,11 @@ Environment
 ``dv/top/hsd_env.py`` holds the testbench. The clock runs at 384 MHz and
 ``rst_n`` is driven by the test, asserted between clock edges. The
 simulator starts every flop from a random state. Every test body runs
-under a watchdog counted in clock cycles, so a hang fails the test.
+under a watchdog counted in clock cycles, so a hang fails the test. A test
+also fails when anything logged an error while it ran, and when it leaves
+its environment running. An environment stops its sinks, monitors and
+helper coroutines when it finishes, and its clock when the next one is
+built, so a test that builds several drives the ports from one at a time.
 
 The parts of the testbench are:
 
@@ -44,9 +48,10 @@ The parts of the testbench are:
 * Scoreboard. Allocations must leave in push order with the predicted
   tag. Each RE is replayed in the model with the node limit taken from
   its status beat, as listed below, and its LLRs, node count, ending
-  flags and ZDIAG are compared. In minimum-residual order the model
-  scores the group with the first received vector that ingest took for
-  it.
+  flags, ZDIAG and TAIL are compared. A budgeted RE is replayed with
+  its AVG, so the nodes past AVG follow the tail rule. In
+  minimum-residual order the model scores the group with the first
+  received vector that ingest took for it.
 
 ================= ===========================================
 status ending     node limit given to the model
@@ -66,16 +71,26 @@ The scoreboard also checks these invariants on every RE:
 * every nonzero LLR has the sign of the model's ML bit, no LLR is -128,
   and none exceeds the clip level;
 * an erased RE has ERAS set and all-zero LLRs;
+* TAIL is set exactly when a budgeted RE that was searched has NODES
+  above AVG;
 * when the sink has been ready throughout, a budgeted RE leaves within
   4 x cap + 200 cycles of its received-vector beat. REs whose input
   arrived while an unlimited RE ahead of them was still in flight are
   exempt, because no latency is promised behind an unlimited RE.
 
-The pool register is read at quiet points and every 64 to 300 cycles in
+The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
-counter registers are compared with the sums over the status stream,
-with the model's node count for unlimited REs without status, and
-ERR_COUNT with the events of the ingest view and the refused pushes.
+counter registers, TAIL_COUNT among them, are compared with the sums
+over the status stream, with the model's node count for unlimited REs
+without status, and ERR_COUNT with the events of the ingest view and the
+refused pushes.
+
+The tests of ``test_budget.py`` also hold every budgeted status beat to
+the top-up rules. A one-layer RE never has GRANT above AVG, and a GRANT
+above AVG needs NODES of at least GRANT - 40, because a context asks
+only with 8 nodes or fewer left and a top-up brings at most 32. The
+other modules leave this check off, so that they still pass on a design
+without the tail rule where no RE passes AVG.
 
 Sizes are reduced by default so that each module runs in a few minutes.
 ``HSD_FULL=1`` selects the full sizes, and the ``HSD_*_PRB`` variables in
@@ -137,13 +152,24 @@ Tests
        on both outputs and random input gaps
      - the same under independent stalls on both outputs
    * - ``reset.test_reset_mid_traffic``
-     - reset during a 256-QAM allocation, reset values, then a new
-       allocation
+     - reset during a 256-QAM allocation, reset values of every register,
+       then a new allocation
      - reset in mid-traffic, ports quiet in reset
    * - ``reset.test_access_first_cycle``
      - an APB read and an input beat presented in the first cycle after
-       ``rst_n`` rises
+       ``rst_n`` rises. The read must see exactly two wait states and
+       complete in the first cycle after the block has left reset.
      - access in the first cycle after reset
+   * - ``reset.test_error_meets_reset``
+     - reset lands on a refused push and on stray beats dropped every
+       cycle, then ERR and ERR_COUNT are read twice. A refused push is then
+       the first access after a second reset.
+     - an error event meeting reset, access in the first cycle after reset
+   * - ``reset.test_reset_outputs_held``
+     - reset while the LLR output holds a refused beat and the status
+       sink is stopped, then no beat for 300 cycles and a new allocation
+       with tag 0
+     - reset in mid-traffic with the outputs stalled
    * - ``reset.test_drop_until_flag``
      - the tail of an interrupted allocation before a flagged first beat
      - drop until a flagged first beat, MISORDER
@@ -254,6 +280,86 @@ Tests
        descriptor. Every counter and ERR are compared, and B must be 0
        at the end.
      - counters, ERR_COUNT, SHORT, NOTLAST, MISORDER, skip
+   * - ``counters.test_dropped_tlast``
+     - a stray beat with ``tlast`` before any flagged beat, a misordered
+       beat with ``tlast`` in place of a symbol's last beat, and a symbol
+       whose ``tlast`` beat is dropped after a misordered beat. ERR_COUNT is
+       read after each and ERR must hold MISORDER alone.
+     - a dropped beat's ``tlast``
+   * - ``counters.test_close_after_dropping``
+     - dropping runs through the ``tlast`` of an allocation's last symbol,
+       and the next flagged beat closes it with no further event
+     - close of an allocation that is dropping beats
+   * - ``counters.test_close_by_later_descriptor``
+     - a flagged beat closes an open allocation and skips one descriptor
+     - close and skip in one cycle
+   * - ``counters.test_skip_several``
+     - three descriptors skipped by one flagged beat, an open allocation
+       closed with three skipped, and one closed by a flagged beat that
+       matches nothing, ERR_COUNT read after each
+     - several skips in one cycle, close and drop in one cycle
+   * - ``counters.test_errors_meet_in_one_cycle``
+     - a bad push on a full queue among 300 stray beats dropped one a
+       cycle
+     - events of several kinds in one cycle
+   * - ``counters.test_push_meets_completion``
+     - a full queue whose oldest allocation's ``tlast`` beat is held and
+       released, with a push or a STATUS read placed from 3 cycles before
+       to 8 after the transfer. A push must be refused exactly where
+       STATUS still reads 16.
+     - push on a full queue meeting a completion
+   * - ``counters.test_pool_max_meets_completion``
+     - the same with one allocation, a POOL_MAX write and a read of
+       STATUS.BUSY. A write must be refused exactly where BUSY still
+       reads 1.
+     - POOL_MAX write meeting the block's return to idle
+   * - ``counters.test_enable_meets_beat``
+     - stray beats every cycle while CTRL.ENABLE is cleared and set again.
+       The last beat must be taken in the cycle of the clearing write and
+       the next one in the cycle after the setting write, each counted.
+     - CTRL write meeting an input beat
+   * - ``counters.test_count_read_meets_event``
+     - a read of ERR_COUNT lands from before to after the edge on which a
+       stray beat sets MISORDER, found from ``irq``
+     - counter read in the cycle of its increment
+   * - ``budget.test_budget_modes``
+     - 24 budgeted allocations, one for each radius code and order mode,
+       with rank and modulation stepping through all 16 pairs and group
+       sizes 4, 6 and 12, at SNRs where most REs pass AVG. Every
+       allocation of two layers or more must show TAIL, TAIL must come
+       with DONE and with EXH, and the pool must be whole at the end.
+     - tail rule bit-true under every radius code and order mode,
+       TAIL, TAIL_COUNT
+   * - ``budget.test_tail_reorder_full``
+     - 600 two-layer QPSK REs at 4 dB with AVG 4 against a held sink
+       until the input stalls with at least 512 REs taken. Some of the
+       last 64 REs before the stall must show TAIL.
+     - sink stall that fills the reorder buffer during tails
+   * - ``budget.test_topup_at_completion``
+     - six allocations with AVG = L at 2 to 4 layers, cap 512 and
+       POOL_MAX 512, so every RE asks from dispatch. The pool is read
+       every 19 cycles and must read P = POOL_MAX, B = 0 once the block
+       is idle.
+     - TR1
+   * - ``budget.test_tail_tie_on_llr_stream``
+     - orthogonal layers with the root layer's in-phase part exactly
+       between two amplitudes, so that a tail leaf ties the ML distance
+       through a root bit that no earlier leaf reached. That bit's LLR
+       must be 0 in the model and in every completed RE.
+     - TR2
+   * - ``budget.test_topup_near_finish_by``
+     - one-layer allocations with B read every 7 cycles, which must stay
+       0, then hard 4-layer REs with AVG 64 and cap 512, each followed by
+       an allocation that broadcasts a cap of 44 to 84. Some top-up must
+       be limited to the turns left, and an RE may leave no more of a
+       topped-up grant unused than of a trimmed one.
+     - TR3
+   * - ``budget.test_tail_count_without_status``
+     - scrambled REs with AVG 16 and cap 24 without status, then with
+       status. TAIL_COUNT must equal CAP_COUNT, agree with the node
+       total and with the LLRs, each of which the model gives at grant
+       16 or 24, and follow the status stream.
+     - TR4
    * - ``targets.test_reduced_*``
      - the four measurements below at reduced size, in ``make test``
      - throughput, latency, exactness, budgeted accuracy
@@ -287,7 +393,9 @@ run says so, and the test fails when a target is missed.
      - 4.19 cycles per RE
    * - ``test_latency``
      - every RE of the throughput runs, from its received vector to its
-       last LLR byte
+       last LLR byte. With ``HSD_MEASURE_WAITS=1`` the runs also log how
+       long the REs spend in each stage, timed from the handshakes out of
+       ingest, into and out of the dispatcher and into the reorder buffer.
      - 4 x cap + 200 cycles
    * - ``test_exactness``
      - unlimited search with radius 0, for 4-layer 16-QAM at 8 dB and
@@ -315,7 +423,13 @@ asserts it.
   ``test_dr9_budget_above_supply``, ``smoke``).
 * Trimmed grant, below the pool's offer (``test_dr9_budget_above_supply``).
 * Grant above the average budget (``test_pool_borrowing_hard_res``).
+* TAIL with DONE and with EXH under every radius code
+  (``test_budget_modes``).
+* A top-up limited by the finish-by time (``test_topup_near_finish_by``).
 * ZDIAG set in natural and sorted order (``test_zero_diagonal``).
+* A zero R diagonal leaving QR, the checker's ``zero_diagonal_cover``
+  (``test_qr.test_directed`` in natural and sorted order,
+  ``test_qr.test_mr_zero_diagonal`` in minimum-residual order).
 * LLR of one step from a rounded near tie (``test_dr8_near_tie``).
 * Partial LLR beat between and inside symbols (``test_partial_flush_*``).
 * Erased REs in the middle and at the end of an allocation
@@ -337,6 +451,40 @@ asserts it.
   (``test_dr6_erased_groups_free_entries``).
 * A refused push on a full queue counted twice in ERR_COUNT
   (``test_counters_after_errors``).
+* A dropped beat with ``tlast``, before a flagged beat and inside an
+  allocation (``test_dropped_tlast``).
+* A close with one skip, with three skips, with a drop, and after dropping
+  (``test_close_by_later_descriptor``, ``test_skip_several``,
+  ``test_close_after_dropping``).
+* A push, a POOL_MAX write, a STATUS read and an ERR_COUNT read in the
+  cycle of the change they meet (``test_push_meets_completion``,
+  ``test_pool_max_meets_completion``, ``test_count_read_meets_event``).
+* A beat in the cycle of each CTRL.ENABLE write
+  (``test_enable_meets_beat``).
+
+The engine's checker adds cover properties on the search. The engine
+testbench (``make unit-engine``) hits every one of them, and the hits in the
+third column come from the per-test data of ``make coverage``.
+
+================================ ============================================ ================================
+cover property                   event                                        top-level tests that hit it
+================================ ============================================ ================================
+``column_skip_cover``            a selection clears the flag of a column with  every one
+                                 symbols left, because its minimum fails the
+                                 base and its own threshold
+``row_skip_cover``               the same for a row                           every one
+``pending_skip_cover``           a pending node fails and the next candidate  all but ``test_flow``
+                                 of its level takes its place (Skip)
+``failed_leaf_cover``            a leaf that fails its test                   every one
+``finish_by_cut_cover``          a turn cut at the finish-by time             ``test_counters``, ``test_mixed``,
+                                                                              ``test_modes``, ``test_review``
+``distance_tie_cover``           a passing leaf with d equal to D             ``test_mixed``, ``test_review``
+``first_leaf_arms_cover``        the first leaf arms the spheres              ``test_modes``, ``test_review``,
+                                                                              ``test_targets``
+``new_ml_sets_cover``            a new ML point sets a sphere                 ``test_modes``, ``test_targets``
+``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_modes``, ``test_targets``
+``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     none, the engine testbench only
+================================ ============================================ ================================
 
 Cover properties
 ----------------
@@ -504,14 +652,27 @@ below.
   then are erased, and REs already received keep the data they got,
   even when a lost beat shifted it.
 * A flagged beat inside an allocation ends it, with the rest erased.
-* The specification does not say whether a dropped beat's ``tlast``
-  counts as SHORT or NOTLAST, or whether a flagged beat that closes an
-  allocation is a MISORDER event. ``test_counters_after_errors`` drops no
-  beat with ``tlast`` and closes no allocation that way, so its
-  ERR_COUNT does not depend on either.
 * The descriptors of a test are all pending before its first flagged
   beat, so a flagged beat may skip any of them.
 * A beat dropped before the first flagged beat after reset sets
   MISORDER.
 * Bits of a register that the map does not name read as 0.
 * ``irq`` follows ERR in the same cycle.
+* The turns left before the finish-by time, which limit a top-up, are
+  counted as for the trim at dispatch, and neither count is exact. A cut
+  RE may therefore leave a few nodes of its grant unused, and a top-up
+  may leave no more than a trim does.
+
+Not covered
+-----------
+
+* A tail with one layer. With L = 1 the tree is exhausted after the
+  first leaf, so the rank-1 allocations of ``test_budget_modes`` check
+  only that TAIL stays 0 and that GRANT stays at AVG.
+
+* A counter wrap. The smallest, ERR_COUNT, wraps after 2^32 events,
+  which no simulation reaches, and the testbench does not force internal
+  state. The read rule for a wrap is the one that
+  ``test_count_read_meets_event`` checks for an increment.
+* Two NLIM events in one cycle. An unlimited RE takes about 2^18 nodes to
+  reach the limit, which is too long for the top-level tests.

@@ -49,12 +49,12 @@ module hsd_qr
   localparam int unsigned STEP_OUT_MR = MR_STEP_OUT;
   localparam int unsigned STEPS = STEP_OUT_MR + 1;
 
-  // Results wait in rings until the output step. Groups write a ring at
-  // least 16 steps apart, and a group behind a minimum-residual group can
-  // wait for it, so the slots cover step 1 to STEP_OUT_MR, rounded up to a
-  // power of two.
-  localparam int unsigned CTX_W = $clog2((STEP_OUT_MR - 1) / SPACING + 1);
-  localparam int unsigned CTX = 1 << CTX_W;
+  // Results wait in rings until the output step. A group leaves at most
+  // STEP_OUT_MR + 1 steps after it was accepted, also behind a
+  // minimum-residual group, and the group that takes its slot again comes
+  // CTX accepts of 16 steps later.
+  localparam int unsigned CTX = (STEP_OUT_MR + 1) / SPACING + 1;
+  localparam int unsigned CTX_W = $clog2(CTX);
 
   function automatic logic [CTX_W-1:0] next_slot(logic [CTX_W-1:0] slot);
     return (slot == CTX_W'(CTX - 1)) ? '0 : slot + 1'b1;
@@ -74,22 +74,23 @@ module hsd_qr
   logic run_q;
   logic rstore_pend_q;
   logic rotate_pend_q;
-  logic stall;
+  logic stall_q;  // registered, because it holds every register of QR
+  logic stall_next;
   logic adv;
   logic accept;
   logic out_load;
-  logic out_due;
+  logic out_due_q;
   logic [DUE_W-1:0] time_q;
   logic [DUE_W-1:0] tail_q;  // advancing cycles until the last scheduled output
   logic [DUE_W-1:0] own_delay;
   logic [DUE_W-1:0] delay;
   logic [CTX_W:0] flight_q;  // groups accepted and not yet sent
+  logic [CTX_W:0] flight_next;
 
-  assign stall = out_due && (rstore_pend_q || rotate_pend_q);
-  assign adv = !stall;
+  assign adv = !stall_q;
   assign qr_ingest_ready = run_q && adv && (gap_q == GAP_LAST);
   assign accept = ingest_qr_valid && qr_ingest_ready;
-  assign out_load = adv && out_due;
+  assign out_load = adv && out_due_q;
   assign own_delay = (ingest_qr_group.order_mode == ORDER_MIN_RESIDUAL) ? DUE_W'(STEP_OUT_MR + 1)
       : DUE_W'(STEP_OUT + 1);
   assign delay = (tail_q + DUE_W'(OUT_GAP) > own_delay) ? tail_q + DUE_W'(OUT_GAP) : own_delay;
@@ -118,7 +119,7 @@ module hsd_qr
       end else if (adv && gap_q != GAP_LAST) begin
         gap_q <= gap_q + 1'b1;
       end
-      flight_q <= flight_q + (CTX_W + 1)'(accept) - (CTX_W + 1)'(out_load);
+      flight_q <= flight_next;
     end
   end
 
@@ -305,6 +306,8 @@ module hsd_qr
   // The slot of the group at each step follows the step chain.
   logic [CTX_W-1:0] meta_slot_q;
   logic [CTX_W-1:0] out_slot_q;
+  logic [CTX_W-1:0] out_slot_next;
+  logic out_due_next;
   logic [CTX-1:0][GRP_W-1:0] meta_grp_q;
   logic [CTX-1:0][2:0] meta_layers_q;
   logic [CTX-1:0][3:0] meta_qm_q;
@@ -329,10 +332,21 @@ module hsd_qr
     end
   end
 
+  // A group accepted into the next output slot is due far later than the
+  // next cycle, so its own write is not looked through.
+  assign out_slot_next = out_load ? next_slot(out_slot_q) : out_slot_q;
+  assign flight_next = flight_q + (CTX_W + 1)'(accept) - (CTX_W + 1)'(out_load);
+  assign out_due_next = flight_next != '0 && !(accept && meta_slot_q == out_slot_next)
+      && meta_due_q[out_slot_next] == time_q + DUE_W'(adv);
+  assign stall_next = out_due_next && (out_load || (rstore_pend_q && !rstore_qr_ready)
+      || (rotate_pend_q && !rotate_qr_ready));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_slot_q <= '0;
       out_slot_q  <= '0;
+      out_due_q   <= 1'b0;
+      stall_q     <= 1'b0;
     end else begin
       if (accept) begin
         meta_slot_q <= next_slot(meta_slot_q);
@@ -340,10 +354,10 @@ module hsd_qr
       if (out_load) begin
         out_slot_q <= next_slot(out_slot_q);
       end
+      out_due_q <= out_due_next;
+      stall_q   <= stall_next;
     end
   end
-
-  assign out_due = flight_q != '0 && meta_due_q[out_slot_q] == time_q;
 
   // ROW INPUTS
   // Row k reads the Schur complement left by row k-1 (or the Gram matrix)

@@ -11,6 +11,7 @@ package hsd_qr_pkg;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned SCALED_W = 39;  // N or V clamped and shifted by the root shift
   localparam int unsigned LOW_W = 19;  // lower part of a scaled value
+  localparam int unsigned ULOW_W = 23;  // lower part of a scaled v, near half of it
   localparam int unsigned WIDE_W = 60;
   localparam int unsigned PROD_W = 2 * R_W;
   localparam int unsigned SCALE_EXP = 35;  // b + 17 with R normalized to 18 bits
@@ -27,15 +28,18 @@ package hsd_qr_pkg;
   // Level 0 takes a node every third step from step 2, levels 1 to 3 one
   // node (or sibling pair) per step for 12 steps, each level 15 steps after
   // the one above. A node's row is ready 13 steps after its start and the
-  // Schur complement it leaves 15 steps after.
+  // Schur diagonal it leaves 15 steps after. The off-diagonal entries and v
+  // follow one and two steps later, because no child reads them before its
+  // scaling step.
   localparam int unsigned MR_START = 2;
   localparam int unsigned MR_LEVEL_STEPS = 15;
   localparam int unsigned MR_ROOT_SPACING = 3;
   localparam int unsigned MR_NODES = 12;  // nodes of level 1, sibling pairs of levels 2 and 3
   localparam int unsigned MR_SCALE_STEP = 9;  // operands of the scaled products
   localparam int unsigned MR_ROW_STEP = 13;  // row ready
-  localparam int unsigned MR_UPDATE_STEP = 14;  // Schur complement update
-  localparam int unsigned MR_V_STEP = MR_UPDATE_STEP + 1;  // forward substitution update
+  localparam int unsigned MR_UPDATE_STEP = 14;  // Schur diagonal update
+  localparam int unsigned MR_A_STEP = MR_UPDATE_STEP + 1;  // off-diagonal update
+  localparam int unsigned MR_V_STEP = MR_A_STEP + 1;  // forward substitution update
   localparam int unsigned MR_BABAI_STEP = MR_START + 3 * MR_LEVEL_STEPS + MR_ROW_STEP;
   localparam int unsigned MR_BABAI_STAGES = 12;  // first slice to the best order
   localparam int unsigned MR_CHAIN_STEP = MR_BABAI_STEP + MR_NODES - 1 + MR_BABAI_STAGES;
@@ -228,15 +232,15 @@ package hsd_qr_pkg;
     return r_part_t'(rounded);
   endfunction
 
-  function automatic u_part_t scale_round_u(logic signed [USCALED_W-LOW_W+RECIP_W:0] high,
-                                            logic [2*LOW_W-1:0] low, uscaled_t operand, logic up,
-                                            logic down);
+  function automatic u_part_t scale_round_u(logic signed [USCALED_W-ULOW_W+RECIP_W:0] high,
+                                            logic [ULOW_W+RECIP_W-1:0] low, uscaled_t operand,
+                                            logic up, logic down);
     logic signed [UWIDE_W-1:0] sum;
     logic signed [UWIDE_W-1:0] fix;
     logic signed [UWIDE_W-SCALE_EXP-1:0] rounded;
     fix = up ? UWIDE_W'(operand) : down ? -UWIDE_W'(operand) : UWIDE_W'(0);
-    sum = (UWIDE_W'(high) <<< LOW_W) + $signed({{(UWIDE_W - 2 * LOW_W) {1'b0}}, low}) + fix +
-        (UWIDE_W'(1) <<< (SCALE_EXP - 1));
+    sum = (UWIDE_W'(high) <<< ULOW_W) + $signed({{(UWIDE_W - ULOW_W - RECIP_W) {1'b0}}, low})
+        + fix + (UWIDE_W'(1) <<< (SCALE_EXP - 1));
     rounded = (UWIDE_W - SCALE_EXP)'(sum >>> SCALE_EXP);
     if (rounded > (UWIDE_W - SCALE_EXP)'((1 <<< (U_W - 1)) - 1)) begin
       return u_part_t'((1 <<< (U_W - 1)) - 1);

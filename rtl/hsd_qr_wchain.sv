@@ -9,7 +9,7 @@ module hsd_qr_wchain
     input  logic                                   start,      // the order is final
     input  mr_rec_t                                in_rec,
     input  logic     [MAX_LAYERS-1:0]              in_levels,  // levels below L
-    input  hn_cplx_t [MAX_LAYERS-1:0][NUM_ANT-1:0] in_hn,      // H << sh by layer
+    input  hn_cplx_t [MAX_LAYERS-1:0][NUM_ANT-1:0] in_hn,      // H << sh by level
     output order_t                                 out_order,
     output logic     [MAX_LAYERS-1:0]              out_zd,
     output logic     [MAX_LAYERS-1:0][ ROOT_W-1:0] out_rdiag,
@@ -79,8 +79,8 @@ module hsd_qr_wchain
     for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
       recip_s[k] = $signed({1'b0, in_rec.recip[k]});
       for (int unsigned a = 0; a < NUM_ANT; a++) begin
-        hn_re[k][a] = in_hn[in_rec.order[k]][a].re;
-        hn_im[k][a] = in_hn[in_rec.order[k]][a].im;
+        hn_re[k][a] = in_hn[k][a].re;
+        hn_im[k][a] = in_hn[k][a].im;
       end
     end
   end
@@ -125,6 +125,21 @@ module hsd_qr_wchain
   logic signed [P_W:0] prod_im_q[BANK][NUM_ANT];
   w_cplx_t [NUM_ANT-1:0] w_next;
   logic [1:0] row_done;  // row whose W is formed in this stage
+
+  // Z - P as two halves, the high half formed for both borrows, because one
+  // carry chain of 62 bits leaves too little of the period.
+  localparam int unsigned ZLOW_W = Z_W / 2;
+  localparam int unsigned ZHIGH_W = Z_W - ZLOW_W;
+
+  function automatic z_part_t z_minus(z_part_t z, z_part_t p);
+    logic [ZLOW_W:0] low;
+    logic [ZHIGH_W-1:0] high_borrow;
+    logic [ZHIGH_W-1:0] high_clear;
+    low = {1'b0, z[ZLOW_W-1:0]} - {1'b0, p[ZLOW_W-1:0]};
+    high_borrow = z[Z_W-1:ZLOW_W] + ~p[Z_W-1:ZLOW_W];
+    high_clear = z[Z_W-1:ZLOW_W] + ~p[Z_W-1:ZLOW_W] + 1'b1;
+    return {low[ZLOW_W] ? high_borrow : high_clear, low[ZLOW_W-1:0]};
+  endfunction
 
   function automatic z_part_t round_term(logic [SHIFT_W-1:0] shift);
     return z_part_t'(1) <<< (SCALE_EXP - 1 - 32'(shift));
@@ -187,8 +202,8 @@ module hsd_qr_wchain
         for (int unsigned slot = 0; slot < BANK; slot++) begin
           if (done + 1 + slot < MAX_LAYERS) begin
             for (int unsigned a = 0; a < NUM_ANT; a++) begin
-              z_re_q[done+1+slot][a] <= z_re_q[done+1+slot][a] - Z_W'(prod_re_q[slot][a]);
-              z_im_q[done+1+slot][a] <= z_im_q[done+1+slot][a] - Z_W'(prod_im_q[slot][a]);
+              z_re_q[done+1+slot][a] <= z_minus(z_re_q[done+1+slot][a], Z_W'(prod_re_q[slot][a]));
+              z_im_q[done+1+slot][a] <= z_minus(z_im_q[done+1+slot][a], Z_W'(prod_im_q[slot][a]));
             end
           end
         end

@@ -371,6 +371,7 @@ class SearchResult:
     grant: int = NODE_LIMIT
     rho: list = field(default_factory=lambda: [DMAX] * SPHERES_MAX)
     armed: list = field(default_factory=lambda: [False] * SPHERES_MAX)
+    tail: bool = False  # counted a node past the average budget
 
 
 def sphere_of_bits(radius_mode, layers, qm):
@@ -506,7 +507,9 @@ class _Level:
         return cleared_cols, cleared_rows, skipped
 
 
-def search(qr, rot, qm, radius_mode, node_limit=None):
+def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=False):
+    # avg is the average budget A of a budgeted RE, which starts its tail at node A + 1; None never does
+    # switch_leaves also tests the tail's leaves with D alone, only to show that the node order does not change
     size = qr.layers
     half = qm // 2
     nbits = size * qm
@@ -531,6 +534,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
     armed = [False] * SPHERES_MAX
     version = 0
     lamp = [DMAX] * nbits
+    usual = [DMAX] * nbits  # lam' without the tail switch, for the leaf level
     below = [0] + [DMAX] * size  # largest lam' over the levels under each level
 
     path = [None] * size
@@ -575,6 +579,30 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
         path_pattern[k] = (index[sym[0]], index[sym[1]])
         peds[k] = ped
 
+    def refresh(lamp_old, m_old, d_ml, tail):
+        # New lam' after a leaf or the switch, and the levels whose thresholds change with it
+        usual = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
+        lamp = [v if v < d_ml else d_ml for v in usual] if tail else usual
+        for k in range(size):
+            part = lamp[k * qm:(k + 1) * qm]
+            if part != lamp_old[k * qm:(k + 1) * qm] or ml[k * qm:(k + 1) * qm] != m_old[k * qm:(k + 1) * qm]:
+                level_version[k] += 1
+            top = max(part)
+            below[k + 1] = top if top > below[k] else below[k]
+        return lamp, usual
+
+    def leaf_passes(ped):
+        # Usual test over every leaf bit and the differing bits of the path
+        for q in range(qm):
+            if ped < usual[q]:
+                return True
+        for j in range(1, size):
+            offset = j * qm
+            for q, bit in enumerate(path_bits[j]):
+                if bit != ml[offset + q] and ped < usual[offset + q]:
+                    return True
+        return False
+
     # Initial state from the first descent
     for k in range(size - 1, 0, -1):
         level = _Level(rot.e[k], diag[k], amps, patterns, peds[k + 1])
@@ -597,7 +625,14 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
     append = trace.append
     ending = None
 
+    tail = False
     while True:
+        # In the tail every test and selection compares with D alone
+        if avg is not None and not tail and nodes >= avg:
+            tail = True
+            version += 1
+            lamp, usual = refresh(lamp, ml, d_ml, tail)
+
         nodes += 1
         turn_level = level
         turn_sym = pending
@@ -608,9 +643,13 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
         if pending is None:
             rule = "up"
         elif level == 0:
-            # Leaf test over every leaf bit and the differing bits of the path
+            # Leaf test over every leaf bit and the differing bits of the path, not switched in the tail
             first = nodes == size
-            if first or pending_ped < below[1] or pending_ped < base_of(0):
+            if tail and not switch_leaves:
+                passes = first or leaf_passes(pending_ped)
+            else:
+                passes = first or pending_ped < below[1] or pending_ped < base_of(0)
+            if passes:
                 rule = "leaf"
                 d_old = d_ml
                 m_old = list(ml)
@@ -620,14 +659,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
                 if spheres is not None:
                     _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_old, d_ml, ml, lam)
                 version += 1
-                lamp_old = lamp
-                lamp = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
-                for k in range(size):
-                    part = lamp[k * qm:(k + 1) * qm]
-                    if part != lamp_old[k * qm:(k + 1) * qm] or ml[k * qm:(k + 1) * qm] != m_old[k * qm:(k + 1) * qm]:
-                        level_version[k] += 1
-                    top = max(part)
-                    below[k + 1] = top if top > below[k] else below[k]
+                lamp, usual = refresh(lamp, m_old, d_ml, tail)
             else:
                 rule = "up"
         else:
@@ -688,7 +720,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None):
             ending = "nlim" if node_limit is None else "grant"
             break
 
-    return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant, rho, armed)
+    return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant, rho, armed, tail)
 
 
 def _leaf_update(e, r, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, amps, bits_of, first):
@@ -762,6 +794,11 @@ def _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_o
             armed[s] = False
 
 
+def tail_status(nodes, avg, unlimited=False):
+    # TAIL bit of the status beat
+    return int(not unlimited and avg is not None and nodes > avg)
+
+
 def engine_lam(res, qm, layers, radius_mode):
     # Counter distances of the completion record, bits indexed by level
     spheres = sphere_of_bits(radius_mode, layers, qm)
@@ -826,6 +863,7 @@ class Config:
     radius_mode: int = RADIUS_NONE
     frac: int = 0
     clip: int = LLR_MAX
+    avg: int = None  # average budget of a budgeted RE, None without a tail
 
 
 @dataclass
@@ -848,7 +886,8 @@ def detect(H, y, nv, cfg, node_limit=None, qr=None):
     if qr is None:
         qr = qr_group(H, layers, _cfg(cfg, "order_mode"))
     rot = rotate(qr, y, nv, qm, _cfg(cfg, "frac"), clip)
-    res = search(qr, rot, qm, radius_mode, node_limit)
+    avg = cfg.get("avg") if isinstance(cfg, dict) else getattr(cfg, "avg", None)
+    res = search(qr, rot, qm, radius_mode, node_limit, avg)
     return Detection(llrs(qr, rot, res, qm, clip, radius_mode), res, qr, rot)
 
 
@@ -859,17 +898,20 @@ TOPUP_MAX = 32
 TOPUP_ASK = 8  # nodes left at which a context asks
 
 
-def asks_topup(avg, cap, grant, nodes):
-    return avg <= grant < cap and grant - nodes <= TOPUP_ASK
+def asks_topup(avg, cap, grant, nodes, layers, reach, ask=TOPUP_ASK):
+    # reach: node count after the last whole turn before the finish-by time
+    return layers >= 2 and avg <= grant < cap and grant - nodes <= ask and grant < reach
 
 
 class Pool:
-    def __init__(self, pool_max=1024):
+    def __init__(self, pool_max=1024, topup_max=TOPUP_MAX):
         self.pool_max = pool_max
+        self.topup_max = topup_max
         self.P = pool_max
         self.B = 0
+        self.held = {}  # grant held per context, top-ups included, for callers that name the context
 
-    def dispatch(self, avg, cap, layers, trim=None, unlimited=False):
+    def dispatch(self, avg, cap, layers, trim=None, unlimited=False, context=None):
         if unlimited:
             return NODE_LIMIT
         assert layers <= avg <= cap <= 512
@@ -879,19 +921,32 @@ class Pool:
         if grant < avg:
             self.P = min(self.P + avg - grant, self.pool_max - self.B)
             self.check()
+        if context is not None:
+            self.held[context] = grant
         return grant
 
-    def topup(self, cap, grant):
+    def topup(self, cap, grant, room=None, context=None):
+        # A named context that has completed is never served, and None says so
+        if context is not None:
+            if context not in self.held:
+                return None
+            grant = self.held[context]
         assert grant <= cap
-        amount = min(TOPUP_MAX, cap - grant, self.P)
+        amount = min(self.topup_max, cap - grant, self.P)
+        if room is not None:
+            amount = max(0, min(amount, room))
         self.P -= amount
         self.B += amount
         self.check()
+        if context is not None:
+            self.held[context] = grant + amount
         return amount
 
-    def complete(self, avg, grant, nodes, unlimited=False):
+    def complete(self, avg, grant, nodes, unlimited=False, context=None):
         if unlimited:
             return
+        if context is not None:
+            grant = self.held.pop(context)
         assert nodes <= grant
         self.B -= max(0, grant - avg)
         self.P = min(self.P + grant - nodes, self.pool_max - self.B)
