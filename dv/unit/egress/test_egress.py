@@ -318,3 +318,32 @@ async def held_beat_without_flush(dut):
         await ClockCycles(dut.clk, FLUSH_WAIT - 6)
     await bench.finish()
     assert [len(b[1]) for b in bench.beats] == [16, 16]
+
+
+@cocotb.test()
+async def small_re_one_sided_stall(dut):
+    """Small REs with status against long stalls on one output at a time, then on the other."""
+    bench = await start(dut, 21)
+    res = []
+    seq = 0
+    for alloc in range(20):
+        num = bench.rng.randint(8, 40)
+        for index in range(num):
+            res.append(make_re(bench.rng, seq, alloc % 16, index, index == num - 1, 1, 2, True))
+            seq += 1
+    bench.prepare(res)
+
+    async def stalls():
+        while True:
+            bench.llr_ready_prob, bench.stat_ready_prob = 0.0, 1.0
+            await ClockCycles(dut.clk, bench.rng.randint(150, 450))
+            bench.llr_ready_prob, bench.stat_ready_prob = 1.0, 0.0
+            await ClockCycles(dut.clk, bench.rng.randint(150, 450))
+
+    cocotb.start_soon(stalls())
+    for re in res:
+        while len(bench.slots) >= 500:
+            await RisingEdge(dut.clk)
+        bench.write(re)
+        await ClockCycles(dut.clk, bench.rng.choice([1, 1, 2, 5]))
+    await bench.finish(limit=60000)
