@@ -64,7 +64,7 @@ def load_bits(case):
     cfg["radius_mode"] = case.radius_mode
     cfg["unlimited"] = int(case.unlimited)
     cfg["frac"] = 1
-    cfg["avg"] = case.avg or min(case.cap, 64)
+    cfg["avg"] = average_budget(case)
     cfg["cap"] = case.cap
     cfg["clip"] = 64
 
@@ -97,12 +97,18 @@ def load_bits(case):
 
 # MODEL RESULTS
 
+def average_budget(case):
+    # A of the load, past which a budgeted RE searches in its tail
+    return case.avg or min(case.cap, 64)
+
+
 def run(case, radius_mode=None, limit=None):
     # Model search of the case, cached per radius code and node limit
     mode = case.radius_mode if radius_mode is None else radius_mode
     key = (mode, limit)
     if key not in case.results:
-        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit)
+        avg = None if case.unlimited else average_budget(case)
+        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit, avg)
     return case.results[key]
 
 

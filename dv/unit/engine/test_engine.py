@@ -15,7 +15,7 @@ from hsd_pack import unpack
 
 PERIOD_NS = 2.604
 READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in cycles
-FLAGS = ("done", "exh", "capl", "cut", "nlim")
+FLAGS = ("done", "exh", "capl", "cut", "nlim", "tail")
 TURN_CYCLES = 4  # one turn of a context every four cycles
 FINISH_MARGIN = 128  # K of the finish-by time
 
@@ -37,6 +37,7 @@ class Bench:
         self.load_ctx = {}  # seq: context that took the load
         self.rotation_origin = 0  # time at the falling edge that ended the last reset
         self.topup = {}  # seq: nodes served
+        self.served = {}  # seq: (time, nodes) of every top-up served
 
     async def start(self):
         dut = self.dut
@@ -140,13 +141,22 @@ def since(start, end):
     return span - (TIME_MASK + 1) if span > TIME_MASK >> 1 else span
 
 
+def first_turn(bench, seq):
+    """Start of the first turn of an RE, the first of its context's turns after the load cycle."""
+    load = bench.load_time[seq]
+    return load + 1 + (bench.rotation_origin + bench.load_ctx[seq] - load - 1) % TURN_CYCLES
+
+
+def turn_start(bench, seq, nodes):
+    """Start of the turn that counts the given node, the set-up turns standing for the first L - 1."""
+    return first_turn(bench, seq) + TURN_CYCLES * (nodes - 1)
+
+
 def nodes_at_cut(bench, seq, finish_by=None):
     """Node count of an RE cut at its finish-by time, from its load cycle and context."""
     layers = bench.sent[seq].layers
-    load = bench.load_time[seq]
     finish = bench.finish_by[seq] if finish_by is None else finish_by
-    first_turn = load + 1 + (bench.rotation_origin + bench.load_ctx[seq] - load - 1) % TURN_CYCLES
-    first_node_turn = first_turn + TURN_CYCLES * (layers - 1)
+    first_node_turn = first_turn(bench, seq) + TURN_CYCLES * (layers - 1)
     node_turns = max(0, -(-since(first_node_turn, finish) // TURN_CYCLES))
     return layers - 1 + node_turns
 
@@ -189,6 +199,7 @@ def differences(rec, case, topup=0):
         want = {"done": int(res.ending == "done"), "exh": int(res.ending == "grant"),
                 "capl": int(res.ending == "grant" and grant == case.cap), "cut": 0,
                 "nlim": int(res.ending == "nlim")}
+    want["tail"] = hm.tail_status(nodes, stim.average_budget(case), case.unlimited)
     for flag in FLAGS:
         if rec[flag] != want[flag]:
             out.append((flag, rec[flag], want[flag]))
@@ -216,6 +227,16 @@ def differences(rec, case, topup=0):
     return out
 
 
+def last_turn_topup(bench, seq, nodes):
+    """Top-up nodes in the grant of an RE's last turn. A top-up served in cycle u
+    is in the grant of every turn that starts after u, and one served while the
+    last turn is in flight goes back to the pool with the rest."""
+    if seq not in bench.load_ctx:
+        return bench.topup.get(seq, 0)
+    last = turn_start(bench, seq, nodes)
+    return sum(count for time, count in bench.served.get(seq, []) if since(time, last) > 0)
+
+
 def describe(case, topup, diffs):
     field, seen, want = diffs[0]
     origin = case.origin or f"L{case.layers} Qm{case.qm} radius {case.radius_mode} grant {case.grant}"
@@ -236,7 +257,7 @@ def score(bench, allow_cut=False):
             failures.append(f"seq {seq} completed twice")
         seen.add(seq)
         case = bench.sent[seq]
-        topup = bench.topup.get(seq, 0)
+        topup = last_turn_topup(bench, seq, rec["nodes"])
         if rec["cut"] and not allow_cut:
             failures.append(f"{case.name} seq {seq}: unexpected cut after {rec['nodes']} nodes")
             continue
@@ -634,6 +655,7 @@ class Responder:
             nodes = min(self.pool, self.rnd.randint(1, need))
             self.pool -= nodes
             bench.topup[seq] = bench.topup.get(seq, 0) + nodes
+            bench.served.setdefault(seq, []).append((bench.now, nodes))
             self.served += 1
             self.wait = None
             dut.dispatch_engine_topup_valid.value = 1
@@ -670,7 +692,9 @@ async def topups(dut):
     dut._log.info(f"{responder.served} top-ups to {len(topped)} REs, {len(at_cap)} of them reached the cap, "
                   f"{len(unserved)} REs ended before a top-up, {responder.empty_waits} cycles on an empty pool")
     assert topped and at_cap and unserved and responder.empty_waits
-    assert sum(bench.topup.values()) == sum(rec["grant"] - bench.sent[seq].grant for seq, rec in done.items())
+
+    in_last_turn = sum(last_turn_topup(bench, seq, done[seq]["nodes"]) < count for seq, count in bench.topup.items())
+    dut._log.info(f"{in_last_turn} REs were served a top-up in their last turn")
     # An RE that spent its grant below the cap without asking found the one request of its engine
     # held by other REs over its last turns, apart from the single idle cycle after a service
     for seq, case in bench.sent.items():
@@ -682,6 +706,63 @@ async def topups(dut):
         idle = [t for t in range(begin, end) if t not in responder.asking]
         pairs = [t for t in idle if t + 1 in idle]
         assert not pairs, f"seq {seq}: request idle at {pairs[0]} while its grant ran out"
+
+
+@cocotb.test()
+async def tail_switch(dut):
+    """The tail starts at node A + 1 under every radius code, also right after the first leaf (A = L)."""
+    rng = np.random.default_rng(43)
+    rnd = random.Random(43)
+    cases = []
+    for radius_mode in hm.RADIUS_CODES:
+        for layers, qm in ((2, 4), (3, 6), (4, 8), (4, 4)):
+            for avg in (layers, layers + rnd.randint(2, 12)):
+                case = make_case(rng, len(cases), layers, qm, radius_mode, rnd.choice([5.0, 10.0, 15.0]),
+                                 grant=avg + rnd.randint(20, 60), cap=512, name="switch")
+                case.avg = avg
+                cases.append(case)
+    bench = await run_cases(dut, cases)
+    done = {rec["tag"]["seq"]: rec for rec in bench.done}
+    for radius_mode in hm.RADIUS_CODES:
+        tails = [case for case in cases if case.radius_mode == radius_mode and done[case.seq]["tail"]]
+        assert any(case.avg == case.layers for case in tails), f"radius {radius_mode}: no tail from A = L"
+        assert any(case.avg > case.layers for case in tails), f"radius {radius_mode}: no tail from A > L"
+
+
+@cocotb.test()
+async def tail_switch_with_topup(dut):
+    """REs loaded a little above A switch to their tail while a top-up asked for before the switch is in flight."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    responder = Responder(bench, delay=(24, 30), refill=0.02)
+    rng = np.random.default_rng(47)
+    rnd = random.Random(47)
+    cases = []
+    for seq in range(32):
+        layers = rnd.choice([2, 3, 4])
+        avg = rnd.randint(layers + 2, 30)
+        case = make_case(rng, seq, layers, rnd.choice([4, 6, 8]), rnd.choice(hm.RADIUS_CODES),
+                         rnd.choice([5.0, 10.0]), grant=avg + 2, cap=avg + 40, name="switch_topup")
+        case.avg = avg
+        cases.append(case)
+    await bench.drive(cases, max_gap=30)
+    await bench.wait_all(len(cases))
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+
+    # Asked before the turn that switches the RE to its tail, served after its start
+    done = {rec["tag"]["seq"]: rec for rec in bench.done}
+    asked = {}
+    for time, seq in responder.asking.items():
+        asked[seq] = min(asked.get(seq, time), time)
+    in_flight = 0
+    for seq, served in bench.served.items():
+        if not done[seq]["tail"] or seq not in asked:
+            continue
+        switch = turn_start(bench, seq, stim.average_budget(bench.sent[seq]) + 1)
+        in_flight += since(asked[seq], switch) > 0 and since(switch, served[0][0]) >= 0
+    dut._log.info(f"{in_flight} REs switched to their tail with a top-up in flight")
+    assert in_flight, "no RE switched to its tail with a top-up in flight"
 
 
 REGRESSION_SEED = 1001
