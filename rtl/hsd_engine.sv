@@ -38,6 +38,7 @@ module hsd_engine
   enum_state_t [NUM_CTX-1:0][ENUM_LEVELS-1:0] enum_q;  // entry l is level l + 1
   node_t [NUM_CTX-1:0][ENUM_LEVELS-1:0] next_q;  // ready candidate of each level
   nodes_t [NUM_CTX-1:0] nodes_q;
+  nodes_t [NUM_CTX-1:0] turn_grant;  // held at the start of each turn, in u_topup
   logic [NUM_CTX-1:0] exh_q, capl_q, cut_q, nlim_q, done_q;
   budget_t [NUM_CTX-1:0] cap_eff_q;
   time_t [NUM_CTX-1:0] finish_by_q;
@@ -118,8 +119,8 @@ module hsd_engine
   logic [NUM_CTX-1:0] load_stage;
   level_dist_t leaf_lam1, leaf_lam2;
   level_bits_t leaf_ml_bits1, leaf_ml_bits2;
-  dist_t leaf_ml_dist1, leaf_clip1, leaf_clip2;
-  dist_t [MAX_SPHERES-1:0] leaf_sphere1, leaf_sphere2;
+  dist_t leaf_ml_dist1, leaf_clip1;
+  dist_t [MAX_SPHERES-1:0] leaf_sphere1;
 
   assign load_stage = {
     load_take && load_ctx == ctx4,
@@ -242,7 +243,6 @@ module hsd_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LEVEL_W-1:0] level2;
   logic none2;
-  logic [2:0] mode2;
   logic [3:0] qm2;
   dist_t above2, parent2, pend_ped2;
   logic [LEVEL_BITS-1:0] pend_bits2;
@@ -273,7 +273,6 @@ module hsd_engine
     if (turn1) begin
       level2 <= pos_turn1.level;
       none2 <= pos_turn1.none;
-      mode2 <= re1.tag.cfg.radius_mode;
       qm2 <= re1.tag.cfg.qm;
       above2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, pos_turn1.level);
       parent2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, '0);
@@ -294,9 +293,13 @@ module hsd_engine
       .rst_n                    (rst_n),
       .leaf_bound_lam_s1        (leaf_lam1),
       .leaf_bound_ml_bits_s1    (leaf_ml_bits1),
+      .leaf_bound_ml_dist_s1    (leaf_ml_dist1),
       .leaf_bound_clip_s1       (leaf_clip1),
       .leaf_bound_sphere_s1     (leaf_sphere1),
       .engine_bound_valid_s1    (turn1),
+      .engine_bound_unlimited_s1(cfg1.unlimited),
+      .engine_bound_avg_s1      (cfg1.avg),
+      .engine_bound_nodes_s1    (nodes_q[ctx1]),
       .engine_bound_below_s1    (below1),
       .engine_bound_above_s1    (above1),
       .engine_bound_bit_valid_s1(bit_valid1),
@@ -304,11 +307,8 @@ module hsd_engine
       .engine_bound_path_bits_s1(path_bits1),
       .leaf_bound_lam_s2        (leaf_lam2),
       .leaf_bound_ml_bits_s2    (leaf_ml_bits2),
-      .leaf_bound_clip_s2       (leaf_clip2),
-      .leaf_bound_sphere_s2     (leaf_sphere2),
       .engine_bound_level_s2    (level2),
       .engine_bound_qm_s2       (qm2),
-      .engine_bound_mode_s2     (mode2),
       .engine_bound_above_s2    (above2),
       .engine_bound_ped_s2      (pend_ped2),
       .engine_bound_pend_bits_s2(pend_bits2),
@@ -404,6 +404,8 @@ module hsd_engine
   assign list_write3 = job3 && (setup3 || !pos3.started || pass3);
 
   // LEAF PROCESSOR
+  // The bound unit takes the radius state in stage 1 only
+  /* verilator lint_off PINCONNECTEMPTY */
   hsd_leaf u_leaf (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -431,9 +433,10 @@ module hsd_engine
       .leaf_engine_sphere_s1 (leaf_sphere1),
       .leaf_engine_lam_s2    (leaf_lam2),
       .leaf_engine_ml_bits_s2(leaf_ml_bits2),
-      .leaf_engine_clip_s2   (leaf_clip2),
-      .leaf_engine_sphere_s2 (leaf_sphere2)
+      .leaf_engine_clip_s2   (),
+      .leaf_engine_sphere_s2 ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Stage 3 to 4
   logic turn4, setup4, cut4, job4, pass4;
@@ -476,7 +479,7 @@ module hsd_engine
       .engine_turn_target  (target4),
       .engine_turn_pass    (pass4),
       .engine_turn_layers  (cfg4.layers),
-      .engine_turn_limit   (cfg4.unlimited ? NODE_LIMIT : re4.grant),
+      .engine_turn_limit   (cfg4.unlimited ? NODE_LIMIT : turn_grant[ctx4]),
       .engine_turn_nodes   (nodes_q[ctx4]),
       .engine_turn_pos     (pos4),
       .engine_turn_enum    (enum_q[ctx4]),
@@ -570,18 +573,29 @@ module hsd_engine
   always_comb begin
     for (int c = 0; c < int'(NUM_CTX); c++) begin
       topup_ending[c] = (ctx4 == CTX_W'(c) && (finish4 || cut4))
-          || (turn3 && ctx3 == CTX_W'(c) && nodes_q[c] + 1'b1 == re_q[c].grant);
+          || (turn3 && ctx3 == CTX_W'(c) && nodes_q[c] + 1'b1 == turn_grant[c]);
     end
   end
 
   hsd_engine_topup u_topup (
       .clk(clk),
       .rst_n(rst_n),
+      .engine_topup_load(load_take),
+      .engine_topup_load_ctx(load_ctx),
+      .engine_topup_load_grant(load_re.grant),
+      .engine_topup_turn(turn1),
+      .engine_topup_turn_ctx(ctx1),
       .engine_topup_live({
         mode_q[3] inside {CTX_SETUP, CTX_RUN},
         mode_q[2] inside {CTX_SETUP, CTX_RUN},
         mode_q[1] inside {CTX_SETUP, CTX_RUN},
         mode_q[0] inside {CTX_SETUP, CTX_RUN}
+      }),
+      .engine_topup_setup({
+        mode_q[3] == CTX_SETUP,
+        mode_q[2] == CTX_SETUP,
+        mode_q[1] == CTX_SETUP,
+        mode_q[0] == CTX_SETUP
       }),
       .engine_topup_ending(topup_ending),
       .engine_topup_unlimited({
@@ -590,6 +604,13 @@ module hsd_engine
         re_q[1].tag.cfg.unlimited,
         re_q[0].tag.cfg.unlimited
       }),
+      .engine_topup_layers({
+        re_q[3].tag.cfg.layers,
+        re_q[2].tag.cfg.layers,
+        re_q[1].tag.cfg.layers,
+        re_q[0].tag.cfg.layers
+      }),
+      .engine_topup_step({pos_q[3].step, pos_q[2].step, pos_q[1].step, pos_q[0].step}),
       .engine_topup_avg({
         re_q[3].tag.cfg.avg, re_q[2].tag.cfg.avg, re_q[1].tag.cfg.avg, re_q[0].tag.cfg.avg
       }),
@@ -598,6 +619,9 @@ module hsd_engine
       }),
       .engine_topup_grant({re_q[3].grant, re_q[2].grant, re_q[1].grant, re_q[0].grant}),
       .engine_topup_nodes(nodes_q),
+      .engine_topup_finish_by(finish_by_q),
+      .engine_topup_now(ingest_now),
+      .topup_engine_turn_grant(turn_grant),
       .engine_dispatch_topup_req(engine_dispatch_topup_req),
       .engine_dispatch_topup_need(engine_dispatch_topup_need),
       .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
@@ -649,8 +673,8 @@ module hsd_engine
             if (finish4) begin
               mode_q[c] <= CTX_FINISH;
               done_q[c] <= exhausted4;
-              exh_q[c]  <= !exhausted4 && !cfg4.unlimited;
-              capl_q[c] <= !exhausted4 && !cfg4.unlimited && re4.grant == nodes_t'(cfg4.cap);
+              exh_q[c] <= !exhausted4 && !cfg4.unlimited;
+              capl_q[c] <= !exhausted4 && !cfg4.unlimited && turn_grant[ctx4] == nodes_t'(cfg4.cap);
               nlim_q[c] <= !exhausted4 && cfg4.unlimited;
             end
           end
@@ -687,7 +711,8 @@ module hsd_engine
     flush_record.order = re1.order;
     flush_record.zdiag = re1.zdiag;
     flush_record.nodes = nodes_q[ctx1];
-    flush_record.grant = re1.grant;
+    flush_record.grant = turn_grant[ctx1];
+    flush_record.held = re1.grant;
     flush_record.exh = exh_q[ctx1];
     flush_record.capl = capl_q[ctx1];
     flush_record.cut = cut_q[ctx1];

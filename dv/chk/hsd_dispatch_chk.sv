@@ -474,14 +474,6 @@ module hsd_dispatch_chk
       slots_held_q == (SLOT_W + 1)'(ROB_SLOTS) && rotate_dispatch_valid && !dispatch_rotate_ready);
 
   // Pool
-  c_trimmed_grant :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      load_budgeted && dispatch_engine_load.grant < nodes_t'(load_cfg.avg));
-
-  c_topup_refused_empty :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      engine_dispatch_topup_req != '0 && dispatch_ctrl_pool_free == '0 && !topup_served);
-
   c_topup_short :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
       topup_served && dispatch_engine_topup_nodes < need_served);
@@ -497,6 +489,15 @@ module hsd_dispatch_chk
   c_erase_passed :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
       dispatch_llr_erase_valid && llr_dispatch_erase_ready);
+
+  // COVER
+  c_topup_refused_empty :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) engine_dispatch_topup_req != '0 && !reload && free_dispatched == '0);
+
+  c_grant_trimmed :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) trimmed);
 
 endmodule
 

@@ -179,11 +179,15 @@ def timing_differences(rec, bench, seq):
 
 # COMPARISON WITH THE MODEL
 
-def differences(rec, case, topup=0):
-    """Fields of one completion that differ from the model, first one first."""
+def differences(rec, case, topup=0, served=None):
+    """Fields of one completion that differ from the model, first one first. The
+    grant of the last turn is replayed, and the grant held counts every top-up."""
     grant = case.grant + topup
+    held = case.grant + (topup if served is None else served)
     nodes = rec["nodes"]
     out = []
+    if rec["held"] != held:
+        out.append(("held", rec["held"], held))
     if rec["cut"]:
         # The model replays a cut RE from the engine's node count
         if nodes < case.layers:
@@ -261,7 +265,7 @@ def score(bench, allow_cut=False):
         if rec["cut"] and not allow_cut:
             failures.append(f"{case.name} seq {seq}: unexpected cut after {rec['nodes']} nodes")
             continue
-        diffs = timing_differences(rec, bench, seq) + differences(rec, case, topup)
+        diffs = timing_differences(rec, bench, seq) + differences(rec, case, topup, bench.topup.get(seq, 0))
         if diffs:
             failures.append(describe(case, topup, diffs))
     for seq in sorted(set(bench.sent) - seen):
@@ -686,12 +690,13 @@ async def topups(dut):
     await ClockCycles(dut.clk, 20)
     score(bench)
     done = {rec["tag"]["seq"]: rec for rec in bench.done}
-    topped = [seq for seq in bench.topup if done[seq]["grant"] > bench.sent[seq].grant]
+    topped = [seq for seq in bench.topup if done[seq]["held"] > bench.sent[seq].grant]
     unserved = [seq for seq in responder.asked if seq not in bench.topup and done[seq]["exh"]]
     at_cap = [seq for seq in topped if done[seq]["capl"]]
     dut._log.info(f"{responder.served} top-ups to {len(topped)} REs, {len(at_cap)} of them reached the cap, "
                   f"{len(unserved)} REs ended before a top-up, {responder.empty_waits} cycles on an empty pool")
     assert topped and at_cap and unserved and responder.empty_waits
+    assert sum(bench.topup.values()) == sum(rec["held"] - bench.sent[seq].grant for seq, rec in done.items())
 
     in_last_turn = sum(last_turn_topup(bench, seq, done[seq]["nodes"]) < count for seq, count in bench.topup.items())
     dut._log.info(f"{in_last_turn} REs were served a top-up in their last turn")
@@ -763,6 +768,33 @@ async def tail_switch_with_topup(dut):
         in_flight += since(asked[seq], switch) > 0 and since(switch, served[0][0]) >= 0
     dut._log.info(f"{in_flight} REs switched to their tail with a top-up in flight")
     assert in_flight, "no RE switched to its tail with a top-up in flight"
+
+
+@cocotb.test()
+async def tail_after_first_leaf(dut):
+    """REs with A = L enter their tail right after the first leaf when a top-up comes in time."""
+    bench = Bench(dut, 85)
+    await bench.start()
+    Responder(bench, delay=(0, 12), refill=0.05)
+    rng = np.random.default_rng(85)
+    rnd = random.Random(85)
+    cases = []
+    for seq in range(24):
+        layers = rnd.choice([2, 3, 4])
+        qm = rnd.choice([4, 6, 8])
+        cap = rnd.choice([layers + 8, 64, 300])
+        snr = rnd.choice([5.0, 10.0, 20.0])
+        case = make_case(rng, seq, layers, qm, rnd.choice(hm.RADIUS_CODES), snr, grant=layers, cap=cap,
+                         name="first_leaf_tail")
+        case.avg = layers
+        cases.append(case)
+    await bench.drive(cases, max_gap=20)
+    await bench.wait_all(len(cases))
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+    tails = [rec["tag"]["seq"] for rec in bench.done if rec["nodes"] > bench.sent[rec["tag"]["seq"]].avg]
+    dut._log.info(f"{len(tails)} of {len(cases)} REs searched in their tail from node L + 1")
+    assert tails, "no RE with A = L reached its tail"
 
 
 REGRESSION_SEED = 1001
