@@ -18,6 +18,7 @@ READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in
 FLAGS = ("done", "exh", "capl", "cut", "nlim", "tail")
 TURN_CYCLES = 4  # one turn of a context every four cycles
 FINISH_MARGIN = 128  # K of the finish-by time
+TOPUP_LIMIT = 32  # nodes of one top-up at most
 
 
 class Bench:
@@ -325,6 +326,7 @@ async def load_one(bench, case, cycles=64):
     bench.load_time[case.seq] = bench.now
     bench.finish_by[case.seq] = case.finish_by
     bench.load_ctx[case.seq] = int(dut.load_ctx.value)
+    bench.ctx_seq[bench.load_ctx[case.seq]] = case.seq
     await FallingEdge(dut.clk)
     dut.dispatch_engine_load_valid.value = 0
 
@@ -631,6 +633,7 @@ class Responder:
         self.asked = set()
         self.asking = {}  # time: seq asking
         self.served = self.empty_waits = 0
+        self.needs = []  # (seq, need, grant held) at every serve
         cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -656,6 +659,7 @@ class Responder:
             if self.pool == 0:
                 self.empty_waits += 1
                 continue
+            self.needs.append((seq, need, bench.sent[seq].grant + bench.topup.get(seq, 0)))
             nodes = min(self.pool, self.rnd.randint(1, need))
             self.pool -= nodes
             bench.topup[seq] = bench.topup.get(seq, 0) + nodes
@@ -795,6 +799,40 @@ async def tail_after_first_leaf(dut):
     tails = [rec["tag"]["seq"] for rec in bench.done if rec["nodes"] > bench.sent[rec["tag"]["seq"]].avg]
     dut._log.info(f"{len(tails)} of {len(cases)} REs searched in their tail from node L + 1")
     assert tails, "no RE with A = L reached its tail"
+
+
+@cocotb.test()
+async def topups_near_finish_by(dut):
+    """Top-ups asked for near the finish-by time, where the turns left bound the need."""
+    bench = Bench(dut, 89)
+    await bench.start()
+    responder = Responder(bench, delay=(0, 6), refill=0.2)
+    responder.pool = 200
+    rng = np.random.default_rng(89)
+    rnd = random.Random(89)
+    seq = 0
+    for _ in range(6):
+        batch = []
+        for _ in range(4):
+            layers = rnd.choice([2, 3, 4])
+            avg = rnd.randint(layers + 4, 24)
+            case = make_case(rng, seq, layers, rnd.choice([6, 8]), rnd.choice(hm.RADIUS_CODES), 5.0,
+                             grant=avg, cap=avg + 100, name="topup_finish")
+            case.avg = avg
+            case.arrival = 0
+            seq += 1
+            batch.append(case)
+        await FallingEdge(dut.clk)
+        for case in batch:
+            case.finish_by = (bench.now + TURN_CYCLES * (case.avg + rnd.randint(4, 30))) & TIME_MASK
+            await load_one(bench, case)
+        await bench.wait_all(len(bench.sent))
+    await ClockCycles(dut.clk, 20)
+    score(bench, allow_cut=True)
+    bounded = [need for seq, need, held in responder.needs
+               if need < min(TOPUP_LIMIT, bench.sent[seq].cap - held)]
+    dut._log.info(f"{len(bounded)} of {responder.served} top-ups asked for less than the cap and the limit allow")
+    assert bounded, "no need was bounded by the turns left"
 
 
 REGRESSION_SEED = 1001
