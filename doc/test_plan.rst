@@ -530,12 +530,14 @@ modules by name and unit testbenches as units.
    * - rob ``c_rob_full``
      - all 512 slots hold a record
      - ``flow``, unit ``rob``
-   * - dispatch ``c_trimmed_grant``
-     - a budgeted RE is loaded with a grant below its average budget
-     - ``review``, unit ``dispatch``
+   * - dispatch ``c_grant_trimmed``
+     - a budgeted RE is dispatched with a grant below its average budget
+       (the dispatcher designer's, on the checker's pool step)
+     - not yet measured (see below)
    * - dispatch ``c_topup_refused_empty``
-     - a top-up is asked for while P is 0 and none is served
-     - every top-level module, unit ``dispatch``
+     - a top-up is asked for while P after the credit and the dispatch is 0
+       (the dispatcher designer's, on the checker's pool step)
+     - not yet measured (see below)
    * - dispatch ``c_topup_short``
      - a top-up is served below the need of its engine
      - ``review``, ``targets``, unit ``dispatch``
@@ -646,6 +648,29 @@ modules by name and unit testbenches as units.
    * - rstore ``write_and_release_cover``
      - a write and a release in one cycle
      - ``review``, ``targets``, unit ``rstore``
+   * - engine ``column_skip_cover``, ``row_skip_cover``,
+       ``pending_skip_cover``, ``failed_leaf_cover``,
+       ``finish_by_cut_cover``, ``distance_tie_cover``
+     - the engine's own search events, on internal state
+     - not yet measured (see below)
+   * - engine ``first_leaf_arms_cover``, ``new_ml_sets_cover``,
+       ``counter_babai_sets_cover``, ``tie_leaf_stays_armed_cover``
+     - each radius update of the leaf processor, on internal state
+     - not yet measured (see below)
+   * - engine tail ``tail_switch_cover``, ``tail_switch_first_leaf_cover``,
+       ``tail_switch_topup_asked_cover``, ``tail_failed_node_cover``
+     - the switch to the tail, on internal state
+     - not yet measured (see below)
+   * - qr ``zero_diagonal_cover``
+     - a zero diagonal in QR, on internal state
+     - not yet measured (see below)
+
+The cover points of the engine and QR are their designers', and so are the
+two of the dispatcher on the checker's pool step, which replaced our own
+points of the same meaning on the ports. They came with the final RTL of the
+engine, QR and the tail rule, after our coverage runs, so no run of ``make
+coverage`` has yet shown them hit. Our own points were all hit on the RTL
+before that merge, and have not been measured again since.
 
 Readings of the specification
 -----------------------------
