@@ -38,6 +38,13 @@ distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
 
+The engine testbench replays every budgeted RE with its average budget A, so
+the model searches its tail past node A as the engine does, and checks TAIL,
+the grant held with every top-up and the grant of the last turn, which leaves
+out a top-up served while that turn was in flight. Its tests of the switch
+cover A = L, every radius code, and a switch while a top-up asked for before
+it is in flight.
+
 The engine testbench also checks the node count of every RE cut at its
 finish-by time against the turns that the time leaves, apart from the model's
 replay. The contexts take turns in a fixed rotation, context c in the cycles
@@ -49,6 +56,13 @@ its phase after reset, so the phase is our reading, and the tests also cut
 REs after a reset in mid-search. The QR testbench fails a group that leaves
 earlier or later than the later of its pilot beat plus its mode's latency and
 two cycles after the group ahead.
+
+Two deliberate test bugs are to be planted on copies of the RTL to show these
+checks: a cut RE whose node count is one too low, and a QR group that leaves
+early. They had not been planted when these notes were written, so their
+outcome is not recorded yet. Each check was seen to fail on its own when its
+expected value was moved by one (every cut RE of ``finish_by_cut`` and
+``cap_broadcast``, and every group of ``test_directed`` and ``test_rate``).
 
 Formal proofs
 -------------
@@ -180,7 +194,7 @@ every context loaded                                                       ready
 ``c_credit_and_topup``      bmc 30, step 9    none
 ``c_credit_dispatch_topup`` bmc 30, step 8    ``c_credit_dispatch_topup``
 ``c_credit_clamp``          bmc 30, step 7    none
-``c_trimmed``               bmc 30, step 4    ``c_trimmed_grant``
+``c_trimmed``               bmc 30, step 4    ``c_grant_trimmed``
 ``c_trimmed_clamp``         bmc 30, step 4    none
 ``c_credit_trimmed_topup``  bmc 30, step 8    none
 ``c_track_topup``           bmc 30, step 6    none
@@ -254,9 +268,12 @@ The last run measured 98.8% of lines and 98.1% of branches.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, drawn with ``shuf``
-from a fixed seed across the units, 16 in control logic and 14 in data. Each
-is applied to a copy of the tree and run against the test named in its row.
+``dv/mutants/mutants.tsv`` holds 50 one-line faults, drawn with ``shuf``
+from a fixed seed, 26 in control logic and 24 in data. The first 30 were
+drawn across the units together, and later draws take one row in control and
+one in data logic from each unit named, the engine's sub-units counting as
+units. Each row names its unit's own testbench where the unit has one, and
+is applied to a copy of the tree and run against that test.
 These are deliberate test bugs and never touch the product. A survivor gets a
 new test, or is proved equivalent with eqy (``equivalent.txt``), or is waived
 with its reason (``waived.txt``, at most two).
@@ -273,17 +290,42 @@ A row leaves the table only when it does not build or its line is gone.
 * M33 to M40 were drawn after the rework with the same seed.
 * A later timing change to QR's order tree rewrote the line of M36, so it
   left too.
+* M43 to M52 were drawn from the leaf processor, the reorder buffer, the R
+  store and the engine's enumeration and level, and M53 to M62 from the
+  dispatcher and the engine's bound, turn, done and top-up units once their
+  RTL for the tail rule was final.
 
-Every row builds. The run before M36 left killed 30 of 31 rows and left
-M31, which is waived, and it took 88 s of wall time on eight cores. The rows
-that have survived a run are these.
+M43 to M62, the eleven QR rows and the remapped rows M09, M10, M14, M17 and
+M42 were run with ``run.py --jobs 2``, the QR rows and M53 to M62 on the RTL
+of these notes and the others on the RTL just before the tail rule, whose
+change left their units alone. All were killed but M10, M31, M44, M52, M53,
+M60 and M62. M10 is now killed by ``small_re_one_sided_stall`` in the egress
+testbench, whose long stalls on one output at a time fill the leave FIFO. M62
+is now killed by ``topups_near_finish_by`` in the engine testbench, whose
+top-ups are asked for while the turns left before the finish-by time bound
+the need. M31 is waived. The other four are open, as the table below says. The rows of
+allocation control, ingest, rotation, the LLR unit and the engine's top level
+were not run again on this RTL. The last full run, before M36
+left, killed 30 of 31 rows and left M31, which is waived, and it took 88 s of
+wall time on eight cores. The rows that have survived a run are these.
 
 ===== ========== ===============================================================
 row   unit       outcome
 ===== ========== ===============================================================
-M10   egress     killed by the small-RE stall tests of ``test_flow.py``
+M10   egress     survived ``unit-egress``, now killed by
+                 ``small_re_one_sided_stall`` in ``test_egress.py``
 M11   engine     killed by ``reset_in_mid_search`` in ``test_engine.py``
 M31   qr         waived
+M44   leaf       open: survived ``unit-engine``, and eqy found partitions of
+                 ``counter_s2`` that differ with the leaf's inputs free
+M52   level      open: survived ``unit-engine``, and eqy proved 849 partitions
+                 of the level unit and none false before its 600 s limit
+M53   dispatch   open: survived ``unit-dispatch``, and eqy proved 513 of
+                 1,865 partitions and none false before its 400 s limit
+M60   done       open: survived ``unit-engine``, and eqy proved 543 of
+                 3,098 partitions and none false before its 420 s limit
+M62   top-up     survived ``unit-engine``, now killed by
+                 ``topups_near_finish_by`` in ``test_engine.py``
 ===== ========== ===============================================================
 
 M11 inverts the reset branch of the engine's stage-2 flops, so no context
