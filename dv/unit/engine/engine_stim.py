@@ -64,7 +64,7 @@ def load_bits(case):
     cfg["radius_mode"] = case.radius_mode
     cfg["unlimited"] = int(case.unlimited)
     cfg["frac"] = 1
-    cfg["avg"] = case.avg or min(case.cap, 64)
+    cfg["avg"] = average_budget(case)
     cfg["cap"] = case.cap
     cfg["clip"] = 64
 
@@ -97,20 +97,24 @@ def load_bits(case):
 
 # MODEL RESULTS
 
-def run(case, radius_mode=None, limit=None, avg=None):
+def average_budget(case):
+    # A of the load, past which a budgeted RE searches in its tail
+    return case.avg or min(case.cap, 64)
+
+
+def run(case, radius_mode=None, limit=None):
     # Model search of the case, cached per radius code and node limit
     mode = case.radius_mode if radius_mode is None else radius_mode
-    key = (mode, limit, avg)
+    key = (mode, limit)
     if key not in case.results:
-        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit, avg=avg)
+        avg = None if case.unlimited else average_budget(case)
+        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit, avg)
     return case.results[key]
 
 
 def expected(case, nodes=None, grant=None):
     limit = nodes if nodes is not None else (None if case.unlimited else grant or case.grant)
-    # A budgeted RE searches past its average budget in its tail
-    avg = None if case.unlimited else (case.avg or min(case.cap, 64))
-    return run(case, limit=limit, avg=avg)
+    return run(case, limit=limit)
 
 
 def completion_lam(case, res):
@@ -263,6 +267,8 @@ def has_property(case, prop):
         # Budgeted search ended by its grant, past the given count
         over = int(prop[len("turns_over_"):])
         return run(case, limit=over + 1).ending == "grant"
+    if prop == "ends_at_grant":
+        return run(case, limit=case.grant).ending == "grant"
     count = unlimited_count(case)
     if count is None:
         return False
@@ -401,9 +407,9 @@ EXTREMES = [
     Directed("qpsk_1_budget", "whole_tree", "random", 0, 1, 2, 6, 5.0, grant=1, cap=1),
 ]
 
-# Unlimited counts above the grant, so the cap ends the search in mid-tree
+# Trees past the grant, so the cap ends the search in mid-tree
 CAPPED = [
-    Directed(f"cap_{code}", "turns_over_60", "random", seed, layers, qm, code, snr, grant=cap, cap=cap)
+    Directed(f"cap_{code}", "ends_at_grant", "random", seed, layers, qm, code, snr, grant=cap, cap=cap)
     for code, layers, qm, snr, cap, seed in [(0, 4, 6, 10.0, 20, 0), (1, 4, 8, 15.0, 60, 0), (2, 3, 6, 10.0, 33, 0),
                                              (5, 4, 4, 5.0, 47, 0), (6, 2, 8, 10.0, 25, 4), (7, 4, 8, 15.0, 12, 0)]
 ]
@@ -411,7 +417,7 @@ CAPPED = [
 # Trees past the grant, so a finish-by time of a few hundred cycles cuts them
 FINISH_BY = [
     Directed(f"cut_{code}", "turns_over_400", "random", seed, layers, qm, code, 5.0, grant=400, cap=512)
-    for code, layers, qm, seed in [(0, 4, 8, 0), (3, 4, 6, 0), (4, 3, 8, 1), (7, 4, 4, 0)]
+    for code, layers, qm, seed in [(0, 4, 8, 0), (3, 4, 6, 1), (4, 3, 8, 1), (7, 4, 4, 5)]
 ]
 
 # Whole trees long enough to keep four contexts busy at once

@@ -15,7 +15,10 @@ from hsd_pack import unpack
 
 PERIOD_NS = 2.604
 READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in cycles
-FLAGS = ("done", "exh", "capl", "cut", "nlim")
+FLAGS = ("done", "exh", "capl", "cut", "nlim", "tail")
+TURN_CYCLES = 4  # one turn of a context every four cycles
+FINISH_MARGIN = 128  # K of the finish-by time
+TOPUP_LIMIT = 32  # nodes of one top-up at most
 
 
 class Bench:
@@ -31,7 +34,11 @@ class Bench:
         self.cap_events = []
         self.ctx_seq = {}
         self.load_time = {}
+        self.finish_by = {}  # seq: finish-by time in force, after cap broadcasts
+        self.load_ctx = {}  # seq: context that took the load
+        self.rotation_origin = 0  # time at the falling edge that ended the last reset
         self.topup = {}  # seq: nodes served
+        self.served = {}  # seq: (time, nodes) of every top-up served
 
     async def start(self):
         dut = self.dut
@@ -88,10 +95,29 @@ class Bench:
             self.sent[case.seq] = case
             self.ctx_seq[int(dut.load_ctx.value)] = case.seq
             self.load_time[case.seq] = self.now
+            self.finish_by[case.seq] = case.finish_by
+            self.load_ctx[case.seq] = int(dut.load_ctx.value)
             dut.dispatch_engine_load.value = load_bits(case)
             dut.dispatch_engine_load_valid.value = 1
         await FallingEdge(dut.clk)
         dut.dispatch_engine_load_valid.value = 0
+
+    async def broadcast_cap(self, cap):
+        """Offers one cap broadcast from the current falling edge, and lowers the finish-by time
+        of every RE in flight to its arrival plus 4 cap plus the margin where that is earlier."""
+        dut = self.dut
+        dut.ingest_cap_valid.value = 1
+        dut.ingest_cap.value = cap
+        finished = {rec["tag"]["seq"] for rec in self.done}
+        for seq, case in self.sent.items():
+            if seq in finished or case.unlimited:
+                continue
+            load = self.load_time[seq]
+            lowered = (case.arrival + TURN_CYCLES * cap + FINISH_MARGIN) & TIME_MASK
+            if since(load, lowered) < since(load, self.finish_by[seq]):
+                self.finish_by[seq] = lowered
+        await FallingEdge(dut.clk)
+        dut.ingest_cap_valid.value = 0
 
     async def wait_all(self, count, limit=400000):
         for _ in range(limit):
@@ -101,14 +127,64 @@ class Bench:
         raise AssertionError(f"only {len(self.done)} of {count} completions")
 
 
+# TURN TIMING
+# The contexts take turns in a fixed rotation from reset, context c in the
+# cycles whose time since the end of reset is c modulo 4. The time base counts
+# every cycle here. A load is taken at the clock edge that ends its load cycle,
+# and the context's first turn after that cycle starts the RE. Its first L - 1
+# turns set up the levels of the first descent and count no nodes, the count
+# starting at L - 1, and every later turn counts one node. The first turn that
+# starts at or after the finish-by time is the cut.
+
+def since(start, end):
+    """Cycles from start to end on the wrapping time base, negative when end is past."""
+    span = (end - start) & TIME_MASK
+    return span - (TIME_MASK + 1) if span > TIME_MASK >> 1 else span
+
+
+def first_turn(bench, seq):
+    """Start of the first turn of an RE, the first of its context's turns after the load cycle."""
+    load = bench.load_time[seq]
+    return load + 1 + (bench.rotation_origin + bench.load_ctx[seq] - load - 1) % TURN_CYCLES
+
+
+def turn_start(bench, seq, nodes):
+    """Start of the turn that counts the given node, the set-up turns standing for the first L - 1."""
+    return first_turn(bench, seq) + TURN_CYCLES * (nodes - 1)
+
+
+def nodes_at_cut(bench, seq, finish_by=None):
+    """Node count of an RE cut at its finish-by time, from its load cycle and context."""
+    layers = bench.sent[seq].layers
+    finish = bench.finish_by[seq] if finish_by is None else finish_by
+    first_node_turn = first_turn(bench, seq) + TURN_CYCLES * (layers - 1)
+    node_turns = max(0, -(-since(first_node_turn, finish) // TURN_CYCLES))
+    return layers - 1 + node_turns
+
+
+def timing_differences(rec, bench, seq):
+    """Node count of a budgeted RE against the turns its finish-by time leaves."""
+    case = bench.sent[seq]
+    if case.unlimited or seq not in bench.finish_by:
+        return []
+    turns = nodes_at_cut(bench, seq)
+    if rec["cut"]:
+        if turns < case.layers + 1:
+            return [("finish-by time", turns, f"at least {case.layers + 1} turns for a test of the cut")]
+        if rec["nodes"] != turns:
+            return [("nodes at the cut", rec["nodes"], turns)]
+    elif rec["nodes"] > turns:
+        return [("nodes past the finish-by time", rec["nodes"], turns)]
+    return []
+
+
 # COMPARISON WITH THE MODEL
 
-def differences(rec, case, topup=0):
-    """Fields of one completion that differ from the model, first one first."""
-    # The grant held counts every top-up, and a top-up served while the last
-    # turn was in flight is not in the grant of that turn, which the model replays
-    held = case.grant + topup
-    grant = rec["grant"] if case.grant <= rec["grant"] <= held else held
+def differences(rec, case, topup=0, served=None):
+    """Fields of one completion that differ from the model, first one first. The
+    grant of the last turn is replayed, and the grant held counts every top-up."""
+    grant = case.grant + topup
+    held = case.grant + (topup if served is None else served)
     nodes = rec["nodes"]
     out = []
     if rec["held"] != held:
@@ -128,6 +204,7 @@ def differences(rec, case, topup=0):
         want = {"done": int(res.ending == "done"), "exh": int(res.ending == "grant"),
                 "capl": int(res.ending == "grant" and grant == case.cap), "cut": 0,
                 "nlim": int(res.ending == "nlim")}
+    want["tail"] = hm.tail_status(nodes, stim.average_budget(case), case.unlimited)
     for flag in FLAGS:
         if rec[flag] != want[flag]:
             out.append((flag, rec[flag], want[flag]))
@@ -155,6 +232,16 @@ def differences(rec, case, topup=0):
     return out
 
 
+def last_turn_topup(bench, seq, nodes):
+    """Top-up nodes in the grant of an RE's last turn. A top-up served in cycle u
+    is in the grant of every turn that starts after u, and one served while the
+    last turn is in flight goes back to the pool with the rest."""
+    if seq not in bench.load_ctx:
+        return bench.topup.get(seq, 0)
+    last = turn_start(bench, seq, nodes)
+    return sum(count for time, count in bench.served.get(seq, []) if since(time, last) > 0)
+
+
 def describe(case, topup, diffs):
     field, seen, want = diffs[0]
     origin = case.origin or f"L{case.layers} Qm{case.qm} radius {case.radius_mode} grant {case.grant}"
@@ -175,11 +262,11 @@ def score(bench, allow_cut=False):
             failures.append(f"seq {seq} completed twice")
         seen.add(seq)
         case = bench.sent[seq]
-        topup = bench.topup.get(seq, 0)
+        topup = last_turn_topup(bench, seq, rec["nodes"])
         if rec["cut"] and not allow_cut:
             failures.append(f"{case.name} seq {seq}: unexpected cut after {rec['nodes']} nodes")
             continue
-        diffs = differences(rec, case, topup)
+        diffs = timing_differences(rec, bench, seq) + differences(rec, case, topup, bench.topup.get(seq, 0))
         if diffs:
             failures.append(describe(case, topup, diffs))
     for seq in sorted(set(bench.sent) - seen):
@@ -237,6 +324,9 @@ async def load_one(bench, case, cycles=64):
         raise AssertionError(f"seq {case.seq} not taken within {cycles} cycles")
     bench.sent[case.seq] = case
     bench.load_time[case.seq] = bench.now
+    bench.finish_by[case.seq] = case.finish_by
+    bench.load_ctx[case.seq] = int(dut.load_ctx.value)
+    bench.ctx_seq[bench.load_ctx[case.seq]] = case.seq
     await FallingEdge(dut.clk)
     dut.dispatch_engine_load_valid.value = 0
 
@@ -268,6 +358,7 @@ async def reset_in_mid_search(dut):
     bench.sent = {}
     bench.done = []
     dut.rst_n.value = 1
+    bench.rotation_origin = bench.now
 
     # The first load is offered in the first cycle after reset
     for case in after:
@@ -397,7 +488,7 @@ async def cap_in_mid_search(dut):
 
 @cocotb.test()
 async def finish_by_cut(dut):
-    """An RE past its finish-by time ends cut, and the model replays it from its node count."""
+    """An RE past its finish-by time ends cut with the turns started before it, and the model replays it."""
     bench = Bench(dut, 61)
     await bench.start()
     cases, lost = directed(stim.FINISH_BY)
@@ -405,18 +496,66 @@ async def finish_by_cut(dut):
         case.arrival = 0
         case.finish_by = 150 + 40 * seq
     await bench.drive(cases, max_gap=0)
+
+    # A second round loaded in mid-search of the first, at every turn phase
+    later = [entry.case(len(cases) + n) for n, entry in enumerate(stim.FINISH_BY * 2)]
+    for n, case in enumerate(later):
+        case.arrival = 0
+        case.finish_by = 500 + 37 * n
+    await bench.drive(later, max_gap=6)
+    cases += later
     await bench.wait_all(len(cases))
     score(bench, allow_cut=True)
     assert not lost, lost[0]
     cut = [rec for rec in bench.done if rec["cut"]]
     assert len(cut) == len(cases), "every RE should be cut"
     for rec in cut:
-        case = bench.sent[rec["tag"]["seq"]]
+        seq = rec["tag"]["seq"]
+        case = bench.sent[seq]
+        turns = nodes_at_cut(bench, seq)
+        assert rec["nodes"] == turns, f"seq {seq}: {rec['nodes']} nodes at the cut, {turns} turns before it"
         assert case.layers < rec["nodes"] < case.grant
         # The cut turn starts at or after the finish-by time and the
         # completion leaves within a few turns of it.
         ended = bench.done_time[rec["tag"]["seq"]]
         assert case.finish_by <= ended <= case.finish_by + 24, (case.finish_by, ended)
+
+
+@cocotb.test()
+async def finish_by_cut_after_reset(dut):
+    """After a reset in mid-search the rotation starts again, and cut REs end on its turns."""
+    bench = Bench(dut, 63)
+    await bench.start()
+    rng = np.random.default_rng(63)
+    seq = 0
+    for hold in range(3):
+        dropped = [make_case(rng, seq + n, 4, 8, 0, 0.0, grant=512, cap=512, name="dropped") for n in range(2)]
+        seq += 2
+        await FallingEdge(dut.clk)
+        for case in dropped:
+            await load_one(bench, case)
+        await ClockCycles(dut.clk, 7 + hold)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 2 + hold)
+        await FallingEdge(dut.clk)
+        bench.sent = {}
+        bench.done = []
+        dut.rst_n.value = 1
+        bench.rotation_origin = bench.now
+
+        cases, lost = directed(stim.FINISH_BY)
+        for n, case in enumerate(cases):
+            case.seq = seq
+            seq += 1
+            case.arrival = 0
+            case.finish_by = (bench.now + 150 + 37 * n) & TIME_MASK
+        for case in cases:
+            await load_one(bench, case)
+        await bench.wait_all(len(cases), limit=4000)
+        score(bench, allow_cut=True)
+        assert not lost, lost[0]
+        assert all(rec["cut"] for rec in bench.done), "every RE should be cut"
 
 
 @cocotb.test()
@@ -432,18 +571,17 @@ async def cap_broadcast(dut):
     await bench.drive(cases, max_gap=0)
     await ClockCycles(dut.clk, 40)
     await FallingEdge(dut.clk)
-    dut.ingest_cap_valid.value = 1
-    dut.ingest_cap.value = 8
-    await FallingEdge(dut.clk)
-    dut.ingest_cap_valid.value = 0
+    await bench.broadcast_cap(8)
     await bench.wait_all(len(cases))
     score(bench, allow_cut=True)
     for rec in bench.done:
+        seq = rec["tag"]["seq"]
         assert rec["cut"], "broadcast cap 8 should cut every RE"
-        case = bench.sent[rec["tag"]["seq"]]
-        limit = case.arrival + 4 * 8 + 128
-        ended = bench.done_time[rec["tag"]["seq"]]
-        assert rec["nodes"] < 500
+        case = bench.sent[seq]
+        limit = case.arrival + TURN_CYCLES * 8 + FINISH_MARGIN
+        turns = nodes_at_cut(bench, seq, limit)
+        ended = bench.done_time[seq]
+        assert rec["nodes"] == turns, f"seq {seq}: {rec['nodes']} nodes at the cut, {turns} turns before it"
         assert limit <= ended <= limit + 24, (limit, ended)
 
 
@@ -495,6 +633,7 @@ class Responder:
         self.asked = set()
         self.asking = {}  # time: seq asking
         self.served = self.empty_waits = 0
+        self.needs = []  # (seq, need, grant held) at every serve
         cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -520,9 +659,11 @@ class Responder:
             if self.pool == 0:
                 self.empty_waits += 1
                 continue
+            self.needs.append((seq, need, bench.sent[seq].grant + bench.topup.get(seq, 0)))
             nodes = min(self.pool, self.rnd.randint(1, need))
             self.pool -= nodes
             bench.topup[seq] = bench.topup.get(seq, 0) + nodes
+            bench.served.setdefault(seq, []).append((bench.now, nodes))
             self.served += 1
             self.wait = None
             dut.dispatch_engine_topup_valid.value = 1
@@ -560,6 +701,9 @@ async def topups(dut):
                   f"{len(unserved)} REs ended before a top-up, {responder.empty_waits} cycles on an empty pool")
     assert topped and at_cap and unserved and responder.empty_waits
     assert sum(bench.topup.values()) == sum(rec["held"] - bench.sent[seq].grant for seq, rec in done.items())
+
+    in_last_turn = sum(last_turn_topup(bench, seq, done[seq]["nodes"]) < count for seq, count in bench.topup.items())
+    dut._log.info(f"{in_last_turn} REs were served a top-up in their last turn")
     # An RE that spent its grant below the cap without asking found the one request of its engine
     # held by other REs over its last turns, apart from the single idle cycle after a service
     for seq, case in bench.sent.items():
@@ -571,6 +715,63 @@ async def topups(dut):
         idle = [t for t in range(begin, end) if t not in responder.asking]
         pairs = [t for t in idle if t + 1 in idle]
         assert not pairs, f"seq {seq}: request idle at {pairs[0]} while its grant ran out"
+
+
+@cocotb.test()
+async def tail_switch(dut):
+    """The tail starts at node A + 1 under every radius code, also right after the first leaf (A = L)."""
+    rng = np.random.default_rng(43)
+    rnd = random.Random(43)
+    cases = []
+    for radius_mode in hm.RADIUS_CODES:
+        for layers, qm in ((2, 4), (3, 6), (4, 8), (4, 4)):
+            for avg in (layers, layers + rnd.randint(2, 12)):
+                case = make_case(rng, len(cases), layers, qm, radius_mode, rnd.choice([5.0, 10.0, 15.0]),
+                                 grant=avg + rnd.randint(20, 60), cap=512, name="switch")
+                case.avg = avg
+                cases.append(case)
+    bench = await run_cases(dut, cases)
+    done = {rec["tag"]["seq"]: rec for rec in bench.done}
+    for radius_mode in hm.RADIUS_CODES:
+        tails = [case for case in cases if case.radius_mode == radius_mode and done[case.seq]["tail"]]
+        assert any(case.avg == case.layers for case in tails), f"radius {radius_mode}: no tail from A = L"
+        assert any(case.avg > case.layers for case in tails), f"radius {radius_mode}: no tail from A > L"
+
+
+@cocotb.test()
+async def tail_switch_with_topup(dut):
+    """REs loaded a little above A switch to their tail while a top-up asked for before the switch is in flight."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    responder = Responder(bench, delay=(24, 30), refill=0.02)
+    rng = np.random.default_rng(47)
+    rnd = random.Random(47)
+    cases = []
+    for seq in range(32):
+        layers = rnd.choice([2, 3, 4])
+        avg = rnd.randint(layers + 2, 30)
+        case = make_case(rng, seq, layers, rnd.choice([4, 6, 8]), rnd.choice(hm.RADIUS_CODES),
+                         rnd.choice([5.0, 10.0]), grant=avg + 2, cap=avg + 40, name="switch_topup")
+        case.avg = avg
+        cases.append(case)
+    await bench.drive(cases, max_gap=30)
+    await bench.wait_all(len(cases))
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+
+    # Asked before the turn that switches the RE to its tail, served after its start
+    done = {rec["tag"]["seq"]: rec for rec in bench.done}
+    asked = {}
+    for time, seq in responder.asking.items():
+        asked[seq] = min(asked.get(seq, time), time)
+    in_flight = 0
+    for seq, served in bench.served.items():
+        if not done[seq]["tail"] or seq not in asked:
+            continue
+        switch = turn_start(bench, seq, stim.average_budget(bench.sent[seq]) + 1)
+        in_flight += since(asked[seq], switch) > 0 and since(switch, served[0][0]) >= 0
+    dut._log.info(f"{in_flight} REs switched to their tail with a top-up in flight")
+    assert in_flight, "no RE switched to its tail with a top-up in flight"
 
 
 @cocotb.test()
@@ -598,6 +799,40 @@ async def tail_after_first_leaf(dut):
     tails = [rec["tag"]["seq"] for rec in bench.done if rec["nodes"] > bench.sent[rec["tag"]["seq"]].avg]
     dut._log.info(f"{len(tails)} of {len(cases)} REs searched in their tail from node L + 1")
     assert tails, "no RE with A = L reached its tail"
+
+
+@cocotb.test()
+async def topups_near_finish_by(dut):
+    """Top-ups asked for near the finish-by time, where the turns left bound the need."""
+    bench = Bench(dut, 89)
+    await bench.start()
+    responder = Responder(bench, delay=(0, 6), refill=0.2)
+    responder.pool = 200
+    rng = np.random.default_rng(89)
+    rnd = random.Random(89)
+    seq = 0
+    for _ in range(6):
+        batch = []
+        for _ in range(4):
+            layers = rnd.choice([2, 3, 4])
+            avg = rnd.randint(layers + 4, 24)
+            case = make_case(rng, seq, layers, rnd.choice([6, 8]), rnd.choice(hm.RADIUS_CODES), 5.0,
+                             grant=avg, cap=avg + 100, name="topup_finish")
+            case.avg = avg
+            case.arrival = 0
+            seq += 1
+            batch.append(case)
+        await FallingEdge(dut.clk)
+        for case in batch:
+            case.finish_by = (bench.now + TURN_CYCLES * (case.avg + rnd.randint(4, 30))) & TIME_MASK
+            await load_one(bench, case)
+        await bench.wait_all(len(bench.sent))
+    await ClockCycles(dut.clk, 20)
+    score(bench, allow_cut=True)
+    bounded = [need for seq, need, held in responder.needs
+               if need < min(TOPUP_LIMIT, bench.sent[seq].cap - held)]
+    dut._log.info(f"{len(bounded)} of {responder.served} top-ups asked for less than the cap and the limit allow")
+    assert bounded, "no need was bounded by the turns left"
 
 
 REGRESSION_SEED = 1001
