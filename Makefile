@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review modes counters targets
 
-.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean
+.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list
 
 all: lint test elab
 
@@ -87,3 +87,48 @@ mutants:
 # LINE AND BRANCH COVERAGE
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --known $(KNOWN)
+
+# LAYOUT
+# Unit by unit, smallest first. QR's row, tree and selection are laid out
+# apart when the whole unit does not finish.
+include tools/pnr.mk
+PNR_UNITS ?= hsd_alloc_ctrl hsd_rstore hsd_rob hsd_egress hsd_llr hsd_dispatch \
+  hsd_rotate hsd_ingest hsd_engine hsd_qr
+PNR_BUILD := $(BUILD)/pnr
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(PYTHON) pnr/report.py --build $(PNR_BUILD) --out $(PNR_BUILD)/table.md $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-%:
+	mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
+	$(call synth_run,$(RTL_F),$*,$(PNR_BUILD)/$*/synth,pnr/constraints.sdc,)
+	$(call synth_check,$(PNR_BUILD)/$*/synth)
+	echo "layout start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	$(call pnr_flow,$*,$(PNR_BUILD)/$*/synth/$*.v,$(PNR_BUILD)/$*/flow)
+	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	$(call pnr_equivalence,$*,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq)
+	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+
+# GATE LEVEL
+# The synthesized block from unknown values, with behaviour models of the
+# memory macros.
+GATE_NETLIST ?= $(BUILD)/synth/hsd_top/hsd_top.v
+GATE_TESTS := reset_x smoke
+
+gate-list:
+	$(call gate_list,$(GATE_NETLIST),rtl/hsd_ram_sp.sv $(wildcard dv/gate/*.sv),$(BUILD)/gate/files.f)
+
+run-gate-%: gate-list
+	$(call sim_cocotb,$(BUILD)/gate/files.f,hsd_top,test_$*,$(BUILD)/gate-$*,$(SEED),$(GATE_SIM_OPTIONS),dv/top)
+
+gate-%: run-gate-%
+	$(PYTHON) dv/check_results.py $(BUILD)/gate-$*/results.xml
+
+gate: $(addprefix run-gate-,$(GATE_TESTS))
+	$(PYTHON) dv/check_results.py $(foreach t,$(GATE_TESTS),$(BUILD)/gate-$(t)/results.xml)
+
+run-rtl-reset_x:
+	$(call sim_cocotb,$(SIM_F),hsd_top,test_reset_x,$(BUILD)/rtl-reset_x,$(SEED),,dv/top)

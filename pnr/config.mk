@@ -1,0 +1,30 @@
+# Layout of one unit, named by PNR_UNIT, from its synthesized netlist PNR_NETLIST.
+PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_DIR)constraints.sdc
+
+# CORNERS
+# The macros come with one corner only, so both corners read it.
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(addprefix $(PLATFORM_DIR)/lef/, \
+  fakeram7_256x256.lef fakeram_256x64.lef fakeregfile_64x64.lef)
+export ADDITIONAL_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
+  fakeram7_256x256.lib fakeram_256x64.lib fakeregfile_64x64.lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 5 5
+
+# HOOKS
+export PRE_CTS_TCL = $(PNR_DIR)time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_report.tcl
