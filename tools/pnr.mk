@@ -5,6 +5,13 @@ PNR_CORES ?= 4
 PNR_EQ_THREADS ?= 4
 PNR_EQ_WALL ?= 3600
 
+# $(call pnr_synth,FILELIST,TOP,BUILD_DIR,SDC)
+# As synth_run, with the inner stages kept in BUILD_DIR/stages as hints for
+# the equivalence checker. They leave the netlist as it is.
+define pnr_synth
+$(subst tools/synth.tcl,tools/pnr_synth.tcl -stages $(abspath $(3))/stages,$(call synth_run,$(1),$(2),$(3),$(4),))
+endef
+
 # $(call pnr_flow,UNIT,NETLIST,WORK_DIR)
 # Runs the stock flow on the router up to the final report and netlist.
 define pnr_flow
@@ -17,12 +24,12 @@ define pnr_flow
 	  > $(3)/flow.log 2>&1 || (tail -40 $(3)/flow.log; exit 1)
 endef
 
-# $(call pnr_equivalence,UNIT,NETLIST,WORK_DIR)
+# $(call pnr_equivalence,UNIT,NETLIST,WORK_DIR,STAGES_DIR)
 # Proves the routed netlist equal to the RTL, with the macros compared at
 # their pins. The checker wants its inputs one folder below its own, and
 # only its exit 0 is a proof, so result.txt records the exit code.
 define pnr_equivalence
-	rm -rf $(3) && mkdir -p $(3)/in && cp $(2) $(3)/in/net.v && \
+	rm -rf $(3) && mkdir -p $(3)/in && cp $(2) $(3)/in/net.v && cp -r $(4) $(3)/in/stages && \
 	gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  -D HSD_ASAP7_MACROS --findings $(3)/in/ref.findings -o $(3)/in/ref.v \
 	  $(abspath syn/asap7_macros.sv) -F $(abspath $(RTL_F)) > $(3)/ref.log 2>&1 && \
@@ -36,6 +43,7 @@ define pnr_equivalence
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eq.log"; \
 	  echo "threads: $(PNR_EQ_THREADS)"; \
@@ -57,4 +65,14 @@ GATE_SIM_OPTIONS := -nospecify
 define gate_list
 	mkdir -p $(dir $(3)) && \
 	printf '%s\n' $(abspath $(1)) $(GATE_CELL_MODELS) $(abspath $(2)) > $(3)
+endef
+
+# $(call gate_synth,FILELIST,BUILD_DIR,PARAMETERS)
+# Synthesis by flags, for a build of the block with its top parameters set.
+define gate_synth
+	rm -rf $(2) && mkdir -p $(2) && \
+	TMPDIR=/tmp gatesyn --top hsd_top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  --threads $(SYNTH_THREADS) $(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
+	  --sdc syn/hsd.sdc --same-polarity -D HSD_ASAP7_MACROS $(addprefix -G ,$(3)) \
+	  -o $(2)/hsd_top.v -F $(abspath $(1)) > $(2)/synth.log 2>&1 || (tail -30 $(2)/synth.log; exit 1)
 endef
