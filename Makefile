@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review modes counters targets
 
-.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list
+.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist
 
 all: lint test elab
 
@@ -104,18 +104,31 @@ pnr:
 
 pnr-%:
 	mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
-	$(call synth_run,$(RTL_F),$*,$(PNR_BUILD)/$*/synth,pnr/constraints.sdc,)
+	$(call pnr_synth,$(RTL_F),$*,$(PNR_BUILD)/$*/synth,pnr/constraints.sdc)
 	$(call synth_check,$(PNR_BUILD)/$*/synth)
 	echo "layout start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
 	$(call pnr_flow,$*,$(PNR_BUILD)/$*/synth/$*.v,$(PNR_BUILD)/$*/flow)
 	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
-	$(call pnr_equivalence,$*,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq)
+	$(call pnr_equivalence,$*,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages)
+	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+
+# Proof of a routed unit alone
+pnr-proof-%:
+	sed -i '/^equivalence start\|^end/d' $(PNR_BUILD)/$*/times.txt
+	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	$(call pnr_equivalence,$*,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages)
 	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
 
 # GATE LEVEL
 # The synthesized block from unknown values, with behaviour models of the
-# memory macros.
-GATE_NETLIST ?= $(BUILD)/synth/hsd_top/hsd_top.v
+# memory macros. The full block needs more memory than a machine has in the
+# simulator, so the default build has two engines.
+GATE_RTL_F ?= $(RTL_F)
+GATE_PARAMETERS ?= ENGINES=2
+GATE_NETLIST ?= $(BUILD)/gate/netlist/hsd_top.v
+
+gate-netlist:
+	$(call gate_synth,$(GATE_RTL_F),$(BUILD)/gate/netlist,$(GATE_PARAMETERS))
 GATE_TESTS := reset_x smoke
 
 gate-list:

@@ -25,6 +25,16 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 5 5
 
+# PINS
+# Some units carry over 20,000 ports, so pins take every track on two layers
+# each way, and the LLR unit gets a die sized by its ports.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+ifeq ($(PNR_UNIT),hsd_llr)
+export CORE_UTILIZATION = 20
+endif
+
 # HOOKS
 export PRE_CTS_TCL = $(PNR_DIR)time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_report.tcl

@@ -99,6 +99,7 @@ def unit_row(build, unit):
     row = {
         "unit": unit,
         "cells": int(metric(final, "finish__design__instance__count__stdcell", final_path))
+        - int(metric(final, "finish__design__instance__count__class:tap_cell", final_path))
         + int(metric(final, "finish__design__instance__count__macros", final_path)),
         "macros": int(metric(final, "finish__design__instance__count__macros", final_path)),
         "area": float(metric(final, "finish__design__instance__area", final_path)),
