@@ -5,33 +5,33 @@ PNR_CORES ?= 4
 PNR_EQ_THREADS ?= 4
 PNR_EQ_WALL ?= 3600
 
-# $(call pnr_synth,FILELIST,TOP,BUILD_DIR,SDC)
+# $(call pnr_synth,FILELIST,TOP,BUILD_DIR,SDC,PARAMETERS)
 # As synth_run, with the inner stages kept in BUILD_DIR/stages as hints for
 # the equivalence checker. They leave the netlist as it is.
 define pnr_synth
-$(subst tools/synth.tcl,tools/pnr_synth.tcl -stages $(abspath $(3))/stages,$(call synth_run,$(1),$(2),$(3),$(4),))
+$(subst tools/synth.tcl,tools/pnr_synth.tcl -stages $(abspath $(3))/stages -parameters "$(5)",$(call synth_run,$(1),$(2),$(3),$(4),))
 endef
 
-# $(call pnr_flow,UNIT,NETLIST,WORK_DIR)
+# $(call pnr_flow,UNIT,NETLIST,WORK_DIR,TOP)
 # Runs the stock flow on the router up to the final report and netlist.
 define pnr_flow
 	rm -rf $(3) && mkdir -p $(3) && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
 	  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-	  PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(2)) \
+	  PNR_UNIT=$(1) PNR_TOP=$(4) PNR_NETLIST=$(abspath $(2)) \
 	  $(abspath $(3))/logs/asap7/$(1)/base/6_report.log \
 	  $(abspath $(3))/results/asap7/$(1)/base/6_final.v \
 	  > $(3)/flow.log 2>&1 || (tail -40 $(3)/flow.log; exit 1)
 endef
 
-# $(call pnr_equivalence,UNIT,NETLIST,WORK_DIR,STAGES_DIR)
+# $(call pnr_equivalence,TOP,NETLIST,WORK_DIR,STAGES_DIR,PARAMETERS)
 # Proves the routed netlist equal to the RTL, with the macros compared at
 # their pins. The checker wants its inputs one folder below its own, and
 # only its exit 0 is a proof, so result.txt records the exit code.
 define pnr_equivalence
 	rm -rf $(3) && mkdir -p $(3)/in && cp $(2) $(3)/in/net.v && cp -r $(4) $(3)/in/stages && \
 	gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  -D HSD_ASAP7_MACROS --findings $(3)/in/ref.findings -o $(3)/in/ref.v \
+	  -D HSD_ASAP7_MACROS $(addprefix -G ,$(5)) --findings $(3)/in/ref.findings -o $(3)/in/ref.v \
 	  $(abspath syn/asap7_macros.sv) -F $(abspath $(RTL_F)) > $(3)/ref.log 2>&1 && \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
