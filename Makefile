@@ -93,7 +93,8 @@ coverage:
 # apart when the whole unit does not finish.
 include tools/pnr.mk
 PNR_UNITS ?= hsd_alloc_ctrl hsd_rstore hsd_rob hsd_egress hsd_llr hsd_dispatch \
-  hsd_rotate hsd_ingest hsd_engine hsd_qr
+  hsd_rotate hsd_ingest hsd_engine hsd_qr_row.0 hsd_qr_row.1 hsd_qr_row.2 hsd_qr_row.3 \
+  hsd_qr_select hsd_qr_tree
 PNR_BUILD := $(BUILD)/pnr
 
 pnr:
@@ -102,22 +103,29 @@ pnr:
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) --out $(PNR_BUILD)/table.md $(PNR_UNITS) || status=1; \
 	exit $$status
 
+# A unit named TOP.VARIANT is the module TOP with the parameters of
+# PNR_PARAMETERS_TOP.VARIANT, as it stands in the block.
+PNR_PARAMETERS_hsd_qr_row.0 := ROW=0 BASE=2 LEAD=0 STEPS=95 CTX=8
+PNR_PARAMETERS_hsd_qr_row.1 := ROW=1 BASE=15 LEAD=2 STEPS=95 CTX=8
+PNR_PARAMETERS_hsd_qr_row.2 := ROW=2 BASE=30 LEAD=2 STEPS=95 CTX=8
+PNR_PARAMETERS_hsd_qr_row.3 := ROW=3 BASE=45 LEAD=2 STEPS=95 CTX=8
+PNR_PARAMETERS_hsd_qr_tree := STEPS=95 CTX=8
+PNR_PARAMETERS_hsd_qr_select := STEPS=95 CTX=8
+pnr_top = $(firstword $(subst ., ,$(1)))
+
 pnr-%:
 	mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
-	$(call pnr_synth,$(RTL_F),$*,$(PNR_BUILD)/$*/synth,pnr/constraints.sdc)
+	$(call pnr_synth,$(RTL_F),$(call pnr_top,$*),$(PNR_BUILD)/$*/synth,pnr/constraints.sdc,$(PNR_PARAMETERS_$*))
 	$(call synth_check,$(PNR_BUILD)/$*/synth)
 	echo "layout start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
-	$(call pnr_flow,$*,$(PNR_BUILD)/$*/synth/$*.v,$(PNR_BUILD)/$*/flow)
+	$(call pnr_flow,$*,$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(PNR_BUILD)/$*/flow,$(call pnr_top,$*))
 	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
-	$(call pnr_equivalence,$*,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages)
+	$(call pnr_equivalence,$(call pnr_top,$*),$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages,$(PNR_PARAMETERS_$*))
 	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
 
 # Proof of a routed unit alone
 pnr-proof-%:
-	sed -i '/^equivalence start\|^end/d' $(PNR_BUILD)/$*/times.txt
-	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
-	$(call pnr_equivalence,$*,$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages)
-	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	$(call pnr_equivalence,$(call pnr_top,$*),$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages,$(PNR_PARAMETERS_$*))
 
 # GATE LEVEL
 # The synthesized block from unknown values, with behaviour models of the

@@ -1,8 +1,9 @@
-# Layout of one unit, named by PNR_UNIT, from its synthesized netlist PNR_NETLIST.
+# Layout of one unit, the module PNR_TOP built as PNR_UNIT, from its synthesized netlist PNR_NETLIST.
 PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+PNR_TOP ?= $(PNR_UNIT)
+export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_DIR)constraints.sdc

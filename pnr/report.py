@@ -71,20 +71,19 @@ def run_times(path):
         if not match:
             raise Unreadable(f"unparsed line in {path}: {line}")
         marks[match.group(1)] = int(match.group(2))
-    if len(marks) != 4:
+    if not {"synthesis start", "layout start", "equivalence start"} <= marks.keys():
         raise Unreadable(f"incomplete run times in {path}")
     return (marks["layout start"] - marks["synthesis start"],
-            marks["equivalence start"] - marks["layout start"],
-            marks["end"] - marks["equivalence start"])
+            marks["equivalence start"] - marks["layout start"])
 
 
 def equivalence(path):
     if not path.is_file():
         raise Unreadable(f"missing {path}")
-    match = re.match(r"equivalence exit (\d+) seconds \d+", path.read_text())
+    match = re.match(r"equivalence exit (\d+) seconds (\d+)", path.read_text())
     if not match:
         raise Unreadable(f"unparsed {path}")
-    return int(match.group(1))
+    return int(match.group(1)), int(match.group(2))
 
 
 def unit_row(build, unit):
@@ -106,9 +105,9 @@ def unit_row(build, unit):
         "utilization": float(metric(final, "finish__design__instance__utilization", final_path)),
         "drc": int(metric(route, "detailedroute__route__drc_errors", route_path)),
         "unrouted": unrouted,
-        "equivalence exit": equivalence(build / unit / "eq" / "result.txt"),
     }
-    row["seconds"] = run_times(build / unit / "times.txt")
+    row["equivalence exit"], proof_seconds = equivalence(build / unit / "eq" / "result.txt")
+    row["seconds"] = run_times(build / unit / "times.txt") + (proof_seconds,)
     for (corner, check), slack in slacks.items():
         row[f"{corner} {check}"] = slack
     return row
