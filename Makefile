@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review modes counters targets
 
-.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist
+.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
 all: lint test elab
 
@@ -153,3 +153,6 @@ gate: $(addprefix run-gate-,$(GATE_TESTS))
 
 run-rtl-reset_x:
 	$(call sim_cocotb,$(SIM_F),hsd_top,test_reset_x,$(BUILD)/rtl-reset_x,$(SEED),,dv/top)
+
+rtl-reset_x: run-rtl-reset_x
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/rtl-reset_x/results.xml

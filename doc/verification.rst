@@ -22,6 +22,9 @@ target       what it runs                                          how it fails
 ``formal``   SymbiYosys proofs of the reorder buffer and the pool  a proof that does not pass
 ``coverage`` the same cocotb tests on Verilator with coverage      below 90% lines or branches
 ``mutants``  planted faults on copies of the RTL                   a mutant that survives
+``pnr``      layout of every unit at both corners, and its proof   a missed figure or proof, an
+                                                                   unread report
+``gate``     the reset and smoke tests on the synthesized block    any failure, listed or not
 ============ ===================================================== ===============================
 
 Tests listed in ``dv/known_failures.txt`` fail without failing ``make test``.
@@ -183,3 +186,19 @@ the first clock edge, which silicon does at once. The reset checks of the bound
 checkers therefore start at the second clock edge of every reset, and the
 testbench's own reset monitor skips the first edge of the power-up reset
 only.
+
+Gate level
+----------
+
+``make gate`` runs ``test_reset_x`` and ``test_smoke`` on a synthesized
+netlist of the block in the simulator, from unknown values and with the
+kit's cell models. The memory macros have no function in their libraries,
+so ``dv/gate`` gives each one the behaviour of the RAM wrapper it stands
+for. The full block takes more memory than a machine has in the simulator,
+so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``).
+
+``test_reset_x`` holds ``rst_n`` low for four cycles, checks that ready,
+``pready`` and both ``tvalid`` are low in reset and until the block has left
+it, and that every control output (ready, valid, ``tlast``, ``irq``,
+``pready`` and ``pslverr``) is known for 64 cycles after that. It runs on
+the RTL too, also from unknown values, with ``make rtl-reset_x``.
