@@ -83,8 +83,80 @@ the top-level tests on the simulator and fails on any failure not listed in
 `dv/known_failures.txt`. Other targets: `make measure` (the requirements'
 figures, reduced sizes, or `HSD_FULL=1` for the full sizes), `make formal`,
 `make coverage`, `make mutants`, `make synth`, `make synth-unit UNIT=name`,
-`make unit-NAME` and `make top-NAME`. The
-tools behind each step and their versions are listed in `tools/README.rst`.
+`make unit-NAME`, `make top-NAME`, `make pnr` and `make gate` (both below).
+The tools behind each step and their versions are listed in
+`tools/README.rst`.
+
+## Layout
+
+`make pnr` runs outside CI. It synthesizes each unit with the layout
+constraints of `pnr/constraints.sdc`, lays it out with the router under the
+stock OpenROAD-flow-scripts on ASAP7 with the settings of `pnr/config.mk`,
+proves the routed netlist equal to the unit's RTL and then writes
+`build/pnr/table.md` with `pnr/report.py`, which fails on a missed figure or
+on a report it cannot read. `make pnr-NAME` runs one unit. The block is about
+3.2 million cells, so it is laid out unit by unit at full size, and the block
+as a whole is not laid out.
+
+- Every unit of `rtl/hsd.f` but QR is laid out whole. The engine is laid out
+  once for its sixteen copies, with its 40 register-file macros.
+- QR is laid out as its four Cholesky rows, its order tree and its
+  selection, each with the parameters it has inside QR. QR's own logic
+  around them (input, Gram banks, delay lines and output) is not laid out
+  on its own.
+- The memories map to the platform's fake macros and are placed with a 5 um
+  halo.
+- Both corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), are timed
+  at 2.604 ns. The unit's neighbours take a fifth of the period on every
+  port for the late check. For the early check an input changes no sooner
+  than a fiftieth of the period after the edge, and an output must hold for
+  a hundredth.
+- Recovery and removal are cut until placement has buffered the reset, and
+  a hook on the clock tree step times them from there on.
+- The routed netlist of each unit is proved equal to its RTL with the
+  registers free and the macros compared at their pins.
+
+The table below is `pnr/report.py`'s, from one `make pnr-NAME` run of each
+unit. Cells leave out taps and fillers and count the macros, slack is the
+worst of every path group at 2.604 ns, and times are wall seconds on 4 cores.
+
+| unit | cells | macros | area um2 | utilization | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | equivalent | synthesis / layout / proof s | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| hsd_alloc_ctrl | 7,445 | 0 | 1,066 | 49.7% | +641.0 | +30.4 | +1266.9 | +22.7 | 0 | 0 | yes | 1 / 44 / 4 | met |
+| hsd_rstore | 2,822 | 6 | 1,657 | 51.9% | +847.5 | +35.0 | +1222.3 | +12.5 | 0 | 0 | yes | 1 / 75 / 2 | met |
+| hsd_rob | 5,134 | 6 | 9,096 | 46.6% | +1134.7 | +46.8 | +1630.7 | +15.0 | 0 | 0 | yes | 1 / 69 / 3 | met |
+| hsd_egress | 17,539 | 0 | 2,420 | 50.5% | +1065.5 | +27.0 | +1323.1 | +26.4 | 0 | 0 | yes | 4 / 72 / 15 | met |
+| hsd_llr | 84,061 | 0 | 9,672 | 28.0% | +323.6 | +72.2 | +1004.5 | +32.8 | 0 | 0 | yes | 11 / 200 / 20 | met |
+| hsd_dispatch | 18,563 | 0 | 2,195 | 67.2% | +200.7 | +34.0 | +945.5 | +28.7 | 0 | 0 | yes | 3 / 62 / 5 | met |
+| hsd_rotate | 121,170 | 0 | 16,715 | 50.1% | +209.8 | +60.4 | +1231.3 | +19.2 | 0 | 0 | yes | 21 / 783 / 231 | met |
+| hsd_ingest | 17,507 | 4 | 3,319 | 50.8% | +555.3 | +45.2 | +1399.9 | +9.3 | 0 | 0 | yes | 3 / 184 / 8 | met |
+| hsd_engine | 166,669 | 40 | 30,850 | 49.5% | +194.2 | +40.3 | +1255.4 | +11.4 | 0 | 0 | yes | 49 / 714 / 255 | met |
+| hsd_qr_row.0 | 73,717 | 0 | 8,969 | 56.4% | +70.9 | +41.0 | +1125.3 | +24.3 | 0 | 0 | yes | 8 / 143 / 45 | met |
+| hsd_qr_row.1 | 106,744 | 0 | 13,443 | 53.4% | +72.0 | +57.9 | +1132.0 | +25.8 | 0 | 0 | yes | 20 / 199 / 96 | met |
+| hsd_qr_row.2 | 109,826 | 0 | 13,698 | 54.7% | +42.2 | +55.6 | +1105.0 | +26.5 | 0 | 0 | yes | 18 / 305 / 83 | met |
+| hsd_qr_row.3 | 103,864 | 0 | 13,181 | 52.8% | +28.9 | +38.7 | +1086.3 | +25.5 | 0 | 0 | yes | 974 / 157 / 53 | met |
+| hsd_qr_select | 319,459 | 0 | 44,033 | 50.2% | +90.8 | +48.2 | +1143.2 | +17.4 | 0 | 0 | yes | 49 / 582 / 312 | met |
+| hsd_qr_tree | 263,279 | 0 | 35,677 | 49.3% | +245.3 | +61.7 | +1230.2 | +20.3 | 0 | 0 | yes | 33 / 351 / 178 | met |
+
+Row 3 of QR misses in its own synthesis (known issues), so `make
+pnr-hsd_qr_row.3` stops there. It was laid out and proved from that netlist
+with the same functions, and its synthesis time includes 15 minutes of
+waiting for the layout before it. The runs of rstore, reorder buffer, egress
+and rotation came before synthesis kept its stages, so they were proved
+without hints. Rotation's proof was stopped after 17 minutes and rerun alone
+(`make pnr-proof-hsd_rotate`) with the stages of a second synthesis, whose
+netlist was the same byte for byte. `make pnr` itself, all units in one
+call, has not been run.
+
+`make gate` runs `test_reset_x` and `test_smoke` on the synthesized block
+from unknown values (`doc/verification.rst`, Gate level). The full netlist
+(3,190,734 cells, `make synth`) took over 16 GB in the simulator and was
+stopped, so the run uses a build with two engines (`make gate-netlist`,
+1,275,271 cells, which needs the top's `ENGINES` parameter). On it both
+smoke tests pass (5,484 and 3,245 ns simulated in 1,591 and 744 s), and
+`test_reset_x` fails as it does on the RTL (below). On the full netlist
+`test_reset_x` ran in under 3 minutes and failed in the same way.
+
 
 ## Measured results
 
@@ -111,6 +183,10 @@ allocation at 4 layers and 256-QAM with the sink always ready.
 | one engine at the slow corner, 2.604 ns | slack at least 0, at most 16,000 flops | +37 ps, 137,738 cells, 15,669 flops | `make synth-unit UNIT=hsd_engine` |
 | QR at the slow corner, 2.604 ns | slack at least 0 | +24 ps, 823,256 cells, 118,466 flops | `make synth-unit UNIT=hsd_qr` |
 | whole block at the slow corner, 2.604 ns | slack at least 0 | -7 ps, 3,190,734 cells, 400,040 flops, 600,297 um2, missed | `make synth` |
+| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | 15 of 15 met (the table under Layout) | `make pnr-NAME` |
+| routed units proved equal to the RTL | every unit | 15 of 15 | `make pnr-NAME` |
+| synthesized block passes a top-level test | passes | smoke passes on a build with two engines | `make gate` |
+| control outputs known after reset from X | every control output | both `tlast` unknown, missed | `make gate`, `make rtl-reset_x` |
 | line and branch coverage of the RTL | at least 90% | 97.7% lines, 97.3% branches | `make coverage` |
 
 Before the search gained tightened pruning, skipping and the adaptive
@@ -158,8 +234,23 @@ a probe, with its reason.
   the target.
 - With the adaptive radius and one sphere over all bits, every new ML point
   sets the sphere itself, so RADIUS 2 and 3 give the same results.
-- Layout, equivalence of the netlists and the gate-level test from X are not
-  built yet (there is no `make pnr`). The block is about 3.4 million cells.
+- The block is not laid out whole. `make pnr` lays out every unit on its
+  own, and QR as its rows, selection and order tree. QR's
+  own logic around them is not laid out alone.
+- Row 3 of QR misses 2.604 ns in its own synthesis by 6 ps, from the input
+  `bank_v_re` to `g_update.v_upd_re_q` with a fifth of the period left to the
+  neighbour on the port (`make pnr-hsd_qr_row.3`).Laid out from that netlist it meets
+  both corners, with +28.9 ps of setup slack at WC.
+- `m_axis_llr_tlast` and `m_axis_stat_tlast` are unknown after a reset from
+  unknown values until the first beat, because egress holds them in registers
+  without reset. `test_reset_from_x` fails for this on the RTL
+  (`make rtl-reset_x`) and on the synthesized netlist (`make gate`), and is
+  listed in `dv/known_failures.txt`.
+- The gate-level smoke test runs on a build with two engines, because the
+  full netlist does not fit in the memory of one machine in the simulator.
+- The routed netlists are proved equal to the RTL with the registers free.
+  A register-by-register proof of the routed allocation control ended
+  without an answer.
 - A loaded context spends L - 1 set-up turns and one completion turn that
   count no nodes, so an RE at grant 64 and 4 layers takes 65 turns of the 67
   that line rate leaves.
