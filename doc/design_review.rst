@@ -163,3 +163,101 @@ Second review
      - medium
      - A partial beat leaves after 16 cycles without a next RE.
      - ``test_partial_beat_inside_allocation``
+
+Review of the tail rule
+-----------------------
+
+The tail rule (detection algorithm note, section on the tail), with the TAIL
+status bit and TAIL_COUNT, is a later change of the architecture and got the
+same review. It was read against the requirements and the sections of the
+algorithm note and the interface specification that it depends on. The
+cases were worked through the specification by hand, and no model or
+simulation was run, so the accuracy aim of the change is not checked here.
+The fixes below have been made in the specification and the model, and the
+top-level and unit tests marked as such are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TR1
+     - With A = L = 4 and C = 512 the context asks for a top-up from
+       dispatch (one node left), and its first turn makes n = g = 4. The
+       pool rules do not say which grant that turn is compared with when the
+       request is served while the turn is in flight or in the cycle the RE
+       completes. In the stated order (completion, dispatch, top-up) the
+       completion returns a lent part of 0, and then d = 32 nodes move from
+       P to B for an RE that has ended, while the status beat can show
+       NODES 4, GRANT 36 and EXH. Nothing returns them, so at
+       POOL_MAX = 1,024 thirty-two such cycles leave P = 0 for good and no
+       RE enters its tail again. The same race at n = A decides whether an
+       RE counts node A + 1 and sets TAIL.
+     - high
+     - Specified as proposed. A turn ends the search when n reaches the
+       grant held at its start. A context stops asking in the cycle of its
+       completion, so the dispatcher serves no request of it from then on,
+       and the completion returns the lent part of the grant that the
+       dispatcher holds, top-ups of the last turn included. GRANT shows the
+       grant of the last turn, so EXH always comes with NODES = GRANT. The
+       interface lists both cases among the requests that meet, and the
+       model's pool and schedule apply them.
+     - Model: ``test_pool_topup_at_completion``,
+       ``test_schedule_lends_only_to_live_contexts`` (B checked against the
+       lent parts of live contexts every cycle). Top level:
+       ``test_topup_at_completion`` in ``dv/top/test_budget.py``. Unit: a
+       pool checker assertion that B equals the lent parts of live
+       contexts (to be written)
+   * - TR2
+     - In the tail a level-0 node is counted and its distance formed, but
+       the leaf update runs only when d < D. With D = 1,000, a tail descent
+       through PED_1 = 990 reaches a leaf with d = 1,000 that differs from
+       m in bit b, where lam[b] = DMAX. The leaf fails, and the exact tie
+       leaves as the clip level (127 at the default CLIP) with the ML sign instead of 0. With
+       d = 1,200 and lam[b] = 5,000 the LLR is formed from a difference of
+       4,000 metric units instead of 200. A counter distance that a tail
+       leaf reaches is therefore not lowered as the section states.
+     - medium
+     - Specified as proposed. D replaces ``lam'`` only in the selections
+       and the tests of levels 1 and up, and the leaves keep the usual test
+       and update. The sentence that a passing tail leaf is always a new ML
+       point is dropped. The model's search and its tail tests follow.
+     - Model: ``test_tail_leaf_updates_keep_the_node_order`` (node order,
+       node count, ending and ML point the same with and without the
+       level-0 updates, random REs under every radius code),
+       ``test_tail_tie_llr`` (the tie of the failing case gives 0).
+       Top level: ``test_tail_tie_on_llr_stream`` in
+       ``dv/top/test_budget.py``
+   * - TR3
+     - Top-ups go to REs that cannot use them. With L = 1 and A <= 8 every
+       RE asks at dispatch, although its tree ends after one turn. A 4-layer
+       RE with A = 64 whose finish-by time, as dispatched or after a cap
+       broadcast, leaves room for 4 nodes past A asks at n = 56, takes 32
+       and is cut at n = 68, so 28 nodes sit unused in B for about 48
+       cycles. With P = 32 at that serve, a tail RE that asks one cycle
+       later waits at P = 0 and, unless another completion refills P within
+       its last 8 turns, ends with EXH and TAIL.
+     - low
+     - Both parts specified. A context asks only when L >= 2 and its grant
+       is below ``n + r``, with r the whole turns that it can still take
+       before its finish-by time, counted as for the trim at dispatch, and
+       d is limited to ``n + r - g``. The context holds every input of
+       this rule.
+     - Model: ``test_pool_directed``, ``test_pool_topup_room``,
+       ``test_schedule_lends_only_to_live_contexts`` (no cut once the
+       finish-by time trims grants). Top level:
+       ``test_topup_near_finish_by`` in ``dv/top/test_budget.py``
+   * - TR4
+     - An allocation with STAT_EN = 0 sends no status beat. TAIL_COUNT is
+       defined as the REs sent with TAIL, so ten REs of such an allocation
+       that counted a node past AVG can add 10 or 0.
+     - low
+     - Specified as proposed. TAIL_COUNT, EXH_COUNT, CAP_COUNT and
+       CUT_COUNT are each defined by the status bit that the RE would
+       carry, and count every RE with or without status.
+     - Top level: ``test_tail_count_without_status`` in
+       ``dv/top/test_budget.py``

@@ -1,3 +1,4 @@
+import logging
 import math
 import os
 import random
@@ -34,6 +35,7 @@ REG_ERR = 0x00C
 REG_ERR_EN = 0x010
 REG_POOL_MAX = 0x014
 REG_POOL = 0x018
+REG_TAIL_COUNT = 0x01C
 REG_NODES_LO = 0x020
 REG_NODES_HI = 0x024
 REG_RE_COUNT = 0x028
@@ -112,7 +114,8 @@ class Desc:
 
     def config(self):
         return model.Config(layers=self.layers, qm=self.qm, order_mode=self.order,
-                            radius_mode=self.radius, frac=self.frac, clip=self.clip)
+                            radius_mode=self.radius, frac=self.frac, clip=self.clip,
+                            avg=None if self.unlimited else self.avg)
 
     def group_base(self, index):
         return index - index % self.group
@@ -323,14 +326,15 @@ class View:
     used: list  # per descriptor, per RE the (H, y, nv) that ingest takes, or None when erased
     started: list
     skipped: list
-    dropped: int = 0  # each one a MISORDER event
+    dropped: int = 0
     short: int = 0
     notlast: int = 0
     closed: int = 0  # allocations ended by a flagged beat
+    closed_running: int = 0  # of those, closed while taking beats in order, each a MISORDER event
 
     @property
     def misorder_events(self):
-        return self.dropped + sum(self.skipped)
+        return self.dropped + sum(self.skipped) + self.closed_running
 
 
 def ingest_view(descs, beats):
@@ -371,6 +375,7 @@ def ingest_view(descs, beats):
         if flag:
             if cur is not None:
                 view.closed += 1
+                view.closed_running += state == "run"
             cur = None
             match = None
             if kind == 0 and sym == 0:
@@ -567,6 +572,7 @@ class Sink:
         self.user = getattr(dut, prefix + "_tuser", None) if has_keep else None
         self.p_ready = 1.0
         self.hold = False
+        self.hold_last = False  # ready only for a seen beat without tlast
         self.beats = []
         self.pending = None
         self.listeners = []
@@ -576,13 +582,20 @@ class Sink:
     def set_ready(self, p_ready=1.0, hold=False):
         self.p_ready = p_ready
         self.hold = hold
+        if hold:
+            # Also while the loop sleeps waiting for tvalid
+            self.ready.value = 0
 
     def flush(self):
         self.pending = None
 
+    def error(self, text):
+        text = f"{self.prefix}: {text} at cycle {now()}"
+        self.errors.append(text)
+        self.env.log.error(text)
+
     async def run(self):
         clk = self.dut.clk
-        ready_now = 1
         while True:
             await RisingEdge(clk)
             if self.env.reset_seen and not self.env.in_reset:
@@ -595,8 +608,9 @@ class Sink:
                     beat = (int(self.data.value), int(self.keep.value) if self.keep is not None else 0,
                             int(self.last.value), int(self.user.value) if self.user is not None else 0)
                     if self.pending is not None and self.pending != beat:
-                        self.errors.append(f"{self.prefix}: beat changed while waiting for tready")
-                    if ready_now:
+                        self.error("beat changed while waiting for tready")
+                    # The driven value, which set_ready may have changed since the last edge
+                    if int(self.ready.value):
                         self.pending = None
                         self.beats.append((now(), *beat))
                         for listener in self.listeners:
@@ -604,10 +618,13 @@ class Sink:
                     else:
                         self.pending = beat
                 elif self.pending is not None:
-                    self.errors.append(f"{self.prefix}: tvalid dropped without a transfer")
+                    self.error("tvalid dropped without a transfer")
                     self.pending = None
-            ready_now = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
-            self.ready.value = ready_now
+            if self.hold_last:
+                ready = int(self.pending is not None and not self.pending[2])
+            else:
+                ready = 0 if self.hold else int(self.p_ready >= 1.0 or self.rng.random() < self.p_ready)
+            self.ready.value = ready
 
 
 # SCOREBOARD
@@ -630,11 +647,12 @@ class Scoreboard:
         self.latency_max = 0
         self.latency_checked = 0
         self.check_latency = True
+        self.check_pool_rules = False  # GRANT against the top-up rules of the tail
         self.unlimited_left = 0  # last cycle at which an unlimited RE left; no latency is promised behind one
         self.latency_exempt = 0
         self.cache = {}
         # Sums over the status stream, plus the model's node counts of unlimited REs without status
-        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "allocs": 0, "unknown": 0}
+        self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "tail": 0, "allocs": 0, "unknown": 0}
         self.records = []
         self.checked = False
 
@@ -711,7 +729,8 @@ class Scoreboard:
     def run_model(self, desc, used, node_limit, pilot=ZERO_PILOT):
         if desc.order != model.ORDER_MIN_RESIDUAL:
             pilot = ZERO_PILOT
-        key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip, node_limit)
+        key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip,
+               None if desc.unlimited else desc.avg, node_limit)
         if key not in self.cache:
             self.cache[key] = detect(desc, used, pilot, node_limit)
         return self.cache[key]
@@ -753,14 +772,15 @@ class Scoreboard:
                 self.error(f"{where}: status INDEX {stat['index']}")
             if stat["tag"] != alloc.tag:
                 self.error(f"{where}: status TAG {stat['tag']}, expected {alloc.tag}")
-            if stat["rsvd"]:
-                self.error(f"{where}: status bit 47 set")
+            if stat["tail"] != model.tail_status(stat["nodes"], desc.avg, desc.unlimited or erased):
+                self.error(f"{where}: TAIL {stat['tail']} with NODES {stat['nodes']} and AVG {desc.avg}")
             if stat["eras"] != int(erased):
                 self.error(f"{where}: ERAS {stat['eras']}, expected {int(erased)}")
             self.counts["nodes"] += stat["nodes"]
             self.counts["exh"] += stat["exh"]
             self.counts["cap"] += stat["capl"]
             self.counts["cut"] += stat["cut"]
+            self.counts["tail"] += stat["tail"]
         latency = None if erased or index not in alloc.rx_cycle else last_cycle - alloc.rx_cycle[index]
         if erased:
             self.counts["unknown"] += stat is None
@@ -803,6 +823,8 @@ class Scoreboard:
                 self.error(f"{where}: model ends '{res.ending}', status flags say '{ending}'")
             if res.nodes != stat["nodes"]:
                 self.error(f"{where}: NODES {stat['nodes']}, model {res.nodes}")
+            if int(res.tail) != stat["tail"]:
+                self.error(f"{where}: TAIL {stat['tail']}, model {int(res.tail)}")
             zdiag = int(any(det.qr.zdiag[:desc.layers]))
             if stat["zdiag"] != zdiag:
                 self.error(f"{where}: ZDIAG {stat['zdiag']}, model {zdiag}")
@@ -841,8 +863,22 @@ class Scoreboard:
             capl = int(bool(stat["exh"]) and stat["grant"] == desc.cap)
             if stat["capl"] != capl:
                 self.error(f"{where}: CAPL {stat['capl']}, expected {capl}")
+            if self.check_pool_rules:
+                self.check_grant(where, desc, stat)
         if stat["nodes"] < desc.layers:
             self.error(f"{where}: NODES {stat['nodes']} below the first leaf")
+
+    def check_grant(self, where, desc, stat):
+        # Top-ups are asked for only with 8 nodes or fewer left, so a grant past AVG was raised by a context
+        # that went on to count at least the nodes it held when it asked
+        grant, nodes = stat["grant"], stat["nodes"]
+        if grant <= desc.avg:
+            return
+        if desc.layers == 1:
+            self.error(f"{where}: one-layer RE with GRANT {grant} above AVG {desc.avg}, it never asks")
+        if nodes < grant - model.TOPUP_MAX - model.TOPUP_ASK:
+            self.error(f"{where}: GRANT {grant} with NODES {nodes}, the last top-up came before the context "
+                       f"could ask for it")
 
     def check_all(self):
         if self.checked:
@@ -864,23 +900,34 @@ def decode_status(word):
         "zdiag": (word >> 44) & 1,
         "nlim": (word >> 45) & 1,
         "done": (word >> 46) & 1,
-        "rsvd": (word >> 47) & 1,
+        "tail": (word >> 47) & 1,
         "index": (word >> 48) & 0xFFFF,
     }
 
 
 # ENVIRONMENT
 class Env:
+    live = None  # the environment of the running test, whose coroutines drive the ports
+
     def __init__(self, dut, seed=None):
+        previous = Env.live
+        if previous is not None:
+            previous.close()
+            assert previous.finished, "an earlier environment of this test was never finished"
+        Env.live = self
+        self.finished = False
+        self.tasks = []
         self.dut = dut
         self.log = dut._log
         self.seed = seed if seed is not None else int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.in_reset = False  # rst_n low
+        self.release_edges = 0  # synchronizer edges after rst_n rises, still checked as reset
         self.reset_seen = False
         self.power_up_edge = True
         self.pool_max = POOL_MAX_RESET
         dut.rst_n.value = 1
-        cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
+        self.clock = Clock(dut.clk, CLK_PS, unit="ps")
+        self.clock.start()
         self.apb = Apb(dut, self)
         self.driver = Driver(dut, self, self.seed + 1)
         self.source = Source(self.seed + 2)
@@ -889,20 +936,46 @@ class Env:
         self.sb = Scoreboard(self)
         self.llr.listeners.append(self.sb.on_llr)
         self.stat.listeners.append(self.sb.on_stat)
-        cocotb.start_soon(self.llr.run())
-        cocotb.start_soon(self.stat.run())
+        self.spawn(self.llr.run())
+        self.spawn(self.stat.run())
         self.pool_reads = []
         self.reset_violations = []
         self.reset_event = Event()
-        cocotb.start_soon(self._reset_monitor())
+        self.spawn(self._reset_monitor())
+
+    def spawn(self, coro):
+        """Starts a coroutine that lives as long as the environment."""
+        task = cocotb.start_soon(coro)
+        self.tasks.append(task)
+        return task
+
+    def stop_tasks(self):
+        for task in self.tasks:
+            if not task.done():
+                task.cancel()
+        self.tasks = []
+        self.dut.psel.value = 0
+        self.dut.penable.value = 0
+
+    def close(self):
+        """Stops every coroutine and the clock, so that a later environment drives the ports alone."""
+        self.stop_tasks()
+        if self.clock is not None:
+            self.clock.stop()
+            self.clock = None
+        if Env.live is self:
+            Env.live = None
 
     async def _reset_monitor(self):
         dut = self.dut
         while True:
-            if not self.in_reset:
+            if not self.in_reset and not self.release_edges:
                 await self.reset_event.wait()
                 self.reset_event.clear()
             await RisingEdge(dut.clk)
+            checked = self.in_reset or self.release_edges > 0
+            if not self.in_reset and self.release_edges:
+                self.release_edges -= 1
             # A flop that starts from a random state with its reset already low sees no
             # falling edge in simulation and clears at the first clock edge, so the first
             # edge of the power-up reset is not checked. Later resets are checked from
@@ -910,20 +983,16 @@ class Env:
             if self.in_reset and self.power_up_edge:
                 self.power_up_edge = False
                 continue
-            if self.in_reset:
+            if checked:
                 for name in ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid"):
                     value = getattr(dut, name).value
                     if not value.is_resolvable or int(value):
                         self.reset_violations.append(f"{name} is {value} at cycle {now()} in reset")
 
-    async def reset(self, cycles=10, release_wait=8):
+    async def assert_reset(self, cycles):
+        """Drives rst_n low between clock edges, since the reset is asynchronous, and releases it after the
+        given number of cycles, at a falling edge."""
         dut = self.dut
-        self.driver.abort = self.driver.busy
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.s_axis_tvalid.value = 0
-
-        # Assert between clock edges, since the reset is asynchronous
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         await Timer(1, "ns")
@@ -931,12 +1000,22 @@ class Env:
         self.reset_seen = True
         self.reset_event.set()
         await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.in_reset = False
+        self.release_edges = 2
         self.llr.flush()
         self.stat.flush()
         self.sb.discard_in_flight()
         self.pool_max = POOL_MAX_RESET
+
+    async def reset(self, cycles=10, release_wait=8):
+        dut = self.dut
+        self.driver.abort = self.driver.busy
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.s_axis_tvalid.value = 0
+        await self.assert_reset(cycles)
         await ClockCycles(dut.clk, release_wait)
 
     async def start(self, enable=True, pool_max=None):
@@ -976,7 +1055,7 @@ class Env:
                 if gap_cycles:
                     await ClockCycles(self.dut.clk, gap_cycles)
 
-        task = cocotb.start_soon(sender())
+        task = self.spawn(sender())
         for alloc in allocs:
             while await self.queue_held() >= QUEUE_DEPTH - 1:
                 await ClockCycles(self.dut.clk, 32)
@@ -1005,6 +1084,12 @@ class Env:
         assert free + lent <= self.pool_max, f"pool overdrawn: P {free} + B {lent} > POOL_MAX {self.pool_max}"
         return free, lent
 
+    async def check_pool_idle(self):
+        """Once the block is idle every lent node must be back and P must be full."""
+        free, lent = await self.read_pool()
+        assert (free, lent) == (self.pool_max, 0), \
+            f"idle pool holds P {free}, B {lent}, expected P {self.pool_max}, B 0"
+
     async def pool_watch(self, every=200):
         while True:
             await ClockCycles(self.dut.clk, every)
@@ -1026,6 +1111,7 @@ class Env:
             "EXH_COUNT": (REG_EXH_COUNT, counts["exh"]),
             "CAP_COUNT": (REG_CAP_COUNT, counts["cap"]),
             "CUT_COUNT": (REG_CUT_COUNT, counts["cut"]),
+            "TAIL_COUNT": (REG_TAIL_COUNT, counts["tail"]),
             "ALLOC_COUNT": (REG_ALLOC_COUNT, counts["allocs"]),
         }
         if err_events is not None:
@@ -1049,7 +1135,10 @@ class Env:
         return wrong
 
     def finish(self):
-        """Runs the model over everything received and fails on any error seen."""
+        """Stops the sinks, monitors and helpers, runs the model over everything received and fails on any error
+        seen. The clock keeps running for register reads until the environment is closed."""
+        self.stop_tasks()
+        self.finished = True
         self.sb.check_all()
         errors = self.reset_violations + self.llr.errors + self.stat.errors + self.sb.errors
         self.log.info(f"{self.sb.checked_res} REs checked against the model, worst latency "
@@ -1098,6 +1187,36 @@ async def zero_diagonal_case(dut, order):
     return env
 
 
+async def reorder_stall(env, alloc):
+    """Holds both sinks until the input has stopped moving for 2,000 cycles, then releases them and drains.
+    Returns the number of REs taken during the stall."""
+    dut = env.dut
+    env.sb.check_latency = False
+    env.llr.set_ready(hold=True)
+    env.stat.set_ready(hold=True)
+    await env.submit(alloc)
+    sender = env.spawn(env.send(alloc))
+
+    # Wait for the input to stop moving
+    quiet = 0
+    seen = env.driver.accepted
+    while quiet < 2000:
+        await ClockCycles(dut.clk, 100)
+        quiet = quiet + 100 if env.driver.accepted == seen else 0
+        seen = env.driver.accepted
+    held = len(alloc.rx_cycle)
+    dut._log.info(f"input stalled with {held} of {alloc.desc.num_re} REs accepted")
+    assert held >= ROB_SLOTS, f"input stalled at {held} REs, before the reorder buffer was full"
+    assert held < alloc.desc.num_re, "the input never stalled"
+    await env.read_pool()
+
+    env.llr.set_ready()
+    env.stat.set_ready()
+    await sender
+    await env.drain()
+    return held
+
+
 async def partial_flush(dut, pause_beat):
     """One PRB, one layer, QPSK, with a pause after the given beat. Everything received before the pause must
     leave during it, which takes a flushed partial beat."""
@@ -1125,6 +1244,68 @@ async def partial_flush(dut, pause_beat):
     return env
 
 
+class ErrorCount(logging.Handler):
+    def __init__(self):
+        super().__init__(logging.ERROR)
+        self.records = []
+
+    def emit(self, record):
+        self.records.append(record.getMessage())
+
+
+async def misorder_trial(env, beat_delay, access=None, settle=0):
+    """After a reset, offers one stray beat beat_delay cycles after a start edge, and runs access() settle cycles
+    after it. Returns the edge at which MISORDER was set (seen on irq) and the edge at which the access completed,
+    both counted from the start, and the access's result."""
+    dut = env.dut
+    apb = env.apb
+    await env.reset()
+    await apb.write(REG_ERR_EN, ERR_MISORDER)
+    await apb.write(REG_CTRL, 1)
+    await env.push(Desc(alloc_num=1))
+    await ClockCycles(dut.clk, 20)
+    await RisingEdge(dut.clk)
+    start = now()
+    rise = None
+
+    async def stray():
+        if beat_delay:
+            await ClockCycles(dut.clk, beat_delay)
+        await env.driver.send([Beat(0, KIND_RX, 0)])
+
+    async def watch():
+        nonlocal rise
+        for _ in range(60):
+            await RisingEdge(dut.clk)
+            if rise is None and int(dut.irq.value):
+                rise = now() - 1 - start
+
+    sender = env.spawn(stray())
+    watcher = env.spawn(watch())
+    result = access_edge = None
+    if access is not None:
+        if settle:
+            await ClockCycles(dut.clk, settle)
+        result = await access()
+        access_edge = apb.last_edge - start
+    await sender
+    await watcher
+    return rise, access_edge, result
+
+
 async def bounded(dut, coro, cycles):
-    """Runs a test body under a watchdog of simulated cycles."""
-    return await with_timeout(coro, cycles * CLK_PS, "ps")
+    """Runs a test body under a watchdog of simulated cycles. The test fails on any error logged while it ran,
+    and when it leaves an environment unfinished."""
+    Env.live = None
+    errors = ErrorCount()
+    logging.getLogger().addHandler(errors)
+    try:
+        result = await with_timeout(coro, cycles * CLK_PS, "ps")
+    finally:
+        logging.getLogger().removeHandler(errors)
+        left = Env.live
+        if left is not None:
+            left.close()
+    assert left is None or left.finished, "the test left its environment running without finish()"
+    assert not errors.records, f"{len(errors.records)} errors logged, first: " + "; ".join(errors.records[:3])
+    return result

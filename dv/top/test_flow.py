@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from hsd_env import QUEUE_DEPTH, ROB_SLOTS, Desc, Env, bounded, env_int, partial_flush
+from hsd_env import QUEUE_DEPTH, Desc, Env, bounded, env_int, partial_flush, reorder_stall
 
 
 @cocotb.test()
@@ -12,31 +12,8 @@ async def test_reorder_full(dut):
     async def body():
         env = Env(dut)
         await env.start()
-        env.sb.check_latency = False
         desc = Desc(nprb=env_int("HSD_FLOW_PRB", 50, 100), layers=1, qm=2, group=12, avg=4, cap=64, alloc_num=3)
-        alloc = env.make(desc, snr_db=20)
-        env.llr.set_ready(hold=True)
-        env.stat.set_ready(hold=True)
-        await env.submit(alloc)
-        sender = cocotb.start_soon(env.send(alloc))
-
-        # Wait for the input to stop moving
-        quiet = 0
-        seen = env.driver.accepted
-        while quiet < 2000:
-            await ClockCycles(dut.clk, 100)
-            quiet = quiet + 100 if env.driver.accepted == seen else 0
-            seen = env.driver.accepted
-        held = len(alloc.rx_cycle)
-        dut._log.info(f"input stalled with {held} of {desc.num_re} REs accepted")
-        assert held >= ROB_SLOTS, f"input stalled at {held} REs, before the reorder buffer was full"
-        assert held < desc.num_re, "the input never stalled"
-        await env.read_pool()
-
-        env.llr.set_ready()
-        env.stat.set_ready()
-        await sender
-        await env.drain()
+        await reorder_stall(env, env.make(desc, snr_db=20))
         env.finish()
     await bounded(dut, body(), 400_000)
 
@@ -56,7 +33,7 @@ async def test_backpressure(dut):
         allocs = [env.make(Desc(nprb=nprb, nsym=2, layers=layers, qm=qm, group=(12, 4, 6)[index % 3], avg=48,
                                 cap=192, stat_en=index != 2, alloc_num=index + 10), snr_db=snr)
                   for index, (layers, qm, snr) in enumerate(plan)]
-        cocotb.start_soon(env.pool_watch(250))
+        env.spawn(env.pool_watch(250))
         await env.run(allocs)
         env.finish()
     await bounded(dut, body(), 400_000)
@@ -139,7 +116,7 @@ async def stream(env, allocs, rng):
                 await ClockCycles(env.dut.clk, 8)
             await env.send(alloc, pause_after=source_pauses(rng, alloc))
 
-    task = cocotb.start_soon(sender())
+    task = env.spawn(sender())
     for alloc in allocs:
         while await env.queue_held() >= QUEUE_DEPTH - 1:
             await ClockCycles(env.dut.clk, 32)
@@ -160,7 +137,7 @@ async def small_re_phase(env, rng, name, monitors, count, llr_pattern=None, stat
     tasks = []
     for sink, pattern in ((env.llr, llr_pattern), (env.stat, stat_pattern)):
         if pattern is not None:
-            tasks.append(cocotb.start_soon(stall_pattern(dut, sink, random.Random(rng.random()), *pattern)))
+            tasks.append(env.spawn(stall_pattern(dut, sink, random.Random(rng.random()), *pattern)))
     await stream(env, small_allocs(env, rng, count, len(env.sb.expected) + 40), rng)
     for task in tasks:
         task.cancel()
@@ -185,7 +162,7 @@ async def test_small_re_one_sided_stall(dut):
         long_holds = ([(150, 450)], [(1, 8), (30, 200)])
         monitors = {"llr": StallMonitor(dut, env.llr), "stat": StallMonitor(dut, env.stat)}
         for monitor in monitors.values():
-            cocotb.start_soon(monitor.run())
+            env.spawn(monitor.run())
 
         # LLR held
         longest = await small_re_phase(env, rng, "LLR held", monitors, 10, llr_pattern=long_holds)
@@ -215,7 +192,7 @@ async def test_small_re_random_stalls(dut):
         mixed = [(1, 20), (100, 300)]
         monitors = {"llr": StallMonitor(dut, env.llr), "stat": StallMonitor(dut, env.stat)}
         for monitor in monitors.values():
-            cocotb.start_soon(monitor.run())
+            env.spawn(monitor.run())
 
         longest = await small_re_phase(env, rng, "random stalls", monitors, 12,
                                        llr_pattern=(mixed, mixed, 0.7), stat_pattern=(mixed, mixed, 0.7))

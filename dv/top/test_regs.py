@@ -1,9 +1,9 @@
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
-from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_POOLWR, ERR_QFULL, ID_VALUE, KIND_RX, POOL_MAX_RESET,
-                     QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_EN,
-                     REG_ID, REG_POOL, REG_POOL_MAX, REG_STATUS, Beat, Desc, Env, bounded, now)
+from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_POOLWR, ERR_QFULL, ID_VALUE, POOL_MAX_RESET, QUEUE_DEPTH,
+                     REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_EN, REG_ID, REG_POOL,
+                     REG_POOL_MAX, REG_STATUS, REG_TAIL_COUNT, Desc, Env, bounded, misorder_trial)
 
 RW_MASKS = {
     REG_CTRL: 0x1,
@@ -13,7 +13,7 @@ RW_MASKS = {
     REG_DESC2: 0x03FF03FF,
     REG_DESC3: 0x0000FF7F,
 }
-UNDEFINED = (0x01C, 0x054, 0x100, 0x7FC, 0xFFC)
+UNDEFINED = (0x054, 0x058, 0x100, 0x7FC, 0xFFC)
 
 
 @cocotb.test()
@@ -33,11 +33,14 @@ async def test_register_map(dut):
                 seen = await apb.read(offset)
                 assert seen == pattern & mask, \
                     f"register 0x{offset:03x}: wrote 0x{pattern:08x}, read 0x{seen:08x}, mask 0x{mask:08x}"
+        await apb.write(REG_TAIL_COUNT, 0xFFFFFFFF)
+        assert await apb.read(REG_TAIL_COUNT) == 0, "TAIL_COUNT not 0 after reset or taken a write"
         for offset in UNDEFINED:
             await apb.write(offset, 0xFFFFFFFF)
             assert await apb.read(offset) == 0, f"undefined address 0x{offset:03x} does not read 0"
         assert apb.waits == 0, f"{apb.waits} APB wait states on a zero-wait slave"
         assert await apb.read(REG_STATUS) == 0
+        env.finish()
     await bounded(dut, body(), 20_000)
 
 
@@ -108,6 +111,7 @@ async def test_push_checks(dut):
         assert await apb.read(REG_ERR) & ERR_BADDESC
         await apb.write(REG_ERR, ERR_QFULL)
         assert await apb.read(REG_ERR) == ERR_BADDESC, "W1C of QFULL touched BADDESC"
+        env.finish()
     await bounded(dut, body(), 50_000)
 
 
@@ -133,7 +137,7 @@ async def test_pool_max_write(dut):
         alloc = env.make(Desc(nprb=4, layers=4, qm=8, avg=64, cap=256, alloc_num=1), snr_db=12)
         await env.submit(alloc)
         await apb.write(REG_POOL_MAX, 1024, expect_error=True)
-        sender = cocotb.start_soon(env.send(alloc))
+        sender = env.spawn(env.send(alloc))
         await ClockCycles(dut.clk, 300)
         await apb.write(REG_POOL_MAX, 1024, expect_error=True)
         assert await apb.read(REG_ERR) & ERR_POOLWR
@@ -173,44 +177,18 @@ async def test_irq(dut):
         await apb.write(REG_ERR_EN, 0)
         await ClockCycles(dut.clk, 2)
         assert int(dut.irq.value) == 0, "irq high after ERR_EN was cleared"
+        env.finish()
     await bounded(dut, body(), 20_000)
 
 
 async def set_and_clear_trial(env, beat_delay, clear):
     """Offers one stray beat beat_delay cycles after a W1C of MISORDER starts. Returns the edges, counted from
     the start, at which the bit was set (seen on irq) and at which the write took effect, and ERR afterwards."""
-    dut = env.dut
-    apb = env.apb
-    await env.reset()
-    await apb.write(REG_ERR_EN, ERR_MISORDER)
-    await apb.write(REG_CTRL, 1)
-    await env.push(Desc(alloc_num=1))
-    await ClockCycles(dut.clk, 20)
-    await RisingEdge(dut.clk)
-    start = now()
-    rise = None
+    async def access():
+        await env.apb.write(REG_ERR, ERR_MISORDER)
 
-    async def stray():
-        if beat_delay:
-            await ClockCycles(dut.clk, beat_delay)
-        await env.driver.send([Beat(0, KIND_RX, 0)])
-
-    async def watch():
-        nonlocal rise
-        for _ in range(60):
-            await RisingEdge(dut.clk)
-            if rise is None and int(dut.irq.value):
-                rise = now() - 1 - start
-
-    sender = cocotb.start_soon(stray())
-    watcher = cocotb.start_soon(watch())
-    write_edge = None
-    if clear:
-        await apb.write(REG_ERR, ERR_MISORDER)
-        write_edge = apb.last_edge - start
-    await sender
-    await watcher
-    return rise, write_edge, await apb.read(REG_ERR) & ERR_MISORDER
+    rise, write_edge, _ = await misorder_trial(env, beat_delay, access if clear else None)
+    return rise, write_edge, await env.apb.read(REG_ERR) & ERR_MISORDER
 
 
 @cocotb.test()
@@ -230,4 +208,5 @@ async def test_w1c_set_wins(dut):
             assert bool(bit) == bool(expected), \
                 f"W1C {offset} cycles after the set edge left MISORDER at {int(bool(bit))}"
         assert 0 in offsets, f"no trial met the set edge, offsets {sorted(offsets)}"
+        env.finish()
     await bounded(dut, body(), 50_000)
