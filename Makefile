@@ -105,12 +105,12 @@ pnr:
 
 # A unit named TOP.VARIANT is the module TOP with the parameters of
 # PNR_PARAMETERS_TOP.VARIANT, as it stands in the block.
-PNR_PARAMETERS_hsd_qr_row.0 := ROW=0 BASE=2 LEAD=0 STEPS=95 CTX=8
-PNR_PARAMETERS_hsd_qr_row.1 := ROW=1 BASE=15 LEAD=2 STEPS=95 CTX=8
-PNR_PARAMETERS_hsd_qr_row.2 := ROW=2 BASE=30 LEAD=2 STEPS=95 CTX=8
-PNR_PARAMETERS_hsd_qr_row.3 := ROW=3 BASE=45 LEAD=2 STEPS=95 CTX=8
-PNR_PARAMETERS_hsd_qr_tree := STEPS=95 CTX=8
-PNR_PARAMETERS_hsd_qr_select := STEPS=95 CTX=8
+PNR_PARAMETERS_hsd_qr_row.0 := ROW=0 BASE=2 LEAD=0 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_row.1 := ROW=1 BASE=15 LEAD=2 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_row.2 := ROW=2 BASE=30 LEAD=2 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_row.3 := ROW=3 BASE=45 LEAD=2 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_tree := STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_select := STEPS=95 CTX=6
 pnr_top = $(firstword $(subst ., ,$(1)))
 
 pnr-%:
