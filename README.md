@@ -117,7 +117,10 @@ as a whole is not laid out.
   registers free and the macros compared at their pins.
 
 The table below is `pnr/report.py`'s, from one `make pnr-NAME` run of each
-unit. Cells leave out taps and fillers and count the macros, slack is the
+unit on the RTL before the engine held its leaf state in place, QR moved its
+delay lines into register files and ingest and egress changed for timing.
+The engine, QR's parts, ingest and egress are therefore to be laid out again,
+and so are the dispatcher and the engine once the tail rule is in. Cells leave out taps and fillers and count the macros, slack is the
 worst of every path group at 2.604 ns, and times are wall seconds on 4 cores.
 
 | unit | cells | macros | area um2 | utilization | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | equivalent | synthesis / layout / proof s | result |
