@@ -151,6 +151,19 @@ without hints. Rotation's proof was stopped after 17 minutes and rerun alone
 netlist was the same byte for byte. `make pnr` itself, all units in one
 call, has not been run.
 
+On the merged RTL egress and ingest were laid out again and the order tree
+of QR was laid out, with QR's new context count of 6:
+
+| unit | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | equivalent | synthesis / layout / proof s |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| hsd_egress | 17,233 | +1135.2 | +26.9 | +1359.7 | +27.0 | 0 | 0 | yes | 2 / 54 / 7 |
+| hsd_ingest | 17,624 | +842.1 | +36.6 | +1495.7 | +9.7 | 0 | 0 | yes | 2 / 47 / 3 |
+| hsd_qr_tree | 271,086 | +203.4 | +69.9 | +1191.8 | +26.8 | 0 | 0 | not decided, stopped | 35 / 344 / 1,248 |
+
+The proof of the new order tree had no answer after 1,248 s and was stopped,
+where the tree before the merge took 178 s, so it is not proved. These rows
+are read off the same reports as the first table.
+
 `make gate` runs `test_reset_x` and `test_smoke` on the synthesized block
 from unknown values (`doc/verification.rst`, Gate level). The full netlist
 (3,190,734 cells, `make synth`) took over 16 GB in the simulator and was
