@@ -201,8 +201,8 @@ allocation at 4 layers and 256-QAM with the sink always ready.
 | one engine at the slow corner, 2.604 ns | slack at least 0, at most 16,000 flops | +37 ps, 137,738 cells, 15,669 flops | `make synth-unit UNIT=hsd_engine` |
 | QR at the slow corner, 2.604 ns | slack at least 0 | +24 ps, 823,256 cells, 118,466 flops | `make synth-unit UNIT=hsd_qr` |
 | whole block at the slow corner, 2.604 ns | slack at least 0 | -7 ps, 3,190,734 cells, 400,040 flops, 600,297 um2, missed | `make synth` |
-| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | 15 of 15 met (the table under Layout) | `make pnr-NAME` |
-| routed units proved equal to the RTL | every unit | 15 of 15 | `make pnr-NAME` |
+| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | 15 of 15 met, on the RTL before the latest engine, QR, ingest and egress changes (Layout) | `make pnr-NAME` |
+| routed units proved equal to the RTL | every unit | 15 of 15 on that RTL; the new order tree undecided | `make pnr-NAME` |
 | synthesized block passes a top-level test | passes | smoke passes on a build with two engines | `make gate` |
 | control outputs known after reset from X | every control output | both `tlast` unknown, missed | `make gate`, `make rtl-reset_x` |
 | line and branch coverage of the RTL | at least 90% | 97.7% lines, 97.3% branches | `make coverage` |
