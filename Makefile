@@ -11,7 +11,7 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs review modes counters budget targets
 
-.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean
+.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
 all: lint test elab
 
@@ -87,3 +87,72 @@ mutants:
 # LINE AND BRANCH COVERAGE
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --known $(KNOWN)
+
+# LAYOUT
+# Unit by unit, smallest first. QR's row, tree and selection are laid out
+# apart when the whole unit does not finish.
+include tools/pnr.mk
+PNR_UNITS ?= hsd_alloc_ctrl hsd_rstore hsd_rob hsd_egress hsd_llr hsd_dispatch \
+  hsd_rotate hsd_ingest hsd_engine hsd_qr_row.0 hsd_qr_row.1 hsd_qr_row.2 hsd_qr_row.3 \
+  hsd_qr_select hsd_qr_tree
+PNR_BUILD := $(BUILD)/pnr
+
+pnr:
+	status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(PYTHON) pnr/report.py --build $(PNR_BUILD) --out $(PNR_BUILD)/table.md $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# A unit named TOP.VARIANT is the module TOP with the parameters of
+# PNR_PARAMETERS_TOP.VARIANT, as it stands in the block.
+PNR_PARAMETERS_hsd_qr_row.0 := ROW=0 BASE=2 LEAD=0 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_row.1 := ROW=1 BASE=15 LEAD=2 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_row.2 := ROW=2 BASE=30 LEAD=2 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_row.3 := ROW=3 BASE=45 LEAD=2 STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_tree := STEPS=95 CTX=6
+PNR_PARAMETERS_hsd_qr_select := STEPS=95 CTX=6
+pnr_top = $(firstword $(subst ., ,$(1)))
+
+pnr-%:
+	mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
+	$(call pnr_synth,$(RTL_F),$(call pnr_top,$*),$(PNR_BUILD)/$*/synth,pnr/constraints.sdc,$(PNR_PARAMETERS_$*))
+	$(call synth_check,$(PNR_BUILD)/$*/synth)
+	echo "layout start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	$(call pnr_flow,$*,$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(PNR_BUILD)/$*/flow,$(call pnr_top,$*))
+	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	$(call pnr_equivalence,$(call pnr_top,$*),$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages,$(PNR_PARAMETERS_$*))
+	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+
+# Proof of a routed unit alone
+pnr-proof-%:
+	$(call pnr_equivalence,$(call pnr_top,$*),$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages,$(PNR_PARAMETERS_$*))
+
+# GATE LEVEL
+# The synthesized block from unknown values, with behaviour models of the
+# memory macros. The full block needs more memory than a machine has in the
+# simulator, so the default build has two engines.
+GATE_RTL_F ?= $(RTL_F)
+GATE_PARAMETERS ?= ENGINES=2
+GATE_NETLIST ?= $(BUILD)/gate/netlist/hsd_top.v
+
+gate-netlist:
+	$(call gate_synth,$(GATE_RTL_F),$(BUILD)/gate/netlist,$(GATE_PARAMETERS))
+GATE_TESTS := reset_x smoke
+
+gate-list:
+	$(call gate_list,$(GATE_NETLIST),rtl/hsd_ram_sp.sv $(wildcard dv/gate/*.sv),$(BUILD)/gate/files.f)
+
+run-gate-%: gate-list
+	$(call sim_cocotb,$(BUILD)/gate/files.f,hsd_top,test_$*,$(BUILD)/gate-$*,$(SEED),$(GATE_SIM_OPTIONS),dv/top)
+
+gate-%: run-gate-%
+	$(PYTHON) dv/check_results.py $(BUILD)/gate-$*/results.xml
+
+gate: $(addprefix run-gate-,$(GATE_TESTS))
+	$(PYTHON) dv/check_results.py $(foreach t,$(GATE_TESTS),$(BUILD)/gate-$(t)/results.xml)
+
+run-rtl-reset_x:
+	$(call sim_cocotb,$(SIM_F),hsd_top,test_reset_x,$(BUILD)/rtl-reset_x,$(SEED),,dv/top)
+
+rtl-reset_x: run-rtl-reset_x
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/rtl-reset_x/results.xml
