@@ -215,18 +215,24 @@ module hsd_egress
   // LLR BEAT
   logic [4:0] llr_bytes_q;
 
+  // Control outputs are reset so that they are known from reset on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axis_llr_tvalid <= 1'b0;
-    end else if (llr_open) begin
-      m_axis_llr_tvalid <= emit;
+      m_axis_llr_tlast  <= 1'b0;
+    end else begin
+      if (llr_open) begin
+        m_axis_llr_tvalid <= emit;
+      end
+      if (emit) begin
+        m_axis_llr_tlast <= emit_last;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (emit) begin
       m_axis_llr_tdata <= stage_data_q[BEAT_W-1:0];
-      m_axis_llr_tlast <= emit_last;
       m_axis_llr_tuser <= stage_alloc_q;
       if (stage_full) begin
         m_axis_llr_tkeep <= '1;
@@ -242,15 +248,20 @@ module hsd_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axis_stat_tvalid <= 1'b0;
-    end else if (stat_open) begin
-      m_axis_stat_tvalid <= append && rec_head.stat_en;
+      m_axis_stat_tlast  <= 1'b0;
+    end else begin
+      if (stat_open) begin
+        m_axis_stat_tvalid <= append && rec_head.stat_en;
+      end
+      if (append && rec_head.stat_en) begin
+        m_axis_stat_tlast <= rec_head.last_in_alloc;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (append && rec_head.stat_en) begin
       m_axis_stat_tdata <= rec_head.stat;
-      m_axis_stat_tlast <= rec_head.last_in_alloc;
     end
   end
 
