@@ -53,10 +53,10 @@ model-test:
 	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
 
-test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TOP_TESTS)) model-test
+test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TOP_TESTS)) run-rtl-reset_x model-test
 	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/model/results.xml \
 	  $(foreach t,$(UNIT_TESTS),$(BUILD)/unit-$(t)/results.xml) \
-	  $(foreach t,$(TOP_TESTS),$(BUILD)/top-$(t)/results.xml)
+	  $(foreach t,$(TOP_TESTS),$(BUILD)/top-$(t)/results.xml) $(BUILD)/rtl-reset_x/results.xml
 
 measure: run-top-measure
 	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/top-measure/results.xml
