@@ -1,7 +1,9 @@
 // Himalaya-SD soft-output MIMO sphere detector.
 module hsd_top
   import hsd_pkg::*;
-(
+#(
+    parameter int unsigned ENGINES = NUM_ENGINES  // engines built, 1 to NUM_ENGINES
+) (
     input  logic         clk,
     input  logic         rst_n,
     // APB
@@ -274,7 +276,7 @@ module hsd_top
   );
 
   // SEARCH ENGINES
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     hsd_engine u_engine (
         .clk                        (clk),
         .rst_n                      (rst_sync_n),
@@ -292,6 +294,15 @@ module hsd_top
         .llr_engine_ready           (llr_engine_ready[engine]),
         .engine_llr_done            (engine_llr_done[engine])
     );
+  end
+
+  // Slots without an engine are never ready and never report.
+  for (genvar engine = ENGINES; engine < NUM_ENGINES; engine++) begin : g_absent
+    assign engine_dispatch_ready[engine] = 1'b0;
+    assign engine_dispatch_topup_req[engine] = 1'b0;
+    assign engine_dispatch_topup_need[engine] = '0;
+    assign engine_llr_valid[engine] = 1'b0;
+    assign engine_llr_done[engine] = '0;
   end
 
   // LLR UNIT
