@@ -281,7 +281,11 @@ Timing
 
 The engine's loop is the block's critical timing. Each context's next
 operands are picked a cycle ahead, because the rotation of contexts is fixed,
-so no context multiplexer sits in front of the stage-1 products.
+so no context multiplexer sits in front of the stage-1 products. Stage 3
+takes its position, configuration and leaf bits from registers that stage 2
+fills in the same way. Only stage 4 and a load write these fields, and a load
+lands on a free context, which has no turn in stage 3. The leaf processor's
+compare and minimum chain then starts at a flop.
 
 The leaf processor holds each context's ML point, counter distances and
 radius state in place, about 1,400 bits a context. Stage 3 writes the point
@@ -303,8 +307,8 @@ The set-up of a new level compares the center with each multiple of r beside
 the subtraction that forms its offset, so the zigzag order does not wait for
 a sum and its zero test. The negated multiples for these compares are formed
 in stage 1. At the default aim of 0.95 the worst engine path is then the
-bound unit's stage 2, from the pending level to the thresholds of its own
-bits. At aim 1 the engine keeps +58 ps, from the context count to the
+leaf processor's stage 3, from the point of its context to the gain of a new
+ML point. At aim 1 the engine keeps +58 ps, from the context count to the
 position that stage 4 writes back.
 
 In QR the stall that holds every register comes from a flop, and a wide sum
@@ -321,18 +325,18 @@ chain.
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine, aim 0.95          +194 ps   ``level2`` to the thresholds of ``u_bound``      ``make synth-unit UNIT=hsd_engine``
+one engine, aim 0.95          +149 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
 QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
                                         ``u_select.u_wchain.y_re_q``
-whole block, aim 0.95         +62 ps    an engine's ``u_level.diff_i_s3`` to the         ``make synth``
-                                        ``u_lists`` register file
+whole block, aim 0.95         +16 ps    ``u_ingest.now_q`` to an engine's                ``make synth``
+                                        ``u_topup.topup_need_q``
 ============================= ========= ================================================ ==================================
 
 Synthesis spends any spare time on area, so a unit's slack in its own run
 settles near zero unless its logic is far shorter than the period. We
 therefore also run each unit with ``SYNTH_AIM=0.95``, which builds for 95%
 of the period and keeps the rest as margin for layout. Every unit then keeps
-at least 130 ps, one engine +194 ps.
+at least 130 ps, one engine +149 ps.
 
 ================== ======== ====== ======= ============ ============ =================================================
 unit               cells    flops  area    slack        slack at     worst path at aim 1

@@ -359,12 +359,12 @@ module hsd_engine
   // Stage 2 to 3
   logic turn3, setup3, cut3, job3;
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_re_t  re3;
-  re_cfg_t  cfg3;
-  ctx_pos_t pos3;
+  ctx_pos_t pos2_pick, pos3;
+  re_cfg_t  cfg2_pick, cfg3;
   /* verilator lint_on UNUSEDSIGNAL */
+  dist_t rclip3;
   logic pass3, leaf3;
-  level_bits_t leaf_bits3;
+  level_bits_t leaf_bits2, leaf_bits3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,18 +386,29 @@ module hsd_engine
     end
   end
 
-  assign re3   = re_q[ctx3];
-  assign cfg3  = re3.tag.cfg;
-  assign pos3  = pos_q[ctx3];
+  // Stage 3 takes its context's fields from registers, picked in stage 2.
+  // Only stage 4 and a load write them, and a load lands on a free context,
+  // whose stage 3 holds no turn.
+  assign pos2_pick = pos_q[ctx2];
+  assign cfg2_pick = re_q[ctx2].tag.cfg;
+
+  always_comb begin
+    leaf_bits2 = path_bits(pos2_pick.path_i, pos2_pick.path_q, cfg2_pick.qm);
+    leaf_bits2[0] = pend_bits2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (turn2) begin
+      pos3 <= pos2_pick;
+      cfg3 <= cfg2_pick;
+      rclip3 <= re_q[ctx2].rclip;
+      leaf_bits3 <= leaf_bits2;
+    end
+  end
 
   // The first turn is the first leaf, which always passes
   assign pass3 = !pos3.started || (!pos3.none && bound_pass3);
   assign leaf3 = turn3 && pos3.level == '0;
-
-  always_comb begin
-    leaf_bits3 = path_bits(pos3.path_i, pos3.path_q, cfg3.qm);
-    leaf_bits3[0] = symbol_bits(cfg3.qm, pos3.pend_i, pos3.pend_q);
-  end
 
   // A descent writes the new level's lists, a setup step or the first leaf
   // the level that they build.
@@ -425,7 +436,7 @@ module hsd_engine
       .engine_leaf_layers_s3 (cfg3.layers),
       .engine_leaf_qm_s3     (cfg3.qm),
       .engine_leaf_mode_s3   (cfg3.radius_mode),
-      .engine_leaf_rclip_s3  (re3.rclip),
+      .engine_leaf_rclip_s3  (rclip3),
       .leaf_engine_lam_s1    (leaf_lam1),
       .leaf_engine_ml_bits_s1(leaf_ml_bits1),
       .leaf_engine_ml_dist_s1(leaf_ml_dist1),
