@@ -275,8 +275,10 @@ one in data logic from each unit named, the engine's sub-units counting as
 units. Each row names its unit's own testbench where the unit has one, and
 is applied to a copy of the tree and run against that test.
 These are deliberate test bugs and never touch the product. A survivor gets a
-new test, or is proved equivalent with eqy (``equivalent.txt``), or is waived
-with its reason (``waived.txt``, at most two).
+new test, or is proved equivalent (``equivalent.txt``), or is waived with its
+reason (``waived.txt``, at most two). The proof matches the signals of the RTL
+and the mutant by name and proves every pair equal by induction with the Yosys
+equivalence passes, and falls back to eqy when a pair is left unproved.
 
 A row leaves the table only when it does not build or its line is gone.
 
@@ -303,7 +305,9 @@ M60 and M62. M10 is now killed by ``small_re_one_sided_stall`` in the egress
 testbench, whose long stalls on one output at a time fill the leave FIFO. M62
 is now killed by ``topups_near_finish_by`` in the engine testbench, whose
 top-ups are asked for while the turns left before the finish-by time bound
-the need. M31 is waived. The other four are open, as the table below says. The rows of
+the need. M52 is now killed by ``full_scale_channel`` in the engine testbench,
+and M53 is proved equivalent. M31 is waived. M44 and M60 are open, as the
+table below says. The rows of
 allocation control, ingest, rotation, the LLR unit and the engine's top level
 were not run again on this RTL. The last full run, before M36
 left, killed 30 of 31 rows and left M31, which is waived, and it took 88 s of
@@ -316,14 +320,14 @@ M10   egress     survived ``unit-egress``, now killed by
                  ``small_re_one_sided_stall`` in ``test_egress.py``
 M11   engine     killed by ``reset_in_mid_search`` in ``test_engine.py``
 M31   qr         waived
-M44   leaf       open: survived ``unit-engine``, and eqy found partitions of
-                 ``counter_s2`` that differ with the leaf's inputs free
-M52   level      open: survived ``unit-engine``, and eqy proved 849 partitions
-                 of the level unit and none false before its 600 s limit
-M53   dispatch   open: survived ``unit-dispatch``, and eqy proved 513 of
-                 1,865 partitions and none false before its 400 s limit
-M60   done       open: survived ``unit-engine``, and eqy proved 543 of
-                 3,098 partitions and none false before its 420 s limit
+M44   leaf       open: survived ``unit-engine``, unseen at the engine's ports
+                 and not proved, because the leaf differs with its inputs free
+M52   level      survived ``unit-engine``, now killed by
+                 ``full_scale_channel`` in ``test_engine.py``
+M53   dispatch   survived ``unit-dispatch``, proved equivalent
+M60   done       open: survived ``unit-engine``, unseen at the engine's ports
+                 and not proved, because the done unit differs with its
+                 inputs free
 M62   top-up     survived ``unit-engine``, now killed by
                  ``topups_near_finish_by`` in ``test_engine.py``
 ===== ========== ===============================================================
@@ -335,6 +339,28 @@ is no kill. The wait is now bounded by the longest RE a context can hold. ``rese
 with four REs in mid-search and offers a new load in the first cycle after
 reset. The four new REs must then match the model within 2,000 cycles, and
 none of the dropped REs may complete.
+
+M52 cuts the odd multiples of r to 21 bits, which only matters once 15 r
+passes 2^21, at r above 139,810. The largest r of the directed cases before
+was 95,372.
+``full_scale_channel`` runs two 256-QAM REs on orthogonal channel columns of
+full-scale entries with Hadamard signs, where every r is 185,358, and the
+mutant ends both with node counts that differ from the model.
+
+M53 changes the dispatcher's credit return only when the grant equals the
+node count, where the return is zero either way. The induction proves the
+unit equivalent in about 20 s. eqy alone split it into some 7,500 partitions.
+
+M44 and M60 change values that no port of the engine shows. M44 leaves the
+leaf's counter distance of bit Qm below DMAX, and stage 3 reads only the bits
+below the Qm of the same RE, because a load only goes to a context with no
+turn in flight. M60 copies bit 4 of each 16-QAM level to ``k Qm + 4``, which
+the next level's bit 0 overwrites, except at record position 16, where the
+leaf's distance and ML bit of level 3 bit 4 are still DMAX and 0, because the
+leaf never updates a bit at or above Qm and a load resets the context.
+Both are equivalent only under an invariant of the whole engine, which the
+induction over matched signals does not find, and each unit differs from its
+mutant with its inputs free. They stay open and are not waived.
 
 M31 is waived. The remainder of the reciprocal estimate is never zero,
 because no diagonal divides the numerator exactly except a power of two,

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Proves a surviving mutant equivalent to the RTL with eqy.
+# Proves a surviving mutant equivalent to the RTL, by induction over the matched signals and else with eqy.
 # Usage: prove_equivalent.sh ID WORK_DIR
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -22,6 +22,35 @@ python3 "$root/dv/mutants/mutate.py" apply mutant.sv "$line" "$old" "$new"
 sed -i "s/^module $module\b/module ${module}_mutant/" mutant.sv
 gate_sources=$(sed -n '1,/^'"$module"'.sv$/p' "$root/rtl/hsd.f" | grep -v "^$module.sv$" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
 
+# INDUCTION OVER MATCHED SIGNALS
+# Every signal of one name in both designs gets an equivalence cell, and the
+# proof holds only when every cell is proved.
+cat > induct.ys <<YS
+read_slang $sources --top $module
+prep -flatten -top $module
+rename $module gold
+design -stash gold
+read_slang $gate_sources mutant.sv --top ${module}_mutant
+prep -flatten -top ${module}_mutant
+rename ${module}_mutant gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+memory -nomap
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
+YS
+
+if yosys -ql induct.log induct.ys; then
+  echo "$id: equivalent"
+  exit 0
+fi
+
+# EQY
 cat > equiv.eqy <<EQY
 [gold]
 read_slang $sources --top $module

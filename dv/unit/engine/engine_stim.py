@@ -148,6 +148,10 @@ def _apply(H, point):
     return y
 
 
+def _hadamard(row, col):
+    return -1 if bin(row & col).count("1") % 2 else 1
+
+
 def build(shape, seed, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=512, order_mode=0,
           seq=0, name=None):
     """One RE of the named shape, drawn from its own seed.
@@ -159,6 +163,8 @@ def build(shape, seed, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=5
     midpoint       received vector exactly halfway between two lattice points
     diagonal       power-of-two diagonal channel with the received vector on
                    the decision thresholds, so the fixed-point path is exact
+    full_scale     orthogonal columns of full-scale entries with Hadamard signs,
+                   so every diagonal of R is above 2^17 and 15 r needs 22 bits
     """
     rng = np.random.default_rng(seed)
     H = y = None
@@ -189,6 +195,9 @@ def build(shape, seed, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=5
         point = [(int(rng.integers(-top + 1, top)) & ~1, int(rng.integers(-top + 1, top)) & ~1)
                  for _ in range(layers)]
         y = _apply(H, point)
+    elif shape == "full_scale":
+        top = (1 << 15) - 1
+        H = [[(top * _hadamard(a, l), top * _hadamard(a, l)) for l in range(layers)] for a in range(hm.NUM_ANT)]
     elif shape != "random":
         raise ValueError(f"unknown shape {shape}")
     case = make_case(rng, seq, layers, qm, radius_mode, snr_db, grant, cap, H=H, y=y,
@@ -407,6 +416,12 @@ EXTREMES = [
     Directed("qpsk_1_budget", "whole_tree", "random", 0, 1, 2, 6, 5.0, grant=1, cap=1),
 ]
 
+# Diagonals of R above 2^17, where the odd multiples 13 r and 15 r take all 22 bits
+FULL_SCALE = [
+    Directed("full_scale_256", "whole_tree", "full_scale", 0, 2, 8, 0, 20.0),
+    Directed("full_scale_256_fixed", "whole_tree", "full_scale", 0, 3, 8, 1, 20.0),
+]
+
 # Trees past the grant, so the cap ends the search in mid-tree
 CAPPED = [
     Directed(f"cap_{code}", "ends_at_grant", "random", seed, layers, qm, code, snr, grant=cap, cap=cap)
@@ -429,4 +444,5 @@ BUSY = [
 ]
 
 ALL_DIRECTED = {"skipping": SKIPPING, "pruning": PRUNING, "ties": TIES, "zero_diagonal": ZERO_DIAGONAL,
-                "radius": RADIUS, "extremes": EXTREMES, "capped": CAPPED, "finish_by": FINISH_BY, "busy": BUSY}
+                "radius": RADIUS, "extremes": EXTREMES, "full_scale": FULL_SCALE,
+                "capped": CAPPED, "finish_by": FINISH_BY, "busy": BUSY}

@@ -477,6 +477,12 @@ async def largest_and_smallest(dut):
 
 
 @cocotb.test()
+async def full_scale_channel(dut):
+    """256-QAM on full-scale orthogonal columns, where r is above 2^17 and 13 r and 15 r need 22 bits."""
+    await run_directed(dut, stim.FULL_SCALE)
+
+
+@cocotb.test()
 async def cap_in_mid_search(dut):
     """Grants equal to the cap and below the whole tree end with the cap flag."""
     cases, lost = directed(stim.CAPPED)
