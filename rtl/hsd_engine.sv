@@ -427,7 +427,6 @@ module hsd_engine
       .engine_leaf_bz_s2     (entry2.bz),
       .engine_leaf_flip_s2   (entry2.flip),
       .engine_leaf_parent_s2 (parent2),
-      .engine_leaf_qm_s2     (qm2),
       .engine_leaf_valid_s3  (leaf3),
       .engine_leaf_pass_s3   (pass3),
       .engine_leaf_first_s3  (!pos3.started),

@@ -16,7 +16,6 @@ module hsd_leaf
     input dist_t  [  SIDE_MAX-1:0] engine_leaf_bz_s2,
     input index_t [LEVEL_BITS-1:0] engine_leaf_flip_s2,
     input dist_t                   engine_leaf_parent_s2,  // partial distance of level 1
-    input logic   [           3:0] engine_leaf_qm_s2,
 
     // Stage 3: the leaf, applied when it passes
     input logic              engine_leaf_valid_s3,
@@ -101,6 +100,8 @@ module hsd_leaf
   end
 
   // STAGE 2: counter-symbol distances of the level-0 bits
+  // Bits past Qm are formed as well and never read, because stage 3 takes
+  // only the RE's own bits.
   dist_t [LEVEL_BITS-1:0] counter_s2;
 
   always_comb begin
@@ -113,9 +114,6 @@ module hsd_leaf
       end else begin
         counter_s2[q] =
             add3_sat(engine_leaf_parent_s2, engine_leaf_az_s2[0], engine_leaf_bz_s2[flip]);
-      end
-      if (q >= int'(engine_leaf_qm_s2)) begin
-        counter_s2[q] = DMAX;
       end
     end
   end
