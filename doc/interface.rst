@@ -158,7 +158,9 @@ Status stream
 
 When the descriptor's STAT_EN is set, the status port carries one beat per
 RE, in RE order, with ``tlast`` on the allocation's last RE. An allocation
-without status sends nothing on this port.
+without status sends nothing on this port. Both ports are fed RE by RE from
+the head of the reorder buffer, so a sink that holds one of them can hold
+the other, and the two must not depend on each other to become ready.
 
 ====== ===== ===============================================================
 bits   name  meaning

@@ -60,12 +60,28 @@ REs after a reset in mid-search. The QR testbench fails a group that leaves
 earlier or later than the later of its pilot beat plus its mode's latency and
 two cycles after the group ahead.
 
-Two deliberate test bugs are to be planted on copies of the RTL to show these
-checks: a cut RE whose node count is one too low, and a QR group that leaves
-early. They had not been planted when these notes were written, so their
-outcome is not recorded yet. Each check was seen to fail on its own when its
-expected value was moved by one (every cut RE of ``finish_by_cut`` and
-``cap_broadcast``, and every group of ``test_directed`` and ``test_rate``).
+Two deliberate test bugs were planted on copies of the RTL to show these
+checks, never in the product.
+
+* A cut one turn early: the engine's lateness test compares the time with the
+  finish-by time less four cycles, so every cut RE ends one node short. The
+  engine testbench fails ``finish_by_cut``, ``finish_by_cut_after_reset``,
+  ``cap_broadcast`` and ``topups_near_finish_by``, each on the direct count
+  ("nodes at the cut seen 36, model 37"), so the fault fails every run.
+* A QR group leaving early. Three faults were tried, and none of them moved
+  a group earlier with its data intact, because QR loads its output register
+  in the step where the group's results are ready. A minimum-residual or
+  fixed-order due time one cycle early gives groups that differ from the
+  model, and the data check fails first. An output spacing of one cycle
+  instead of two stalls the output register and makes later groups leave
+  late, which the timing check fails (``test_rate_all_modes``, "left 99
+  cycles from its pilot, rule allows 97"). The early branch of the timing
+  check was therefore not shown on an RTL fault. It was seen to fail when its
+  expected time was moved by one.
+
+Each check was also seen to fail on its own when its expected value was
+moved by one (every cut RE of ``finish_by_cut`` and ``cap_broadcast``, and
+every group of ``test_directed`` and ``test_rate``).
 
 Formal proofs
 -------------
