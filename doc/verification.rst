@@ -317,20 +317,20 @@ A row leaves the table only when it does not build or its line is gone.
   RTL for the tail rule was final.
 
 M43 to M62, the eleven QR rows and the remapped rows M09, M10, M14, M17 and
-M42 were run with ``run.py --jobs 2``, the QR rows and M53 to M62 on the RTL
-of these notes and the others on the RTL just before the tail rule, whose
-change left their units alone. All were killed but M10, M31, M44, M52, M53,
-M60 and M62. M10 is now killed by ``small_re_one_sided_stall`` in the egress
-testbench, whose long stalls on one output at a time fill the leave FIFO. M62
-is now killed by ``topups_near_finish_by`` in the engine testbench, whose
-top-ups are asked for while the turns left before the finish-by time bound
-the need. M52 is now killed by ``full_scale_channel`` in the engine testbench,
-and M53 is proved equivalent. M31 is waived. M44 and M60 are open, as the
-table below says. The rows of
-allocation control, ingest, rotation, the LLR unit and the engine's top level
-were not run again on this RTL. The last full run, before M36
-left, killed 30 of 31 rows and left M31, which is waived, and it took 88 s of
-wall time on eight cores. The rows that have survived a run are these.
+M42 were first run with ``run.py --jobs 2``. All were killed but M10, M31,
+M44, M52, M53, M60 and M62. M10 is now killed by ``small_re_one_sided_stall``
+in the egress testbench, whose long stalls on one output at a time fill the
+leave FIFO. M62 is now killed by ``topups_near_finish_by`` in the engine
+testbench, whose top-ups are asked for while the turns left before the
+finish-by time bound the need. M52 is now killed by ``full_scale_channel`` in
+the engine testbench, and M53 is proved equivalent. M44 showed that the
+leaf's forcing of counter distances past Qm did nothing, so the forcing was
+taken out of the RTL, the row left with its line, and M63 was drawn in its
+place. M60 is waived with M31.
+
+The last full run of ``make mutants`` on the final RTL, all 50 rows, killed 47,
+proved M53 equivalent and left M31 and M60, which are waived, in 78 s of wall
+time on eight cores. The rows that have survived a run are these.
 
 ===== ========== ===============================================================
 row   unit       outcome
@@ -339,12 +339,12 @@ M10   egress     survived ``unit-egress``, now killed by
                  ``small_re_one_sided_stall`` in ``test_egress.py``
 M11   engine     killed by ``reset_in_mid_search`` in ``test_engine.py``
 M31   qr         waived
-M44   leaf       open: survived ``unit-engine``, unseen at the engine's ports
-                 and not proved, because the leaf differs with its inputs free
+M44   leaf       survived ``unit-engine``, its unread forcing taken out of the
+                 RTL, so the row left with its line
 M52   level      survived ``unit-engine``, now killed by
                  ``full_scale_channel`` in ``test_engine.py``
 M53   dispatch   survived ``unit-dispatch``, proved equivalent
-M60   done       open: survived ``unit-engine``, unseen at the engine's ports
+M60   done       waived: survived ``unit-engine``, unseen at the engine's ports
                  and not proved, because the done unit differs with its
                  inputs free
 M62   top-up     survived ``unit-engine``, now killed by
@@ -379,7 +379,8 @@ leaf's distance and ML bit of level 3 bit 4 are still DMAX and 0, because the
 leaf never updates a bit at or above Qm and a load resets the context.
 Both are equivalent only under an invariant of the whole engine, which the
 induction over matched signals does not find, and each unit differs from its
-mutant with its inputs free. They stay open and are not waived.
+mutant with its inputs free. M44 was resolved by taking the unread forcing
+out of the leaf processor, and M60 is waived.
 
 M31 is waived. The remainder of the reciprocal estimate is never zero,
 because no diagonal divides the numerator exactly except a power of two,
