@@ -276,6 +276,11 @@ holds because the finish-by time ends every RE by ``arrival + 4 C' + 128``.
 The wait shrinks only where the pool lends less to a single RE, which is a
 question for the budget rule.
 
+The table was measured before the tail rule. With the tail a hard RE stops
+spending nodes once no node below its ML distance is left, and the worst
+latency at 30 dB fell from 2,199 to 1,974 cycles at group 4. At group 12 it
+stayed at 2,187 cycles (``make measure HSD_FULL=1``).
+
 Timing
 ------
 
@@ -328,33 +333,18 @@ corner, 2.604 ns
 one engine, aim 0.95          +149 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
 QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
                                         ``u_select.u_wchain.y_re_q``
-whole block, aim 0.95         +16 ps    ``u_ingest.now_q`` to an engine's                ``make synth``
+whole block, aim 0.95         +65 ps    ``u_ingest.now_q`` to an engine's                ``make synth``
                                         ``u_topup.topup_need_q``
 ============================= ========= ================================================ ==================================
 
-Synthesis spends any spare time on area, so a unit's slack in its own run
-settles near zero unless its logic is far shorter than the period. We
-therefore also run each unit with ``SYNTH_AIM=0.95``, which builds for 95%
-of the period and keeps the rest as margin for layout. Every unit then keeps
-at least 130 ps, one engine +149 ps.
-
-================== ======== ====== ======= ============ ============ =================================================
-unit               cells    flops  area    slack        slack at     worst path at aim 1
-                                   (um2)   at aim 1     aim 0.95
-================== ======== ====== ======= ============ ============ =================================================
-``hsd_alloc_ctrl`` 6,572    1,620  977     +268 ps      +325 ps      ``re_valid_q1`` to ``nodes_total_q``
-``hsd_ingest``     13,619   3,770  2,916   +481 ps      +185 ps      ``held_valid_q`` to ``held_user_q``
-``hsd_qr``         729,292  92,117 109,781 +36 ps       +178 ps      ``u_level2.g_cols.sq_q`` to ``u_level2.s_out``
-``hsd_rotate``     101,383  16,245 15,042  +18 ps       +167 ps      ``y_q0`` to ``prod_q1``
-``hsd_rstore``     423      17     1,414   +1,073 ps    +1,073 ps    ``qr_rstore_entry`` to ``rstore_qr_ready``
-``hsd_dispatch``   10,126   2,703  1,482   +52 ps       +133 ps      ``engine_dispatch_ready`` to ``dispatch_rstore_rd_grp``
-``hsd_llr``        49,010   5,133  6,925   +21 ps       +145 ps      ``half_ctl_q1`` to ``lane_prod_hi_q2``
-``hsd_rob``        2,451    523    8,656   +1,157 ps    +1,152 ps    ``read_slot_q`` to ``rob_egress_rd_data``
-``hsd_egress``     13,944   3,552  2,057   +57 ps       +300 ps      ``stage_count_q`` to ``stage_data_q``
-================== ======== ====== ======= ============ ============ =================================================
-
-The figures come from ``make synth-unit UNIT=name``, with ``SYNTH_AIM=0.95``
-for the second slack column. Cells, flops and area are those of the run at
-aim 1. The multiplier stages of rotation and the LLR unit and the port-to-port
-path of the dispatcher, from an engine's ready to the R store read address,
-are the ones that need the margin kept by the aim.
+Synthesis spends any spare time on area, so a run built for the full period
+settles near zero slack unless its logic is far shorter than the period.
+Every synthesis target therefore builds for 95% of the period and reports its
+slack against the full period, so a unit that meets keeps about 130 ps for
+the wires of its layout. Every unit keeps at least +133 ps in its own run, and
+the README lists the figures of each. The whole block keeps less, because it
+builds the engine once for its sixteen places and times the paths that cross
+into it with longer wires. Its worst path runs from the time base in ingest to
+the top-up need of an engine, and its slack swings by tens of picoseconds
+between nearby versions of the RTL (-3 ps one change before the +65 ps
+above).
