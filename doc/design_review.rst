@@ -173,8 +173,8 @@ same review. It was read against the requirements and the sections of the
 algorithm note and the interface specification that it depends on. The
 cases were worked through the specification by hand, and no model or
 simulation was run, so the accuracy aim of the change is not checked here.
-The fixes below have been made in the specification and the model, and the
-top-level and unit tests marked as such are still to be written.
+The fixes below have been made in the specification, the model and the RTL,
+and each is covered by the tests named in the table.
 
 .. list-table::
    :header-rows: 1
@@ -209,9 +209,9 @@ top-level and unit tests marked as such are still to be written.
      - Model: ``test_pool_topup_at_completion``,
        ``test_schedule_lends_only_to_live_contexts`` (B checked against the
        lent parts of live contexts every cycle). Top level:
-       ``test_topup_at_completion`` in ``dv/top/test_budget.py``. Unit: a
-       pool checker assertion that B equals the lent parts of live
-       contexts (to be written)
+       ``test_topup_at_completion`` in ``dv/top/test_budget.py``. Unit:
+       ``a_lent_sum`` in the dispatcher's checker, B equal to the lent
+       parts of the REs loaded and not yet credited
    * - TR2
      - In the tail a level-0 node is counted and its distance formed, but
        the leaf update runs only when d < D. With D = 1,000, a tail descent
