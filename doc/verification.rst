@@ -282,7 +282,8 @@ and merges the data.
 * Verilator never counts an arm whose body is a ``return`` inside a
   function. Such arms stay counted as missed.
 
-The last run measured 98.8% of lines and 98.1% of branches.
+The last run measured 98.9% of lines and 98.7% of branches, with every cover
+point hit.
 
 Mutants
 -------
