@@ -89,17 +89,25 @@ coverage:
 	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) --known $(KNOWN)
 
 # LAYOUT
-# Unit by unit, smallest first. QR's row, tree and selection are laid out
-# apart when the whole unit does not finish.
+# Unit by unit, largest first so that the long runs overlap. QR is laid out
+# as its rows, tree and selection, each at its real size.
 include tools/pnr.mk
-PNR_UNITS ?= hsd_alloc_ctrl hsd_rstore hsd_rob hsd_egress hsd_llr hsd_dispatch \
-  hsd_rotate hsd_ingest hsd_engine hsd_qr_row.0 hsd_qr_row.1 hsd_qr_row.2 hsd_qr_row.3 \
-  hsd_qr_select hsd_qr_tree
+PNR_UNITS ?= hsd_qr_tree hsd_qr_select hsd_engine hsd_rotate hsd_qr_row.1 hsd_qr_row.2 \
+  hsd_qr_row.3 hsd_qr_row.0 hsd_llr hsd_ingest hsd_dispatch hsd_egress hsd_alloc_ctrl \
+  hsd_rob hsd_rstore
 PNR_BUILD := $(BUILD)/pnr
+PNR_JOBS ?= 2
+
+# A unit's run is redone when the RTL or any layout input is newer than its
+# stamp, so one call of make pnr lays out only what is out of date.
+PNR_INPUTS := $(RTL_F) $(addprefix rtl/,$(shell cat $(RTL_F))) syn/asap7_macros.sv \
+  $(addprefix pnr/,config.mk constraints.sdc time_reset.tcl corner_report.tcl) \
+  tools/pnr.mk tools/pnr_synth.tcl tools/synth.tcl tools/synth.mk
+PNR_STAMPS := $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/done)
 
 pnr:
 	status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_STAMPS) || status=1; \
 	$(PYTHON) pnr/report.py --build $(PNR_BUILD) --out $(PNR_BUILD)/table.md $(PNR_UNITS) || status=1; \
 	exit $$status
 
@@ -113,8 +121,11 @@ PNR_PARAMETERS_hsd_qr_tree := STEPS=95 CTX=6
 PNR_PARAMETERS_hsd_qr_select := STEPS=95 CTX=6
 pnr_top = $(firstword $(subst ., ,$(1)))
 
-pnr-%:
-	mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
+pnr-%: $(PNR_BUILD)/%/done
+	@cat $(PNR_BUILD)/$*/eq/result.txt
+
+$(PNR_BUILD)/%/done: $(PNR_INPUTS)
+	rm -f $@ && mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
 	$(call pnr_synth,$(RTL_F),$(call pnr_top,$*),$(PNR_BUILD)/$*/synth,pnr/constraints.sdc,$(PNR_PARAMETERS_$*))
 	$(call synth_check,$(PNR_BUILD)/$*/synth)
 	echo "layout start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
@@ -122,6 +133,7 @@ pnr-%:
 	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
 	$(call pnr_equivalence,$(call pnr_top,$*),$(PNR_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_BUILD)/$*/eq,$(PNR_BUILD)/$*/synth/stages,$(PNR_PARAMETERS_$*))
 	echo "end $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
+	touch $@
 
 # Proof of a routed unit alone
 pnr-proof-%:

@@ -161,6 +161,7 @@ def main():
         for miss in found:
             print(f"{unit}: {miss}", file=sys.stderr)
 
+    args.out.parent.mkdir(parents=True, exist_ok=True)
     args.out.write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     sys.exit(1 if failed else 0)
