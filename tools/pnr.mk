@@ -13,10 +13,12 @@ $(subst tools/synth.tcl,tools/pnr_synth.tcl -stages $(abspath $(3))/stages -para
 endef
 
 # $(call pnr_flow,UNIT,NETLIST,WORK_DIR,TOP)
-# Runs the stock flow on the router up to the final report and netlist.
+# Runs the stock flow on the router up to the final report and netlist. The
+# flow makes some files as side effects of a step, so it runs one step at a
+# time and stops at the first error, whatever make pnr was given.
 define pnr_flow
 	rm -rf $(3) && mkdir -p $(3) && \
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+	$(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
 	  WORK_HOME=$(abspath $(3)) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
 	  PNR_UNIT=$(1) PNR_TOP=$(4) PNR_NETLIST=$(abspath $(2)) \
 	  $(abspath $(3))/logs/asap7/$(1)/base/6_report.log \
