@@ -28,6 +28,8 @@ lint:
 	slang -DHSD_ASAP7_MACROS syn/asap7_macros.sv -F $(RTL_F) --top hsd_top \
 	  > $(BUILD)/lint/slang_macros.log 2>&1 || (cat $(BUILD)/lint/slang_macros.log; exit 1)
 	! grep -E 'warning:|error:' $(BUILD)/lint/slang.log $(BUILD)/lint/slang_macros.log
+	cd rtl && for file in $$(cat $(notdir $(RTL_F))); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "rtl/$$file: not in Verible's format"; exit 1; }; done
 
 # ELABORATION BY SYNTHESIS
 elab:

@@ -360,7 +360,7 @@ module hsd_engine
   logic turn3, setup3, cut3, job3;
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_pos_t pos2_pick, pos3;
-  re_cfg_t  cfg2_pick, cfg3;
+  re_cfg_t cfg2_pick, cfg3;
   /* verilator lint_on UNUSEDSIGNAL */
   dist_t rclip3;
   logic pass3, leaf3;

@@ -41,10 +41,10 @@ module hsd_engine_dim
   always_comb begin
     for (int m = 0; m < int'(SPAN); m++) begin
       if (m < int'(SIDE_MAX) - 1) begin
-        diff[m] = DIFF_W'(x) + DIFF_W'(mult[SIDE_MAX-1-m]);
+        diff[m]  = DIFF_W'(x) + DIFF_W'(mult[SIDE_MAX-1-m]);
         above[m] = $signed(DIFF_W'(x)) > $signed(DIFF_W'($signed(mult_neg[SIDE_MAX-1-m])));
       end else begin
-        diff[m] = DIFF_W'(x) - DIFF_W'(mult[m-(SIDE_MAX-1)]);
+        diff[m]  = DIFF_W'(x) - DIFF_W'(mult[m-(SIDE_MAX-1)]);
         above[m] = $signed(DIFF_W'(x)) > $signed(DIFF_W'(mult[m-(SIDE_MAX-1)]));
       end
     end

@@ -103,12 +103,12 @@ module hsd_engine_level
     return mult;
   endfunction
 
-  logic [SIDE_MAX-1:0][MULT_W-1:0] mult_s2;
-  logic [SIDE_MAX-1:0][MULT_W:0] mult_neg_s2;  // the same negated, for the sign tests
-  logic [ODD_MULTS-1:0][MULT_W:0] odd_wide_s2;
+  logic [ SIDE_MAX-1:0][MULT_W-1:0] mult_s2;
+  logic [ SIDE_MAX-1:0][  MULT_W:0] mult_neg_s2;  // the same negated, for the sign tests
+  logic [ODD_MULTS-1:0][  MULT_W:0] odd_wide_s2;
   // The top bit of the unsigned multiples is always zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SIDE_MAX-1:0][MULT_W:0] mult_wide_s2;
+  logic [ SIDE_MAX-1:0][  MULT_W:0] mult_wide_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   narrow_t [SIDE_MAX-1:0] diff_i_s2, diff_q_s2;
   index_t [SIDE_MAX-1:0] zig_i_s2, zig_q_s2;

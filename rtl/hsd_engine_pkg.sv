@@ -98,8 +98,8 @@ package hsd_engine_pkg;
   // NR Gray label of an amplitude index, the dimension's first bit in the MSB in use
   function automatic logic [DIM_BITS-1:0] amp_label(input logic [3:0] qm, input index_t index);
     logic [15:0][DIM_BITS-1:0] table16;
-    logic [ 7:0][DIM_BITS-1:0] table8;
-    logic [ 3:0][DIM_BITS-1:0] table4;
+    logic [7:0][DIM_BITS-1:0] table8;
+    logic [3:0][DIM_BITS-1:0] table4;
     logic [DIM_BITS-1:0] label;
     table16 = {
       4'd7,

@@ -87,8 +87,8 @@ module hsd_engine_topup
       left = engine_topup_grant[c] - engine_topup_nodes[c];
       room = nodes_t'(engine_topup_cap[c]) - engine_topup_grant[c];
       phase = engine_topup_turn_ctx - CTX_W'(c);
-      since_start = (TIME_W + 1)'($signed(engine_topup_finish_by[c] - engine_topup_now))
-          + (TIME_W + 1)'($signed({1'b0, phase}));
+      since_start = (TIME_W + 1)'($signed(engine_topup_finish_by[c] - engine_topup_now)) +
+          (TIME_W + 1)'($signed({1'b0, phase}));
       turns = '0;
       if (since_start > 0) begin
         turns = REACH_W'((since_start + (TIME_W + 1)'(3)) >>> 2);

@@ -139,12 +139,13 @@ module hsd_ingest
   logic                  arm;
   logic                  armed;
 
-  assign arm   = state_q == ST_IDLE && ctrl_ingest_pend_valid;
+  assign arm = state_q == ST_IDLE && ctrl_ingest_pend_valid;
   assign armed = state_q == ST_ARMED;
 
   // A new descriptor's sizes apply from the cycle after it is armed
-  assign re_bytes_next = arm ? re_bytes(ctrl_ingest_pend_desc.layers, ctrl_ingest_pend_desc.qm)
-      : re_bytes_q;
+  assign re_bytes_next = arm ? re_bytes(
+      ctrl_ingest_pend_desc.layers, ctrl_ingest_pend_desc.qm
+  ) : re_bytes_q;
   assign byte_limit_next = !arm ? byte_limit_q
       : ctrl_ingest_pend_desc.unlimited ? UNLIMITED_BYTES
       : BYTES_W'(ctrl_ingest_pend_desc.cap) << BUDGET_BYTES_SHIFT;
@@ -218,10 +219,16 @@ module hsd_ingest
     return !user[7] && user[2:0] == kind && user[6:3] == sym;
   endfunction
 
-  assign start = armed && (held_valid_q ? user_starts(held_user_q[15:0], alloc_num_q)
-                                        : user_starts(s_axis_tuser[15:0], alloc_num_q));
-  assign beat_expected = held_valid_q ? user_expected(held_user_q[7:0], expected_kind, sym_q)
-                                      : user_expected(s_axis_tuser[7:0], expected_kind, sym_q);
+  assign start = armed && (held_valid_q ? user_starts(
+      held_user_q[15:0], alloc_num_q
+  ) : user_starts(
+      s_axis_tuser[15:0], alloc_num_q
+  ));
+  assign beat_expected = held_valid_q ? user_expected(
+      held_user_q[7:0], expected_kind, sym_q
+  ) : user_expected(
+      s_axis_tuser[7:0], expected_kind, sym_q
+  );
   assign take_beat = in_fire && (start || (state_q == ST_ACTIVE && beat_expected));
   assign col_fire = take_beat && col_phase_q;
   assign rx_fire = take_beat && !col_phase_q;

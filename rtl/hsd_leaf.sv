@@ -15,7 +15,7 @@ module hsd_leaf
     input dist_t  [  SIDE_MAX-1:0] engine_leaf_az_s2,
     input dist_t  [  SIDE_MAX-1:0] engine_leaf_bz_s2,
     input index_t [LEVEL_BITS-1:0] engine_leaf_flip_s2,
-    input dist_t                   engine_leaf_parent_s2,  // partial distance of level 1
+    input dist_t                   engine_leaf_parent_s2, // partial distance of level 1
 
     // Stage 3: the leaf, applied when it passes
     input logic              engine_leaf_valid_s3,
@@ -133,7 +133,7 @@ module hsd_leaf
   logic new_ml_s3, commit_s3;
 
   assign commit_s3 = engine_leaf_valid_s3 && engine_leaf_pass_s3;
-  assign leaf_s3 = engine_leaf_dist_s3;
+  assign leaf_s3   = engine_leaf_dist_s3;
 
   // The clip of stage 3 is only written
   /* verilator lint_off UNUSEDSIGNAL */

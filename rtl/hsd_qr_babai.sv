@@ -3,18 +3,18 @@ module hsd_qr_babai
   import hsd_pkg::*;
   import hsd_qr_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     adv,
-    input  logic                     in_valid,
-    input  logic    [MAX_LAYERS-1:0] in_levels,   // levels below L
-    input  amp_t                     in_amp_max,
-    input  u_cplx_t [MAX_LAYERS-1:0] in_u,
-    input  thr_t                     in_thr_top,  // thresholds of level 3
-    input  r_cplx_t [     PAIRS-1:0] in_r,        // R[k][j] by pair id
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 adv,
+    input  logic                                 in_valid,
+    input  logic    [MAX_LAYERS-1:0]             in_levels,   // levels below L
+    input  amp_t                                 in_amp_max,
+    input  u_cplx_t [MAX_LAYERS-1:0]             in_u,
+    input  thr_t                                 in_thr_top,  // thresholds of level 3
+    input  r_cplx_t [     PAIRS-1:0]             in_r,        // R[k][j] by pair id
     input  logic    [MAX_LAYERS-1:0][ROOT_W-1:0] in_rdiag,
-    output logic                     out_valid,
-    output logic    [   SCORE_W-1:0] out_score
+    output logic                                 out_valid,
+    output logic    [   SCORE_W-1:0]             out_score
 );
 
   localparam int unsigned TOP = MAX_LAYERS - 1;

@@ -1,7 +1,7 @@
 // Delay of a value taken every advancing cycle, as a circular buffer in a register file.
 module hsd_qr_delay #(
     parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DELAY  = 16,              // advancing cycles, at least 2
+    parameter  int unsigned DELAY  = 16,             // advancing cycles, at least 2
     localparam int unsigned ADDR_W = $clog2(DELAY),
     localparam int unsigned DEPTH  = 1 << ADDR_W
 ) (

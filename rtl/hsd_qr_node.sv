@@ -167,7 +167,9 @@ module hsd_qr_node
       for (int unsigned part = 0; part < 2; part++) begin
         u_high_q[part] <= UHIGH_W'($signed(
             nu_hold_q[part][EST_STEP+1][USCALED_W-1:ULOW_W]
-        ) * $signed({1'b0, recip_u_q}));
+        ) * $signed(
+            {1'b0, recip_u_q}
+        ));
         u_low_q[part] <= (ULOW_W + RECIP_W)'(nu_hold_q[part][EST_STEP+1][ULOW_W-1:0])
             * (ULOW_W + RECIP_W)'(recip_u_q);
       end
@@ -238,7 +240,9 @@ module hsd_qr_node
           for (int unsigned part = 0; part < 2; part++) begin
             r_high_q[c][part] <= PROD_W'($signed(
                 ns_hold_q[c][part][EST_STEP+1][SCALED_W-1:LOW_W]
-            ) * $signed({1'b0, recip_q[EST_STEP+1]}));
+            ) * $signed(
+                {1'b0, recip_q[EST_STEP+1]}
+            ));
             r_low_q[c][part] <= (2 * LOW_W)'(ns_hold_q[c][part][EST_STEP+1][LOW_W-1:0])
                 * (2 * LOW_W)'(recip_q[EST_STEP+1]);
           end
@@ -305,8 +309,8 @@ module hsd_qr_node
           vin_high_q[c][0] <= v_in[c].re[VU_W-1:VLOW_W];
           vin_high_q[c][1] <= v_in[c].im[VU_W-1:VLOW_W];
           for (int unsigned k = 0; k < 4; k++) begin
-            vprod_high_q[c][k] <= VPHIGH_W'($signed(vph_q[c][k][UPART_W-1:VLOW_W-UHALF_W]))
-                + VPHIGH_W'($signed(vpl_q[c][k][UPART_W-1:VLOW_W]));
+            vprod_high_q[c][k] <= VPHIGH_W'($signed(vph_q[c][k][UPART_W-1:VLOW_W-UHALF_W])) +
+                VPHIGH_W'($signed(vpl_q[c][k][UPART_W-1:VLOW_W]));
           end
         end
       end

@@ -239,8 +239,8 @@ package hsd_qr_pkg;
     logic signed [UWIDE_W-1:0] fix;
     logic signed [UWIDE_W-SCALE_EXP-1:0] rounded;
     fix = up ? UWIDE_W'(operand) : down ? -UWIDE_W'(operand) : UWIDE_W'(0);
-    sum = (UWIDE_W'(high) <<< ULOW_W) + $signed({{(UWIDE_W - ULOW_W - RECIP_W) {1'b0}}, low})
-        + fix + (UWIDE_W'(1) <<< (SCALE_EXP - 1));
+    sum = (UWIDE_W'(high) <<< ULOW_W) + $signed({{(UWIDE_W - ULOW_W - RECIP_W) {1'b0}}, low}) +
+        fix + (UWIDE_W'(1) <<< (SCALE_EXP - 1));
     rounded = (UWIDE_W - SCALE_EXP)'(sum >>> SCALE_EXP);
     if (rounded > (UWIDE_W - SCALE_EXP)'((1 <<< (U_W - 1)) - 1)) begin
       return u_part_t'((1 <<< (U_W - 1)) - 1);

@@ -430,8 +430,7 @@ module hsd_qr_row
 
   always_comb begin
     for (int unsigned lane = 0; lane < WIDE_MULTS; lane++) begin
-      wide_high[lane] =
-          PROD_W'($signed(wide_q[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
+      wide_high[lane] = PROD_W'($signed(wide_q[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
       wide_low[lane] = (2 * LOW_W)'($unsigned(wide_q[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_low_q);
     end
   end

@@ -1,7 +1,7 @@
 // Two-port RAM wrapper, one write and one read port, one-cycle read.
 module hsd_ram_1r1w #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,

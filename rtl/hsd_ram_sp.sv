@@ -1,7 +1,7 @@
 // Single-port RAM wrapper with a one-cycle read.
 module hsd_ram_sp #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
