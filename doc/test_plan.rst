@@ -472,8 +472,9 @@ asserts it.
   the engine's tail checker (``make unit-engine``).
 
 The engine's checker adds cover properties on the search. The engine
-testbench (``make unit-engine``) hits every one of them, and the hits in the
-third column come from the per-test data of ``make coverage``.
+testbench (``make unit-engine``) hits every one of them. The third column
+comes from the per-test data of ``make coverage``, where every one means
+every top-level module but ``test_reset_x``.
 
 ================================ ============================================ ================================
 cover property                   event                                        top-level tests that hit it
@@ -485,14 +486,17 @@ cover property                   event                                        to
 ``pending_skip_cover``           a pending node fails and the next candidate  all but ``test_flow``
                                  of its level takes its place (Skip)
 ``failed_leaf_cover``            a leaf that fails its test                   every one
-``finish_by_cut_cover``          a turn cut at the finish-by time             ``test_counters``, ``test_mixed``,
+``finish_by_cut_cover``          a turn cut at the finish-by time             ``test_budget``, ``test_counters``,
                                                                               ``test_modes``, ``test_review``
-``distance_tie_cover``           a passing leaf with d equal to D             ``test_mixed``, ``test_review``
-``first_leaf_arms_cover``        the first leaf arms the spheres              ``test_modes``, ``test_review``,
+``distance_tie_cover``           a passing leaf with d equal to D             ``test_budget``, ``test_mixed``,
+                                                                              ``test_review``
+``first_leaf_arms_cover``        the first leaf arms the spheres              ``test_budget``, ``test_modes``,
+                                                                              ``test_review``, ``test_targets``
+``new_ml_sets_cover``            a new ML point sets a sphere                 ``test_budget``, ``test_modes``,
                                                                               ``test_targets``
-``new_ml_sets_cover``            a new ML point sets a sphere                 ``test_modes``, ``test_targets``
-``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_modes``, ``test_targets``
-``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     none, the engine testbench only
+``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_budget``, ``test_modes``,
+                                                                              ``test_targets``
+``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     ``test_budget``
 ================================ ============================================ ================================
 
 Cover properties
@@ -505,7 +509,8 @@ unit's port signals, and a count that they need is rebuilt from the ports in
 the checker. Those of ingest, rotation and the R store and the queue cover of
 allocation control read internal state. The column on the right names the
 test modules whose runs hit each point in ``make coverage``, top-level
-modules by name and unit testbenches as units.
+modules by name and unit testbenches as units. Every top-level module means
+all of them but ``reset_x``, which only resets the block.
 
 .. list-table::
    :header-rows: 1
@@ -517,36 +522,41 @@ modules by name and unit testbenches as units.
    * - dispatch ``c_rank1_during_rank4``
      - a rank-1 RE is loaded within 16 cycles of a rank-4 load, so while
        that RE is still in its engine
-     - ``mixed``, unit ``dispatch``
+     - ``budget``, ``mixed``, unit ``dispatch``
    * - dispatch ``c_rank2_during_rank4``
      - the same for a rank-2 RE
-     - ``mixed``, unit ``dispatch``
+     - ``budget``, ``counters``, ``flow``, ``mixed``, ``modes``, ``review``,
+       ``targets``, unit ``dispatch``
    * - dispatch ``c_qm_change_during_rank4``
      - an RE of another modulation is loaded while a rank-4 RE is searching
-     - ``mixed``, ``modes``
+     - every top-level module but ``regs`` and ``reset``
    * - dispatch ``c_slots_all_reserved``
      - all 512 reorder slots are reserved and the input waits
-     - ``flow``, unit ``dispatch``
+     - ``budget``, ``flow``, ``review``, unit ``dispatch``
    * - rob ``c_rob_full``
      - all 512 slots hold a record
-     - ``flow``, unit ``rob``
+     - ``budget``, ``flow``, ``review``, unit ``rob``
    * - dispatch ``c_grant_trimmed``
      - a budgeted RE is dispatched with a grant below its average budget
        (the dispatcher designer's, on the checker's pool step)
-     - not yet measured (see below)
+     - ``budget``, ``counters``, ``modes``, ``review``, unit ``dispatch``
    * - dispatch ``c_topup_refused_empty``
      - a top-up is asked for while P after the credit and the dispatch is 0
        (the dispatcher designer's, on the checker's pool step)
-     - not yet measured (see below)
+     - every top-level module but ``counters`` and ``smoke``, unit
+       ``dispatch``
    * - dispatch ``c_topup_short``
      - a top-up is served below the need of its engine
-     - ``review``, ``targets``, unit ``dispatch``
+     - every top-level module but ``counters`` and ``smoke``, unit
+       ``dispatch``
    * - dispatch ``c_credit_dispatch_topup``
      - a credit, a load and a top-up in one cycle
-     - ``flow``, unit ``dispatch``
+     - every top-level module but ``regs``, ``reset`` and ``smoke``, unit
+       ``dispatch``
    * - dispatch ``c_cap_broadcast_at_load``
      - a cap broadcast in the cycle of a load
-     - ``modes``, unit ``dispatch``
+     - ``flow``, ``mixed``, ``modes``, ``review``, ``targets``, unit
+       ``dispatch``
    * - dispatch ``c_erase_passed``
      - an erased RE is handed to the LLR unit
      - ``review``, ``counters``, unit ``dispatch``
@@ -561,16 +571,16 @@ modules by name and unit testbenches as units.
      - every top-level module, unit ``llr``
    * - llr ``c_searched_zero_llr``
      - a searched RE's record holds a zero LLR, an exact tie
-     - ``mixed``, ``review``, unit ``llr``
+     - ``budget``, ``mixed``, ``review``, unit ``llr``
    * - llr ``c_erased_record``
      - an erased RE's record is written
      - ``counters``, ``review``, unit ``llr``
    * - egress ``c_partial_flush``
      - a partial LLR beat leaves before the end of its allocation
-     - ``flow``, unit ``egress``
+     - every top-level module but ``regs``, unit ``egress``
    * - egress ``c_llr_sink_stall``
      - the LLR sink stalls while status beats leave
-     - ``flow``, unit ``egress``
+     - ``budget``, ``flow``, ``reset``, unit ``egress``
    * - egress ``c_stat_sink_stall``
      - the status sink stalls while LLR beats leave
      - ``flow``, unit ``egress``
@@ -579,38 +589,40 @@ modules by name and unit testbenches as units.
      - every top-level module, unit ``egress``
    * - egress ``c_time_stopped``
      - an output stall stops the time base
-     - ``flow``, ``review``, unit ``egress``
+     - ``budget``, ``counters``, ``flow``, ``reset``, ``review``, unit
+       ``egress``
    * - rob ``c_read_retried``
      - a write and a read meet on one bank, so the read is retried
      - every top-level module, unit ``rob``
    * - rob ``c_write_and_free``
      - a write and a free in one cycle
-     - every top-level module, unit ``rob``
+     - every top-level module but ``regs``, unit ``rob``
    * - alloc_ctrl ``queue_full_cover``
      - 16 queue entries are held
      - ``counters``, ``regs``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_baddesc_cover``
      - a push is refused with fewer than 16 entries held
-     - ``regs``, ``counters``, unit ``alloc_ctrl``
+     - ``counters``, ``regs``, ``reset``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_qfull_cover``
      - a push is refused with 16 entries held
      - ``regs``, ``counters``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_misorder_cover``, ``err_short_cover``,
        ``err_notlast_cover``
      - ingest reports each stream error
-     - ``counters``, unit ``alloc_ctrl``
+     - ``counters`` for all three, ``review`` for MISORDER and SHORT,
+       ``regs`` and ``reset`` for MISORDER, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_nlim_cover``
      - an RE leaves with NLIM
      - unit ``alloc_ctrl`` only, because no top-level test runs an RE to 2^18 - 1 nodes
    * - alloc_ctrl ``err_poolwr_cover``
      - a write of POOL_MAX is refused
-     - ``regs``, unit ``alloc_ctrl``
+     - ``counters``, ``regs``, ``review``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_set_and_clear_cover``
      - a W1C of a stream error bit meets the same error
      - ``regs``, unit ``alloc_ctrl``
    * - alloc_ctrl ``push_and_done_cover``
      - a push and an allocation completion in one cycle
-     - unit ``alloc_ctrl``
+     - ``budget``, unit ``alloc_ctrl``
    * - ingest ``erased_group_end_cover``
      - an RE of a group without its columns is erased
      - ``counters``, ``review``, unit ``ingest``
@@ -619,11 +631,11 @@ modules by name and unit testbenches as units.
      - ``counters``, ``review``, unit ``ingest``
    * - ingest ``short_symbol_cover``, ``missing_tlast_cover``
      - SHORT and NOTLAST are reported
-     - ``counters``, unit ``ingest``
+     - ``counters`` for both, ``review`` for SHORT, unit ``ingest``
    * - ingest ``skip_cover``, ``skip_again_cover``
      - a flagged beat skips a pending descriptor, and does so again while
        a beat is held
-     - ``counters`` (first only), unit ``ingest``
+     - ``counters``, unit ``ingest``
    * - ingest ``pending_full_cover``
      - 32 REs wait between ingest and dispatch
      - every top-level module, unit ``ingest``
@@ -632,7 +644,8 @@ modules by name and unit testbenches as units.
      - every top-level module
    * - rotate ``queue_full_cover``
      - the W FIFO holds two groups
-     - ``modes``, ``review``, unit ``rotate``
+     - ``budget``, ``modes``, ``reset``, ``review``, ``targets``, unit
+       ``rotate``
    * - rotate ``out_stall_cover``
      - the dispatcher stalls rotation's output
      - every top-level module, unit ``rotate``
@@ -647,30 +660,34 @@ modules by name and unit testbenches as units.
      - unit ``rstore``
    * - rstore ``write_and_release_cover``
      - a write and a release in one cycle
-     - ``review``, ``targets``, unit ``rstore``
+     - ``counters``, ``flow``, ``modes``, ``review``, ``targets``, unit
+       ``rstore``
    * - engine ``column_skip_cover``, ``row_skip_cover``,
        ``pending_skip_cover``, ``failed_leaf_cover``,
        ``finish_by_cut_cover``, ``distance_tie_cover``
      - the engine's own search events, on internal state
-     - not yet measured (see below)
+     - as in the table of the engine's cover properties above, unit
+       ``engine``
    * - engine ``first_leaf_arms_cover``, ``new_ml_sets_cover``,
        ``counter_babai_sets_cover``, ``tie_leaf_stays_armed_cover``
      - each radius update of the leaf processor, on internal state
-     - not yet measured (see below)
+     - as in the table of the engine's cover properties above, unit
+       ``engine``
    * - engine tail ``tail_switch_cover``, ``tail_switch_first_leaf_cover``,
        ``tail_switch_topup_asked_cover``, ``tail_failed_node_cover``
      - the switch to the tail, on internal state
-     - not yet measured (see below)
+     - every top-level module for the first and the last, ``budget`` for
+       the switch after the first leaf, ``budget``, ``mixed``, ``modes``,
+       ``reset``, ``review`` and ``targets`` for the switch while a request
+       waits, unit ``engine``
    * - qr ``zero_diagonal_cover``
      - a zero diagonal in QR, on internal state
-     - not yet measured (see below)
+     - ``mixed``, ``review``, unit ``qr``
 
 The cover points of the engine and QR are their designers', and so are the
 two of the dispatcher on the checker's pool step, which replaced our own
-points of the same meaning on the ports. They came with the final RTL of the
-engine, QR and the tail rule, after our coverage runs, so no run of ``make
-coverage`` has yet shown them hit. Our own points were all hit on the RTL
-before that merge, and have not been measured again since.
+points of the same meaning on the ports. The column is from the last run of
+``make coverage``, on the final RTL, which hit every point.
 
 Readings of the specification
 -----------------------------
