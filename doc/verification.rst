@@ -17,6 +17,12 @@ Targets
 ============ ===================================================== ===============================
 target       what it runs                                          how it fails
 ============ ===================================================== ===============================
+``lint``     Verilator ``-Wall`` and slang on the build with the   any warning or error, apart
+             behavioural RAMs and on the build with the macros     from the waivers with reasons
+                                                                   in ``lint/verilator.vlt``
+``elab``     synthesis reads ``hsd_top`` with its chip rules       a latch, a combinational loop,
+                                                                   an undriven or multiply driven
+                                                                   net
 ``test``     model self-tests, unit testbenches, top-level tests   any failure not listed as known
 ``measure``  the requirements' figures (``HSD_FULL=1`` full size)  any target missed
 ``formal``   SymbiYosys proofs of the reorder buffer, the pool and  a proof that does not pass
@@ -144,9 +150,9 @@ bound    cover bmc         6     full                     4 of 4 reached
 Every formal property is listed below with its proof and its concurrent twin
 in the bound checker. A k-induction proof holds at every depth, and the depth
 given is the induction length. A cover is reached by bounded model checking
-within the depth given, at the step shown. The six tasks were run with
-``sby`` on the RTL of these notes, all passing, and the planted faults below
-were not run again with them. An assumption is a property of the unit's
+within the depth given, at the step shown. The last run of ``make formal``,
+on the final RTL, passed all six tasks, and each of the sixteen planted
+faults below failed. An assumption is a property of the unit's
 environment, and its twin checks that environment in simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
 ``make unit-dispatch``, those of the bound unit in ``make unit-engine``, and
@@ -260,8 +266,9 @@ radius that keeps the clip radius, a switch one node late, a pending test
 that ignores the radius and a switch of the leaf level. Each fault runs with
 the depth of its proof and counts as caught only when the base case finds a
 trace from reset, because a failed induction step alone may start from an
-unreachable state. Every one fails within nine steps. The trim limit beyond L and C, the cap table and the order
-in which engines are served are left to simulation.
+unreachable state. Every one fails within nine steps. The trim limit beyond
+L and C, the cap table and the order in which engines are served are left to
+simulation.
 
 Coverage
 --------
@@ -282,8 +289,8 @@ and merges the data.
 * Verilator never counts an arm whose body is a ``return`` inside a
   function. Such arms stay counted as missed.
 
-The last run measured 98.9% of lines and 98.7% of branches, with every cover
-point hit.
+The last run, on the final RTL, measured 98.9% of lines and 98.7% of
+branches, with every cover point hit.
 
 Mutants
 -------
@@ -355,8 +362,9 @@ M62   top-up     survived ``unit-engine``, now killed by
 M11 inverts the reset branch of the engine's stage-2 flops, so no context
 advances after reset. The engine testbench then waited for a free context
 without a bound, so the mutant hung until the 900 s wall-clock limit, which
-is no kill. The wait is now bounded by the longest RE a context can hold. ``reset_in_mid_search`` runs first in the module. It resets the engine
-with four REs in mid-search and offers a new load in the first cycle after
+is no kill. The wait is now bounded by the longest RE a context can hold.
+``reset_in_mid_search`` runs first in the module. It resets the engine with
+four REs in mid-search and offers a new load in the first cycle after
 reset. The four new REs must then match the model within 2,000 cycles, and
 none of the dropped REs may complete.
 
@@ -405,7 +413,7 @@ Gate level
 netlist of the block in the simulator, from unknown values and with the
 kit's cell models. The memory macros have no function in their libraries,
 so ``dv/gate`` gives each one the behaviour of the RAM wrapper it stands
-for. The full block takes more memory than a machine has in the simulator,
+for. The full block took more than 16 GB in the simulator and was stopped,
 so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``).
 
 ``test_reset_x`` holds ``rst_n`` low for four cycles, checks that ready,
