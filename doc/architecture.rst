@@ -235,8 +235,9 @@ after the pilot beat. Groups leave QR in order and at least two cycles
 apart, so each group leaves at the later of its pilot beat plus its mode's
 latency from the table and two cycles after the group ahead of it. A natural
 or sorted group that follows a minimum-residual group by 16 cycles therefore
-leaves 83 cycles after its pilot, and no group leaves later than 97. QR and the 15 stages of rotation stay within the 134 cycles that
-the admission limit of 32 REs spans at line rate.
+leaves 83 cycles after its pilot, and no group leaves later than 97. QR and
+the 15 stages of rotation stay within the 134 cycles that the admission limit
+of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. The finish-by time leaves 128 cycles for the path behind
@@ -248,8 +249,9 @@ Latency at high SNR
 
 The worst latency grows with SNR, although a 30 dB RE needs few nodes. We
 timed every RE of the throughput runs at each handshake on its path
-(``make measure HSD_FULL=1 HSD_MEASURE_WAITS=1``). The table gives the mean
-cycles per stage over the four copies at group 4.
+(``make measure HSD_FULL=1 HSD_MEASURE_WAITS=1``) on the RTL before the tail
+rule. The table gives the mean cycles per stage over the four copies at
+group 4.
 
 =============================== =============== ===============
 stage                           10 dB           30 dB
@@ -276,10 +278,10 @@ holds because the finish-by time ends every RE by ``arrival + 4 C' + 128``.
 The wait shrinks only where the pool lends less to a single RE, which is a
 question for the budget rule.
 
-The table was measured before the tail rule. With the tail a hard RE stops
-spending nodes once no node below its ML distance is left, and the worst
-latency at 30 dB fell from 2,199 to 1,974 cycles at group 4. At group 12 it
-stayed at 2,187 cycles (``make measure HSD_FULL=1``).
+With the tail a hard RE stops spending nodes once no node below its ML
+distance is left, and the worst latency at 30 dB fell from 2,199 to 1,974
+cycles at group 4. At group 12 it stayed at 2,187 cycles (``make measure
+HSD_FULL=1``).
 
 Timing
 ------
@@ -313,8 +315,10 @@ the subtraction that forms its offset, so the zigzag order does not wait for
 a sum and its zero test. The negated multiples for these compares are formed
 in stage 1. At the default aim of 0.95 the worst engine path is then the
 leaf processor's stage 3, from the point of its context to the gain of a new
-ML point. At aim 1 the engine keeps +58 ps, from the context count to the
-position that stage 4 writes back.
+ML point. Built for the full period (``make synth-unit UNIT=hsd_engine
+SYNTH_AIM=1``), the engine kept +58 ps, from the context count to the
+position that stage 4 writes back, on the RTL before the leaf's unread
+forcing of counter distances was dropped.
 
 In QR the stall that holds every register comes from a flop, and a wide sum
 is not left in one step with a product where the schedule has room. The
