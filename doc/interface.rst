@@ -42,8 +42,8 @@ port                      dir   width use
 ``irq``                   out   1     error interrupt, level, active high
 ========================= ===== ===== ============================================
 
-APB accesses complete with no wait state (``pready`` high in the access
-phase). ``pslverr`` is raised on a refused write. Reads of undefined
+Once the block has left reset, APB accesses complete with no wait state
+(``pready`` high in the access phase). ``pslverr`` is raised on a refused write. Reads of undefined
 addresses return 0 without an error, and writes to them are ignored.
 
 Input stream
