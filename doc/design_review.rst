@@ -217,8 +217,8 @@ and each is covered by the tests named in the table.
        the leaf update runs only when d < D. With D = 1,000, a tail descent
        through PED_1 = 990 reaches a leaf with d = 1,000 that differs from
        m in bit b, where lam[b] = DMAX. The leaf fails, and the exact tie
-       leaves as the clip level (127 at the default CLIP) with the ML sign instead of 0. With
-       d = 1,200 and lam[b] = 5,000 the LLR is formed from a difference of
+       leaves as the clip level (127 at the default CLIP) with the ML sign
+       instead of 0. With d = 1,200 and lam[b] = 5,000 the LLR is formed from a difference of
        4,000 metric units instead of 200. A counter distance that a tail
        leaf reaches is therefore not lowered as the section states.
      - medium
