@@ -19,6 +19,9 @@ also fails when anything logged an error while it ran, and when it leaves
 its environment running. An environment stops its sinks, monitors and
 helper coroutines when it finishes, and its clock when the next one is
 built, so a test that builds several drives the ports from one at a time.
+``test_reset_x`` uses neither the random start nor the environment. It
+starts from unknown values and drives the ports itself for a fixed number of
+cycles.
 
 The parts of the testbench are:
 
@@ -176,6 +179,14 @@ Tests
    * - ``reset.test_alloc_number_mismatch``
      - a whole allocation with the wrong number, then the right one
      - allocation number check, ``irq``
+   * - ``reset_x.test_reset_from_x``
+     - every flop starts unknown and ``rst_n`` is low for four cycles. The
+       ports that must be quiet in reset stay low until the block has left
+       it, and every control output is known for 64 cycles after that. It
+       runs with ``make rtl-reset_x``, which ``make test`` includes, and on
+       the synthesized netlist with ``make gate``.
+     - ports quiet in reset, control outputs known after a reset from
+       unknown values
    * - ``regs.test_register_map``
      - reset values, read-write masks, undefined addresses, no wait
        states
