@@ -66,7 +66,7 @@ REs after a reset in mid-search. The QR testbench fails a group that leaves
 earlier or later than the later of its pilot beat plus its mode's latency and
 two cycles after the group ahead.
 
-Two deliberate test bugs were planted on copies of the RTL to show these
+Deliberate test bugs were planted on copies of the RTL to show these
 checks, never in the product.
 
 * A cut one turn early: the engine's lateness test compares the time with the
