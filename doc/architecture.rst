@@ -60,7 +60,7 @@ Search engine               ``hsd_engine``     16        level lists and complet
 Leaf processor              ``hsd_leaf``       16        inside each engine
 LLR unit                    ``hsd_llr``        1         pipeline registers
 Reorder buffer              ``hsd_rob``        1         2 x 256 x 256 and 2 x 256 x 128 single-port RAMs
-Egress                      ``hsd_egress``     1         one partial beat
+Egress                      ``hsd_egress``     1         4-record FIFO, a partial beat, 16-RE leave queue
 =========================== ================== ========= ==================================================
 
 RAMs sit behind ``hsd_ram_sp`` and ``hsd_ram_1r1w``. Each wrapper carries a
