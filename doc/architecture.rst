@@ -52,7 +52,7 @@ Allocation control          ``hsd_alloc_ctrl`` 1         16 descriptors in flops
 Ingest                      ``hsd_ingest``     1         64-RE staging RAM, column staging
 QR and ordering             ``hsd_qr``         1         the order search's row and record delay lines in
                                                          1R1W register files, the rest in flops
-Rotation                    ``hsd_rotate``     1         W FIFO of two groups
+Rotation                    ``hsd_rotate``     1         W FIFO of four groups
 R store                     ``hsd_rstore``     1         16 entries, 1R1W RAM
 Dispatcher and budget pool  ``hsd_dispatch``   1         pool registers
 Search engine               ``hsd_engine``     16        level lists and completion records in 1R1W

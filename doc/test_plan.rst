@@ -654,7 +654,7 @@ all of them but ``reset_x``, which only resets the block.
      - four channel columns are staged
      - every top-level module
    * - rotate ``queue_full_cover``
-     - the W FIFO holds two groups
+     - the W FIFO holds four groups
      - ``budget``, ``modes``, ``reset``, ``review``, ``targets``, unit
        ``rotate``
    * - rotate ``out_stall_cover``
