@@ -43,8 +43,9 @@ port                      dir   width use
 ========================= ===== ===== ============================================
 
 Once the block has left reset, APB accesses complete with no wait state
-(``pready`` high in the access phase). ``pslverr`` is raised on a refused write. Reads of undefined
-addresses return 0 without an error, and writes to them are ignored.
+(``pready`` high in the access phase). ``pslverr`` is raised on a refused
+write. Reads of undefined addresses return 0 without an error, and writes to
+them are ignored.
 
 Input stream
 ------------

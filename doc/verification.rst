@@ -18,8 +18,9 @@ Targets
 target       what it runs                                          how it fails
 ============ ===================================================== ===============================
 ``lint``     Verilator ``-Wall`` and slang on the build with the   any warning or error, apart
-             behavioural RAMs and on the build with the macros     from the waivers with reasons
-                                                                   in ``lint/verilator.vlt``
+             behavioural RAMs and on the build with the macros,    from the waivers with reasons
+             and Verible's format of every RTL file                in ``lint/verilator.vlt``, or an
+                                                                   RTL file out of format
 ``elab``     synthesis reads ``hsd_top`` with its chip rules       a latch, a combinational loop,
                                                                    an undriven or multiply driven
                                                                    net
