@@ -97,7 +97,10 @@ without the tail rule where no RE passes AVG.
 
 Sizes are reduced by default so that each module runs in a few minutes.
 ``HSD_FULL=1`` selects the full sizes, and the ``HSD_*_PRB`` variables in
-the test modules set single sizes.
+the test modules set single sizes. The soak tests of ``test_soak.py`` draw
+about 1,000 REs each by default, 10,000 with ``HSD_FULL=1``, and
+``HSD_SOAK_RES`` sets the number. Their traffic follows the simulation
+seed (``SEED=N``), so each seed is a different run.
 
 Tests
 -----
@@ -374,6 +377,44 @@ Tests
    * - ``targets.test_reduced_*``
      - the four measurements below at reduced size, in ``make test``
      - throughput, latency, exactness, budgeted accuracy
+   * - ``soak.test_soak_random_mix``
+     - random allocations drawn per descriptor over every layer count,
+       modulation, group size, order, radius code, F, clip level, AVG and
+       cap, some unlimited, some long, with twin, zero, weak and
+       full-scale channels and zero, scrambled and full-scale received
+       vectors. Descriptors are pushed as soon as the queue may have
+       room, so pushes meet a full queue and are retried. Sinks ready.
+     - nothing lost, duplicated or reordered, latency, QFULL under
+       traffic
+   * - ``soak.test_soak_sink_stalls``
+     - the same traffic against independent random stalls on both
+       outputs, some long enough to fill the reorder buffer, ENABLE
+       cleared at random times, then unlimited allocations without status
+       while the status sink is held
+     - stalls at any point, output ports independent
+   * - ``soak.test_soak_idle_restart``
+     - five bursts of such traffic with idle gaps of up to 10,000 cycles,
+       a random POOL_MAX in range before each, a refused write out of
+       range and one while an entry is held. The block must be idle with
+       B = 0 and the counters right after each burst.
+     - return to idle, POOL_MAX between allocations
+   * - ``soak.test_soak_reset_mid_traffic``
+     - resets of random length at random points of such traffic, each
+       followed by new traffic. The counters must count only the traffic
+       after the last reset.
+     - reset in mid-traffic followed by random traffic
+   * - ``soak.test_soak_stream_errors``
+     - batches of up to 16 allocations pushed before their beats, with a
+       random stream error (lost, repeated or swapped beat, early or
+       missing ``tlast``, wrong kind, symbol or number, cut stream) in
+       random allocations, a clean allocation last. ERR_COUNT and ERR
+       follow the ingest view after every batch.
+     - stream errors followed by good traffic
+   * - ``soak.test_soak_latency_cap_drop``
+     - a cap-11 allocation that starts right behind the last group of a
+       4-layer allocation with twin columns, cap 424, whose REs the cap
+       broadcast cuts
+     - latency, a case found by ``test_soak_idle_restart``
 
 Measurements
 ------------
