@@ -498,3 +498,22 @@ async def test_soak_latency_cap_drop(dut):
                       f"{narrow.rx_cycle[0]}, first LLR beat at {narrow.llr_cycles[0]}")
         env.finish()
     await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_soak_latency_cap_broadcast_burst(dut):
+    """A 3-layer 256-QAM allocation with twin channel columns, AVG = CAP = 512, keeps every context on REs that
+    search to their finish-by time. A cap-100 allocation behind it cuts those still searching at once with its cap
+    broadcast, and the oldest of them must still leave within 4 x 512 + 200 cycles of its received vector. Found by
+    test_soak_idle_restart at seed 6 with HSD_FULL=1."""
+    async def body():
+        env = Env(dut, seed=1)
+        await env.start(pool_max=4095)
+        wide = env.make(Desc(nprb=1, nsym=11, layers=3, qm=8, group=12, order=2, radius=4, frac=3, avg=512, cap=512,
+                             clip=127, alloc_num=1), snr_db=13.2, channel_fn=twin_columns)
+        narrow = env.make(Desc(nprb=2, nsym=1, layers=1, qm=4, group=6, order=1, radius=7, frac=3, avg=1, cap=100,
+                               clip=1, alloc_num=2), snr_db=20)
+        await env.run([wide, narrow])
+        dut._log.info(f"{sum(stat['cut'] for stat in wide.stat)} REs of the 3-layer allocation cut")
+        env.finish()
+    await bounded(dut, body(), 100_000)
