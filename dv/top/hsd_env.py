@@ -453,35 +453,48 @@ class Apb:
         dut.pprot.value = 0
 
     async def _access(self, addr, write, data=0, first_edge=True):
+        (rdata, error, *_), = await self.burst([(addr, write, data)], first_edge)
+        return rdata, error
+
+    async def burst(self, transfers, first_edge=True):
+        """Transfers of (address, write, data), back to back: psel stays high from each access phase into the
+        next setup phase. Without first_edge the first setup phase starts at once. Returns for each the read
+        data, pslverr, wait states, completion edge and irq in the cycle that completed it."""
         async with self.lock:
             dut = self.dut
             if first_edge:
                 await RisingEdge(dut.clk)
-            dut.psel.value = 1
-            dut.penable.value = 0
-            dut.paddr.value = addr
-            dut.pwrite.value = int(write)
-            dut.pwdata.value = data & 0xFFFFFFFF
-            dut.pstrb.value = 0xF
-            await RisingEdge(dut.clk)
-            dut.penable.value = 1
-            waits = 0
-            while True:
-                await FallingEdge(dut.clk)
-                ready = int(dut.pready.value)
-                rdata = int(dut.prdata.value) if not write and ready else 0
-                error = int(dut.pslverr.value) if ready else 0
-                await RisingEdge(dut.clk)
-                if ready:
-                    self.last_edge = now()
-                    break
-                waits += 1
-                assert waits < self.wait_limit, f"APB access to 0x{addr:03x} never completed"
-            self.waits += waits
-            self.last_waits = waits
+            results = [await self._transfer(*transfer) for transfer in transfers]
             dut.psel.value = 0
             dut.penable.value = 0
-            return rdata, error
+            return results
+
+    async def _transfer(self, addr, write, data):
+        dut = self.dut
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.paddr.value = addr
+        dut.pwrite.value = int(write)
+        dut.pwdata.value = data & 0xFFFFFFFF
+        dut.pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        waits = 0
+        while True:
+            await FallingEdge(dut.clk)
+            ready = int(dut.pready.value)
+            rdata = int(dut.prdata.value) if not write and ready else 0
+            error = int(dut.pslverr.value) if ready else 0
+            irq = int(dut.irq.value)
+            await RisingEdge(dut.clk)
+            if ready:
+                self.last_edge = now()
+                break
+            waits += 1
+            assert waits < self.wait_limit, f"APB access to 0x{addr:03x} never completed"
+        self.waits += waits
+        self.last_waits = waits
+        return rdata, error, waits, self.last_edge, irq
 
     async def write(self, addr, data, expect_error=False):
         _, error = await self._access(addr, True, data)
