@@ -1005,11 +1005,15 @@ class Env:
                     if not value.is_resolvable or int(value):
                         self.reset_violations.append(f"{name} is {value} at cycle {now()} in reset")
 
-    async def assert_reset(self, cycles):
+    async def assert_reset(self, cycles, delay_ps=None):
         """Drives rst_n low between clock edges, since the reset is asynchronous, and releases it after the
-        given number of cycles, at a falling edge."""
+        given number of cycles, at a falling edge. With delay_ps rst_n falls that long from now instead of at
+        the next falling edge."""
         dut = self.dut
-        await FallingEdge(dut.clk)
+        if delay_ps is None:
+            await FallingEdge(dut.clk)
+        else:
+            await Timer(delay_ps, "ps")
         dut.rst_n.value = 0
         await Timer(1, "ns")
         self.in_reset = True
