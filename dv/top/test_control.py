@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, ID_VALUE, KIND_RX,
+from hsd_env import (CLK_PS, ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, ID_VALUE, KIND_RX,
                      POOL_MAX_RESET, QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR,
                      REG_ERR_COUNT, REG_ERR_EN, REG_ID, REG_POOL, REG_POOL_MAX, REG_PUSH, REG_STATUS, Beat, Desc,
                      Env, apply_view, bounded, now)
@@ -502,6 +502,193 @@ async def test_access_in_reset(dut):
     await bounded(dut, body(), 20_000)
 
 
+@cocotb.test()
+async def test_reset_in_access_phase(dut):
+    """rst_n falls in the access phase of a write, a quarter cycle before the edge that would complete it. The
+    access must not complete in reset, and completes once after it."""
+    async def body():
+        env = Env(dut)
+        await env.start(enable=False)
+        wrong = []
+        for addr, data, error_expected, check in (
+                (REG_POOL_MAX, 3000, 0, (REG_POOL_MAX, 3000)),
+                (REG_ERR_EN, 0x7F, 0, (REG_ERR_EN, 0x7F)),
+                (REG_PUSH, 1, 1, (REG_ERR_COUNT, 1))):
+            watcher = env.spawn(release_edge(dut))
+            await RisingEdge(dut.clk)
+            accessor = env.spawn(env.apb.burst([(addr, True, data)], first_edge=False))
+            await RisingEdge(dut.clk)
+            await env.assert_reset(6, delay_ps=CLK_PS // 4)
+            (_, error, _, edge, _), = await accessor
+            edge -= await watcher
+            seen = await env.apb.read(check[0])
+            if (error, edge, seen) != (error_expected, 3, check[1]):
+                wrong.append(f"write of 0x{data:x} to 0x{addr:03x}: pslverr {error}, completed at edge {edge} after "
+                             f"the release, 0x{check[0]:03x} reads 0x{seen:x}; expected pslverr "
+                             f"{error_expected}, edge 3, 0x{check[1]:x}")
+        assert not wrong, "; ".join(wrong)
+        env.finish()
+    await bounded(dut, body(), 20_000)
+
+
+# RANDOM ACCESSES AGAINST A REGISTER MODEL
+DESC_MASKS = (0x01FF01FF, 0x7333FF7F, 0x03FF03FF, 0x0000FF7F)
+
+
+def desc_fields_ok(words):
+    """The push checks of the specification on the four staged words."""
+    first, nprb = words[0] & 0x1FF, (words[0] >> 16) & 0x1FF
+    nsym, layers, qm, group = words[1] & 0xF, (words[1] >> 4) & 7, (words[1] >> 8) & 0xF, (words[1] >> 12) & 0xF
+    order, frac = (words[1] >> 16) & 3, (words[1] >> 24) & 3
+    avg, cap = words[2] & 0x3FF, (words[2] >> 16) & 0x3FF
+    clip = words[3] & 0x7F
+    return (1 <= layers <= 4 and qm in (2, 4, 6, 8) and group in (4, 6, 12)
+            and 1 <= nprb and first + nprb <= 273 and 1 <= nsym <= 14
+            and 12 * nprb % max(group, 1) == 0 and order in (0, 1, 2)
+            and layers <= avg <= cap <= 512 and 1 <= clip <= 127 and frac <= 3)
+
+
+class RegisterModel:
+    """The register map with the block idle and no input, so that only APB accesses change it."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.ctrl = self.err = self.err_en = self.err_count = self.held = 0
+        self.pool_max = POOL_MAX_RESET
+        self.desc = [0, 0, 0, 0]
+
+    @property
+    def irq(self):
+        return int(bool(self.err & self.err_en))
+
+    def read(self, addr):
+        return {
+            REG_ID: ID_VALUE, REG_CTRL: self.ctrl, REG_ERR: self.err, REG_ERR_EN: self.err_en,
+            REG_STATUS: int(self.held > 0) | self.held << 8 | self.held << 16,
+            REG_POOL_MAX: self.pool_max, REG_POOL: self.pool_max, REG_ERR_COUNT: self.err_count,
+            REG_DESC0: self.desc[0], REG_DESC1: self.desc[1], REG_DESC2: self.desc[2], REG_DESC3: self.desc[3],
+        }.get(addr, 0)
+
+    def write(self, addr, data):
+        """Applies a write and returns the pslverr it must give."""
+        events = 0
+        if addr == REG_CTRL:
+            self.ctrl = data & 1
+        elif addr == REG_ERR:
+            self.err &= ~data
+        elif addr == REG_ERR_EN:
+            self.err_en = data & 0x7F
+        elif addr in (REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3):
+            index = (addr - REG_DESC0) // 4
+            self.desc[index] = data & DESC_MASKS[index]
+        elif addr == REG_POOL_MAX:
+            if self.held == 0 and 512 <= data <= 4095:
+                self.pool_max = data
+            else:
+                self.err |= ERR_POOLWR
+                events = 1
+        elif addr == REG_PUSH:
+            if not desc_fields_ok(self.desc):
+                self.err |= ERR_BADDESC
+                events += 1
+            if self.held == QUEUE_DEPTH:
+                self.err |= ERR_QFULL
+                events += 1
+            if not events:
+                self.held += 1
+        self.err_count += events
+        return int(events > 0)
+
+
+def random_desc_word(rng, index):
+    """Staged words near the limits of the push checks, or those of a good descriptor."""
+    if rng.random() < 0.6:
+        return Desc(**rng.choice(list(GOOD_DESCRIPTORS.values()))).words()[index]
+    if index == 0:
+        first = rng.choice((0, 1, 136, 200, 272, 273, 300, 511, rng.randrange(512)))
+        nprb = rng.choice((0, 1, 2, 73, 137, 272, 273, 274, 511, rng.randrange(512)))
+        return first | nprb << 16 | rng.getrandbits(32) & ~DESC_MASKS[0] * rng.randrange(2)
+    if index == 1:
+        fields = (rng.choice((0, 1, 14, 15)), rng.choice((0, 1, 2, 4, 5, 7)), rng.choice((2, 4, 6, 8, 0, 3, 15)),
+                  rng.choice((4, 6, 12, 0, 5, 8)), rng.choice((0, 1, 2, 3)), rng.getrandbits(1),
+                  rng.getrandbits(1), rng.getrandbits(2), rng.getrandbits(3))
+        shifts = (0, 4, 8, 12, 16, 20, 21, 24, 28)
+        return sum(value << shift for value, shift in zip(fields, shifts))
+    if index == 2:
+        avg = rng.choice((0, 1, 3, 4, 5, 64, 511, 512, 513, 1023))
+        cap = rng.choice((avg, avg + 1, 512, 513, 1023, max(avg - 1, 0))) & 0x3FF
+        return avg | cap << 16
+    return rng.choice((0, 1, 64, 127)) | rng.getrandbits(8) << 8 | rng.getrandbits(32) & ~DESC_MASKS[3] * \
+        rng.randrange(2)
+
+
+def random_access(rng, model):
+    """One access, weighted toward pushes, the staged descriptor, POOL_MAX and ERR."""
+    choice = rng.random()
+    if choice < 0.25:
+        index = rng.randrange(4)
+        return (REG_DESC0 + 4 * index, True, random_desc_word(rng, index))
+    if choice < 0.4:
+        return (REG_PUSH, True, rng.getrandbits(32))
+    if choice < 0.47:
+        return (REG_POOL_MAX, True, rng.choice((511, 512, 1024, 4095, 0, rng.randrange(4096))))
+    if choice < 0.52:
+        return (REG_ERR, True, rng.getrandbits(8) & rng.getrandbits(8))
+    if choice < 0.57:
+        return (rng.choice((REG_ERR_EN, REG_CTRL)), True, rng.getrandbits(32))
+    if choice < 0.6:
+        return (rng.choice([REG_ID, REG_STATUS, REG_POOL, REG_ERR_COUNT, 0x054, 0x0FC, 0x844]), True,
+                rng.getrandbits(32))
+    return (rng.choice(sorted(REG_ADDRESSES) + [0x054, 0x400, 0x804]), False, 0)
+
+
+@cocotb.test()
+async def test_random_accesses(dut):
+    """Random bursts of back-to-back accesses with the block idle, with resets between them, against a register
+    model written from the specification: read data, pslverr, wait states and irq of every access."""
+    async def body():
+        env = Env(dut)
+        await env.start(enable=False)
+        rng = random.Random(env.seed + 23)
+        model = RegisterModel()
+        wrong = []
+        accesses = refused = most_held = 0
+        while accesses < 3000 and len(wrong) < 10:
+            after_reset = rng.random() < 0.02
+            if after_reset:
+                model.reset()
+                await env.assert_reset(rng.randrange(1, 8))
+            transfers = [random_access(rng, model) for _ in range(rng.randrange(1, 12))]
+            results = await env.apb.burst(transfers, first_edge=not after_reset)
+            for position, ((addr, write, data), (rdata, error, waits, _, irq)) in enumerate(zip(transfers,
+                                                                                             results)):
+                where = f"access {accesses}, {'write' if write else 'read'} 0x{addr:03x}"
+                want_waits = 2 if after_reset and position == 0 else 0
+                if irq != model.irq:
+                    wrong.append(f"{where}: irq {irq}, ERR 0x{model.err:02x} ERR_EN 0x{model.err_en:02x}")
+                if write:
+                    expected = (0, model.write(addr, data))
+                    refused += expected[1]
+                else:
+                    expected = (model.read(addr), 0)
+                if (rdata, error) != expected:
+                    wrong.append(f"{where} of 0x{data:08x}: data 0x{rdata:08x} pslverr {error}, expected "
+                                 f"0x{expected[0]:08x} and {expected[1]}")
+                if waits != want_waits:
+                    wrong.append(f"{where}: {waits} wait states, expected {want_waits}")
+                accesses += 1
+                most_held = max(most_held, model.held)
+            if rng.random() < 0.3:
+                await ClockCycles(dut.clk, rng.randrange(1, 4))
+        dut._log.info(f"{accesses} accesses, {refused} refused, at most {most_held} entries held")
+        assert not wrong, f"{len(wrong)} wrong, first: " + "; ".join(wrong[:5])
+        assert refused > 100 and most_held == QUEUE_DEPTH
+        env.finish()
+    await bounded(dut, body(), 60_000)
+
+
 # INTERRUPT
 @cocotb.test()
 async def test_irq_walk(dut):
@@ -748,6 +935,31 @@ async def test_push_meets_flagged_beat(dut):
         env.finish()
         assert not wrong, "; ".join(wrong)
     await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_pool_at_minimum(dut):
+    """POOL_MAX at the register's lower limit of 512 while one RE in eight, at 4 dB among REs at 22 dB, borrows,
+    with the pool read every 50 cycles, then a low-cap allocation: every output as the model gives it, within
+    the latency bound."""
+    async def body():
+        env = Env(dut)
+        await env.start(pool_max=512)
+        desc = Desc(nprb=4, nsym=2, layers=4, qm=6, avg=64, cap=512, alloc_num=80)
+        hard = set(range(3, desc.num_re, 8))
+        allocs = [env.make(desc, snr_db=22,
+                           re_fn=lambda index, re: env.source.renoise(desc, re, 4) if index in hard else re),
+                  env.make(Desc(nprb=1, layers=4, qm=6, avg=32, cap=32, alloc_num=81), snr_db=14)]
+        env.spawn(env.pool_watch(50))
+        await env.run(allocs)
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
+        await env.check_pool_idle()
+        borrowed = sum(stat["grant"] > desc.avg for stat in allocs[0].stat)
+        dut._log.info(f"{borrowed} REs borrowed, worst latency {env.sb.latency_max} cycles, "
+                      f"{len(env.pool_reads)} pool reads")
+        assert borrowed, "no RE borrowed from the pool"
+    await bounded(dut, body(), 200_000)
 
 
 # INPUT STREAM CONTROL
