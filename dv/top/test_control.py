@@ -6,10 +6,10 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from hsd_env import (CLK_PS, ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, ID_VALUE, KIND_RX,
-                     POOL_MAX_RESET, QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR,
-                     REG_ERR_COUNT, REG_ERR_EN, REG_ID, REG_POOL, REG_POOL_MAX, REG_PUSH, REG_STATUS, Beat, Desc,
-                     Env, apply_view, bounded, now)
+from hsd_env import (CLK_PS, ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, ID_VALUE,
+                     KIND_RX, POOL_MAX_RESET, QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3,
+                     REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_ID, REG_POOL, REG_POOL_MAX, REG_PUSH, REG_RE_COUNT,
+                     REG_STATUS, Beat, Desc, Env, apply_view, bounded, now)
 from test_counters import (completion_trial, finish_with_misorder, missing_tlast, position_of, send_steps,
                            short_symbol)
 
@@ -991,6 +991,46 @@ async def test_flag_not_first_column(dut):
         await send_steps(env, allocs, steps)
         await finish_with_misorder(env, view.misorder_events)
     await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_enable_toggled_under_traffic(dut):
+    """CTRL.ENABLE toggled every 1 to 24 cycles by back-to-back bursts that also read STATUS, ERR and the
+    counters, under random source gaps and sink stalls, across allocations of every layer count. Every output
+    must be as the model gives it, and no error is counted."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        rng = random.Random(env.seed + 31)
+        env.driver.p_gap = 0.2
+        env.llr.set_ready(0.7)
+        env.stat.set_ready(0.8)
+        plan = [(1, 2, 4), (2, 4, 6), (3, 6, 12), (4, 8, 4), (4, 4, 6), (2, 8, 12), (1, 6, 4), (3, 2, 4)]
+        allocs = [env.make(Desc(nprb=1 + index % 2, nsym=1 + index % 3, layers=layers, qm=qm, group=group,
+                                avg=max(layers, 32), cap=128, alloc_num=90 + index), snr_db=16)
+                  for index, (layers, qm, group) in enumerate(plan)]
+        done = False
+        toggles = 0
+
+        async def toggler():
+            nonlocal toggles
+            while not done:
+                reads = [(rng.choice((REG_STATUS, REG_ERR, REG_RE_COUNT, REG_POOL)), False, 0)
+                         for _ in range(rng.randrange(3))]
+                await env.apb.burst(reads + [(REG_CTRL, True, 0)] + reads + [(REG_CTRL, True, 1)])
+                toggles += 1
+                await ClockCycles(dut.clk, rng.randrange(1, 25))
+
+        task = env.spawn(toggler())
+        await env.run(allocs, drain=False)
+        await env.drain()
+        done = True
+        await task
+        env.finish()
+        dut._log.info(f"ENABLE cleared and set {toggles} times")
+        assert toggles > 50
+        await env.check_counters(err_events=0, err_bits=0)
+    await bounded(dut, body(), 200_000)
 
 
 @cocotb.test()
