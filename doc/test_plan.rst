@@ -194,6 +194,70 @@ Tests
      - a stray beat sets MISORDER while a W1C of it lands from two cycles
        before to four after, with the set edge found from ``irq``
      - W1C set wins
+   * - ``control.test_header_matches_map``
+     - the register header against the register map typed in from the
+       specification: offsets, fields, error bits, reset values, limits
+       and recommended settings, and no name the map lacks
+     - register header
+   * - ``control.test_undefined_addresses``
+     - all-ones and zero writes, then a read, at every word address
+       outside the map (1,003 of them) and at unaligned addresses inside
+       it, then every register compared with its value before
+     - undefined addresses, address decode
+   * - ``control.test_read_only_and_w1c``
+     - writes to every read-only register, reads of PUSH, pushes with
+       any write data, W1C with zeros, with ones on clear bits and on
+       bits 31:7
+     - access types
+   * - ``control.test_push_limits``
+     - 22 refused descriptors at field values that the register widths
+       allow, sums that wrap in the field width and unlimited
+       descriptors among them, and 16 accepted ones at the limits
+     - push checks, ERR_COUNT
+   * - ``control.test_back_to_back``
+     - 32 accesses with ``psel`` held high between them, from the first
+       cycle after reset, each checked by the next
+     - back-to-back APB, access in the first cycle after reset
+   * - ``control.test_access_in_reset``, ``test_reset_in_access_phase``
+     - accesses whose phases start while ``rst_n`` is low, and ``rst_n``
+       falling in the access phase of a write. Each must complete once,
+       at the edge after the block leaves reset.
+     - APB access meeting reset
+   * - ``control.test_random_accesses``
+     - 3,000 random accesses in back-to-back bursts with resets between
+       them, against a register model written from the specification
+     - register map, push checks, POOLWR, ``irq``, queue to full
+   * - ``control.test_irq_walk``
+     - six ERR bits set by their own events, then 80 random ERR_EN
+       writes, W1C clears and refused accesses, with ``irq`` compared in
+       the cycle of every ERR read
+     - error interrupt, sticky bits
+   * - ``control.test_queue_life``
+     - STATUS BUSY, held and pending before and after an allocation's
+       first beat and last RE, a full queue and one more, 22 allocations
+       with refused pushes between them and tags past 15
+     - descriptor queue, tags
+   * - ``control.test_push_meets_completion_below_full``
+     - a good push placed from 3 cycles before to 8 after the completion
+       of the oldest of five allocations
+     - push meeting a completion
+   * - ``control.test_push_meets_flagged_beat``
+     - the flagged first beat of an allocation placed from 2 cycles
+       before to 3 after the push of its descriptor
+     - push meeting a flagged beat
+   * - ``control.test_pool_at_minimum``
+     - POOL_MAX at 512 while one RE in eight borrows, then a cap-32
+       allocation
+     - pool at the register's lower limit
+   * - ``control.test_flag_not_first_column``
+     - flagged beats of kind 1, of symbol 1 and of a received vector
+       before an allocation and inside one
+     - flagged beat that cannot start
+   * - ``control.test_enable_toggled_under_traffic``,
+       ``test_disable_mid_allocation``
+     - CTRL.ENABLE cleared and set every few cycles under traffic with
+       gaps and stalls, and cleared for 600 cycles in mid-allocation
+     - CTRL.ENABLE in mid-allocation
    * - ``review.test_dr1_pool_ceiling``
      - 30 dB then 10 dB at 4 layers, 256-QAM, cap 512, pool read every
        64 cycles
@@ -690,7 +754,13 @@ below.
   beat, so a flagged beat may skip any of them.
 * A beat dropped before the first flagged beat after reset sets
   MISORDER.
-* Bits of a register that the map does not name read as 0.
+* Bits of a register that the map does not name read as 0, and so does
+  PUSH.
+* An unaligned address is an undefined address.
+* A write to a read-only register is ignored without ``pslverr``.
+* An access that is already under way when the block leaves reset
+  completes at the same edge as one presented in the first cycle after
+  ``rst_n`` rises.
 * ``irq`` follows ERR in the same cycle.
 * The turns left before the finish-by time, which limit a top-up, are
   counted as for the trim at dispatch, and neither count is exact. A cut
