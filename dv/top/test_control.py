@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from hsd_env import (CLK_PS, ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, ID_VALUE,
                      KIND_RX, POOL_MAX_RESET, QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3,
                      REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_ID, REG_POOL, REG_POOL_MAX, REG_PUSH, REG_RE_COUNT,
-                     REG_STATUS, Beat, Desc, Env, apply_view, bounded, now)
+                     REG_STATUS, Beat, Desc, Env, apply_view, bounded, ingest_view, now)
 from test_counters import (completion_trial, finish_with_misorder, missing_tlast, position_of, send_steps,
                            short_symbol)
 
@@ -990,6 +990,75 @@ async def test_flag_not_first_column(dut):
             await env.submit(alloc)
         await send_steps(env, allocs, steps)
         await finish_with_misorder(env, view.misorder_events)
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_skip_whole_queue(dut):
+    """With 16 entries held, the first beat of the newest allocation skips the other 15, whose 1,440 REs leave
+    erased in order ahead of its own, which keep the latency bound. A flagged beat that repeats the number of the allocation it closes
+    then matches nothing and counts two."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        skipped = [env.make(Desc(nprb=4, nsym=2, layers=1 + index % 4, qm=2 * (1 + index % 4), group=4,
+                                 avg=16, cap=64, alloc_num=110 + index), snr_db=15)
+                   for index in range(QUEUE_DEPTH - 1)]
+        last = env.make(Desc(nprb=1, nsym=2, layers=2, qm=4, avg=16, cap=64, alloc_num=130), snr_db=15)
+        cut_after = position_of(last, 13)
+        repeat = [Beat(0x3333, 1 << 7 | 130 << 8, 0)]
+        beats = last.beats[:cut_after + 1] + repeat
+        allocs = skipped + [last]
+        view = apply_view(allocs, beats)
+        assert sum(view.skipped) == QUEUE_DEPTH - 1 and view.closed_running == 1 and view.dropped == 1
+        for alloc in allocs:
+            await env.submit(alloc)
+        assert await env.queue_held() == QUEUE_DEPTH
+        await send_steps(env, allocs, [("the skipping allocation", last, beats[:-1]),
+                                       ("a flagged beat with its number", None, repeat)])
+        await finish_with_misorder(env, view.misorder_events)
+        dut._log.info(f"{sum(len(alloc.erased) for alloc in allocs)} REs erased, "
+                      f"{view.misorder_events} MISORDER events")
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_flag_with_nothing_pending(dut):
+    """The flagged first beat of an allocation whose descriptor has not been pushed closes the open allocation
+    while no other descriptor is pending, so it matches nothing: two MISORDER events, and the beat is dropped
+    with the 17 beats behind it. A descriptor with its number pushed 300 cycles later must take the data of the
+    next flagged beat of that number, not the stale beats."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        opened = env.make(Desc(nprb=1, nsym=2, layers=2, qm=4, avg=16, cap=64, alloc_num=130), snr_db=15)
+        shape = dict(nprb=1, layers=2, qm=4, avg=16, cap=64, alloc_num=99)
+        stale = env.make(Desc(**shape), snr_db=15)
+        fresh = env.make(Desc(**shape), snr_db=15)
+        cut = opened.beats[:position_of(opened, 13) + 1]
+        close_view = apply_view([opened], cut + stale.beats[:1])
+        assert (close_view.closed_running, close_view.dropped) == (1, 1)
+        events = ingest_view([opened.desc], cut + stale.beats).misorder_events
+
+        await env.submit(opened)
+        await env.driver.send(cut, opened)
+
+        async def source():
+            await env.driver.send(stale.beats)
+            await env.driver.send(fresh.beats, fresh)
+
+        env.spawn(source())
+        await ClockCycles(dut.clk, 300)
+        closed = await env.apb.read(REG_ERR_COUNT)
+        await env.submit(fresh)
+        await env.drain()
+        count = await env.apb.read(REG_ERR_COUNT)
+        dut._log.info(f"ERR_COUNT {closed} after the close, {count} at the end, expected {close_view.misorder_events} "
+                      f"and {events}")
+        env.finish()
+        assert (closed, count) == (close_view.misorder_events, events), \
+            f"ERR_COUNT {closed} after the close and {count} at the end, expected {close_view.misorder_events} " \
+            f"and {events}"
     await bounded(dut, body(), 60_000)
 
 
