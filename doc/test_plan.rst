@@ -264,6 +264,17 @@ Tests
      - flagged beats of kind 1, of symbol 1 and of a received vector
        before an allocation and inside one
      - flagged beat that cannot start
+   * - ``control.test_skip_whole_queue``
+     - with 16 entries held, the newest allocation's first beat skips
+       the other 15 (1,440 erased REs), then a flagged beat with its own
+       number closes it with nothing pending
+     - skip of a full queue, close that matches nothing
+   * - ``control.test_flag_with_nothing_pending``
+     - the first beat of an allocation not yet pushed closes the open
+       allocation with nothing pending, and its descriptor is pushed 300
+       cycles later with fresh beats behind the stale ones
+     - close that matches nothing, stale beats never paired with a later
+       descriptor
    * - ``control.test_enable_toggled_under_traffic``,
        ``test_disable_mid_allocation``
      - CTRL.ENABLE cleared and set every few cycles under traffic with
