@@ -100,12 +100,23 @@ PNR_UNITS ?= hsd_qr_tree hsd_qr_select hsd_engine hsd_rotate hsd_qr_row.1 hsd_qr
 PNR_BUILD := $(BUILD)/pnr
 PNR_JOBS ?= 2
 
-# A unit's run is redone when the RTL or any layout input is newer than its
-# stamp, so one call of make pnr lays out only what is out of date.
-PNR_INPUTS := $(RTL_F) $(addprefix rtl/,$(shell cat $(RTL_F))) syn/asap7_macros.sv \
+# A unit's run is redone when one of its RTL files or a layout input is newer
+# than its stamp, so one call of make pnr lays out only what is out of date.
+# The RTL files of each unit come from a rule file that is written anew
+# whenever the RTL changes.
+PNR_INPUTS := syn/asap7_macros.sv \
   $(addprefix pnr/,config.mk constraints.sdc time_reset.tcl corner_report.tcl) \
   tools/pnr.mk tools/pnr_synth.tcl tools/synth.tcl tools/synth.mk
 PNR_STAMPS := $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/done)
+PNR_RULES := $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/rtl.mk)
+
+$(PNR_BUILD)/%/rtl.mk: $(RTL_F) $(addprefix rtl/,$(shell cat $(RTL_F))) pnr/rtl_files.py
+	mkdir -p $(dir $@) && $(PYTHON) pnr/rtl_files.py --list $(RTL_F) \
+	  --target $(PNR_BUILD)/$*/done $(call pnr_top,$*) > $@.new && mv $@.new $@
+
+ifneq ($(filter pnr pnr-% $(PNR_BUILD)/%,$(MAKECMDGOALS)),)
+include $(PNR_RULES)
+endif
 
 pnr:
 	status=0; \
