@@ -56,6 +56,19 @@ module hsd_qr_tree
     vu_cplx_t [3:0] v;
   } root_state_t;
 
+  // SLOT RECORDS
+  // The records are padded to every slot number with zeros, so that a slot
+  // past the last context reads a node that is off rather than x.
+  localparam int unsigned SLOT_N = 2 ** CTX_W;
+
+  logic [SLOT_N-1:0] slot_mr;
+  logic [SLOT_N-1:0][2:0] slot_layers;
+  logic [SLOT_N-1:0][3:0] slot_sh;
+
+  assign slot_mr = SLOT_N'(meta_mr);
+  assign slot_layers = (SLOT_N * 3)'(meta_layers);
+  assign slot_sh = (SLOT_N * 4)'(meta_sh);
+
   // HELPERS
   function automatic logic [1:0] slot_pair(logic [1:0] i, logic [1:0] j);
     return (i == 2'd0) ? ((j == 2'd1) ? 2'd0 : 2'd1) : 2'd2;
@@ -104,9 +117,9 @@ module hsd_qr_tree
       // v starts as z 2^sh = conj(H) yp 2^(2 sh).
       for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
         gv_q[step_slot_q[PILOT_STEP][0]][l].re <=
-            VU_W'(pilot_z[l].re) <<< (2 * meta_sh[step_slot_q[PILOT_STEP]]);
+            VU_W'(pilot_z[l].re) <<< (2 * slot_sh[step_slot_q[PILOT_STEP]]);
         gv_q[step_slot_q[PILOT_STEP][0]][l].im <=
-            VU_W'(pilot_z[l].im) <<< (2 * meta_sh[step_slot_q[PILOT_STEP]]);
+            VU_W'(pilot_z[l].im) <<< (2 * slot_sh[step_slot_q[PILOT_STEP]]);
       end
     end
   end
@@ -174,7 +187,7 @@ module hsd_qr_tree
 
   assign root_p = root_at(root_win0);
   assign root_slot = step_slot_q[MR_START+MR_ROOT_SPACING*root_p];
-  assign root_valid = (|root_win0) && meta_mr[root_slot] && 3'(root_p) < meta_layers[root_slot];
+  assign root_valid = (|root_win0) && slot_mr[root_slot] && 3'(root_p) < slot_layers[root_slot];
   assign root_p9 = root_at(root_win9);
   assign root_par9 = step_slot_q[MR_START+MR_ROOT_SPACING*root_p9+MR_SCALE_STEP][0];
   assign root_cols9 = others(root_p9);
@@ -293,7 +306,7 @@ module hsd_qr_tree
   assign l1_p0 = 2'(l1_n / 3);
   assign l1_r1 = 2'(l1_n % 3);
   assign l1_slot = step_slot_q[L1_START+32'(l1_n)];
-  assign l1_valid = l1_on && meta_mr[l1_slot] && order_ok(meta_layers[l1_slot], l1_p0, l1_r1, 1'b0);
+  assign l1_valid = l1_on && slot_mr[l1_slot] && order_ok(slot_layers[l1_slot], l1_p0, l1_r1, 1'b0);
 
   // The first child of a root starts in the step its root's Schur
   // complement is ready, before it reaches the buffer.
@@ -398,8 +411,8 @@ module hsd_qr_tree
     vu_cplx_t l2_v_q[V_OP_TAP+1];
     logic l3_valid;
 
-    assign l2_valid = l2_on && meta_mr[l2_slot] && order_ok(
-        meta_layers[l2_slot], 2'(l2_n / 3), 2'(l2_n % 3), 1'(j)
+    assign l2_valid = l2_on && slot_mr[l2_slot] && order_ok(
+        slot_layers[l2_slot], 2'(l2_n / 3), 2'(l2_n % 3), 1'(j)
     );
 
     hsd_qr_node #(
@@ -427,7 +440,7 @@ module hsd_qr_tree
         .v_out    (l2_out_v)
     );
 
-    assign l3_valid = l3_on && meta_mr[l3_slot] && meta_layers[l3_slot] == 3'(MAX_LAYERS);
+    assign l3_valid = l3_on && slot_mr[l3_slot] && slot_layers[l3_slot] == 3'(MAX_LAYERS);
 
     hsd_qr_node #(
         .SLOTS(0)
