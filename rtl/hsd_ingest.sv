@@ -70,9 +70,10 @@ module hsd_ingest
   } state_e;
 
   // HELD BEAT
-  // A flagged beat that closes or skips an allocation, or the column 0 that
-  // ends a drop, is taken off the stream and replayed once the erasure before
-  // it is done, so tready never has to look at tuser.
+  // A flagged beat that skips an allocation or closes one and matches a
+  // pending descriptor, or the column 0 that ends a drop, is taken off the
+  // stream and replayed once the erasure before it is done, so tready never
+  // has to look at tuser.
   logic         held_valid_q;
   logic [127:0] held_data_q;
   logic [ 23:0] held_user_q;
@@ -196,11 +197,16 @@ module hsd_ingest
   logic                   col_last;
   logic                   sym_last_beat;
   logic                   flag_close;
+  logic                   close_event;
+  logic                   close_match;
+  logic                   close_drop;
+  logic                   close_drop_late_q;
   logic                   misorder;
   logic                   resync;
   logic                   drop_fire;
   logic                   short_symbol;
   logic                   no_tlast;
+  logic [QUEUE_DEPTH-1:0] pend_live;
   logic [QUEUE_DEPTH-1:0] pend_match;
   logic                   skip_match;
   logic                   skip_fire;
@@ -237,30 +243,39 @@ module hsd_ingest
   assign sym_last_beat = !col_phase_q && sc_q == sc_last_q;
 
   assign flag_close = in_fire && beat_first && (state_q == ST_ACTIVE || state_q == ST_DROP);
+  assign close_event = flag_close && state_q == ST_ACTIVE;
+  assign close_drop = flag_close && !close_match;
   assign misorder = in_fire && state_q == ST_ACTIVE && !beat_first && !beat_expected;
   assign resync = in_fire && state_q == ST_DROP && !beat_first && beat_kind == 3'd0
       && beat_sym >= stop_sym_q && beat_sym <= sym_last_q;
   assign drop_fire = in_fire && ((armed && !start && !skip_match)
-      || (state_q == ST_DROP && !beat_first && !resync) || misorder);
+      || (state_q == ST_DROP && !beat_first && !resync) || misorder || close_drop);
   assign short_symbol = take_beat && in_last && !sym_last_beat;
   assign no_tlast = take_beat && !in_last && sym_last_beat;
 
-  assign hold_capture = flag_close || resync || skip_fire;
+  assign hold_capture = (flag_close && close_match) || resync || skip_fire;
 
   // SKIP
   // A first beat for a younger pending descriptor skips the armed one, whose
   // REs are all erased. The beat is held and compared again with each new
   // oldest descriptor, so the skips run oldest first and stop at the first
   // match. Entry 0 is the armed descriptor and cannot match here.
+  //
+  // A flagged beat that closes an allocation is compared in its own cycle,
+  // because a descriptor pushed during the erasure must not match it. Entry
+  // 0 is masked while a take is on its way to allocation control, since it
+  // is then the allocation being closed.
   always_comb begin
+    pend_live = ctrl_ingest_pend_mask;
+    pend_live[0] = ctrl_ingest_pend_mask[0] && !ingest_ctrl_take;
     for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
-      pend_match[age] = ctrl_ingest_pend_mask[age]
-          && ctrl_ingest_pend_numbers[age] == beat_alloc_num;
+      pend_match[age] = pend_live[age] && ctrl_ingest_pend_numbers[age] == beat_alloc_num;
     end
   end
 
-  assign skip_match = armed && first_beat && beat_alloc_num != alloc_num_q && |pend_match;
-  assign skip_fire  = in_fire && skip_match;
+  assign skip_match  = armed && first_beat && beat_alloc_num != alloc_num_q && |pend_match;
+  assign skip_fire   = in_fire && skip_match;
+  assign close_match = first_beat && |pend_match;
 
   // ERASURE
   logic re_fire;
@@ -309,7 +324,7 @@ module hsd_ingest
         ST_DROP: begin
           if (erase_fire && re_last_in_alloc) begin
             state_q <= ST_IDLE;
-          end else if (hold_capture) begin
+          end else if (resync || flag_close) begin
             state_q <= ST_ERASE;
           end
         end
@@ -386,7 +401,9 @@ module hsd_ingest
   // Take, error and cap pulses leave from flops. A flagged beat that ends a
   // drop is not counted again, because the drop has already set MISORDER. A
   // skipped descriptor is taken with one MISORDER and no cap broadcast,
-  // because none of its REs is searched.
+  // because none of its REs is searched. A close that also drops its beat
+  // sends its second MISORDER a cycle late, when the erasure keeps the input
+  // stalled and no other MISORDER can arise.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingest_ctrl_take         <= 1'b0;
@@ -394,9 +411,11 @@ module hsd_ingest
       ingest_ctrl_err_short    <= 1'b0;
       ingest_ctrl_err_notlast  <= 1'b0;
       ingest_cap_valid         <= 1'b0;
+      close_drop_late_q        <= 1'b0;
     end else begin
       ingest_ctrl_take         <= (take_beat && start) || skip_fire;
-      ingest_ctrl_err_misorder <= drop_fire || skip_fire || (flag_close && state_q == ST_ACTIVE);
+      ingest_ctrl_err_misorder <= drop_fire || skip_fire || close_event || close_drop_late_q;
+      close_drop_late_q        <= close_event && close_drop;
       ingest_ctrl_err_short    <= short_symbol;
       ingest_ctrl_err_notlast  <= no_tlast;
       ingest_cap_valid         <= take_beat && start && !cfg_q.unlimited;

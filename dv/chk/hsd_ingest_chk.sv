@@ -31,6 +31,8 @@ module hsd_ingest_chk
     input logic                          armed,
     input logic   [            7:0]      alloc_num_q,
     input logic                          skip_fire,
+    input logic                          close_event,
+    input logic                          close_drop,
     input logic                          erase_run,
     input logic                          ingest_ctrl_err_short,
     input logic                          ingest_ctrl_err_notlast,
@@ -158,6 +160,19 @@ module hsd_ingest_chk
   skip_again_cover :
   cover property (skip_fire && held_valid_q);
 
+  // CLOSE
+  // A closing beat that matches no pending descriptor is dropped at once, so
+  // a later push cannot pair it with a descriptor.
+  close_drop_not_held :
+  assert property (close_drop |=> !held_valid_q);
+
+  close_drop_counts_two :
+  assert property (close_event && close_drop |=> ingest_ctrl_err_misorder ##1
+                   ingest_ctrl_err_misorder);
+
+  close_drop_cover :
+  cover property (close_event && close_drop && !ctrl_ingest_pend_valid);
+
   // STAGING
   columns_bound :
   assert property (col_count_q <= 3'd4);
@@ -206,6 +221,8 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .armed                   (armed),
     .alloc_num_q             (alloc_num_q),
     .skip_fire               (skip_fire),
+    .close_event             (close_event),
+    .close_drop              (close_drop),
     .erase_run               (erase_run),
     .ingest_ctrl_err_short   (ingest_ctrl_err_short),
     .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),

@@ -947,3 +947,58 @@ async def reset_while_skipping(dut):
     tb.check_complete([fresh])
     assert tb.drops == len(rest) and not tb.model.erased
     assert tb.res[0]["tag"]["seq"] == 0 and tb.res[0]["tag"]["cfg"]["layers"] == 3
+
+
+@cocotb.test()
+async def close_no_match(dut):
+    tb = await bench(dut, 27)
+    # The source stays valid, so a beat left waiting at a stop is offered again at once
+    tb.knobs.update(rot_ready=0.7, dispatch_delay=(1, 10))
+
+    # A close with nothing else pending drops its beat at once, and the beats behind it
+    # wait until a descriptor of their number is pushed, then are dropped up to the next flag
+    opened = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=40)
+    late = make_desc(layers=2, qm=4, group=6, num_prb=1, num_sym=1, alloc_num=41)
+    cut = alloc_stream(opened)
+    del cut[find(cut, KIND_RX, 0, 5) + 1:]
+    stale = alloc_stream(late)
+    rest = await tb.run([opened], cut + stale + alloc_stream(late), stop_after=tb.cycle + 300)
+    assert len(rest) == 2 * len(stale) - 1, "a stale beat was taken with nothing pending"
+    assert tb.drops == tb.model.drops == 2
+    assert erased_indices(tb, 0) == list(range(6, 24))
+    await tb.run([late], rest, first_tag=1)
+    tb.check_complete([opened, late])
+    assert not erased_indices(tb, 1)
+    assert tb.drops == 2 + len(stale) - 1 and tb.takes == 2
+
+    # A descriptor of the closing beat's number pushed during the erasure does not take it
+    wide = make_desc(layers=1, qm=2, group=12, num_prb=4, num_sym=3, alloc_num=50)
+    waiting = make_desc(layers=3, qm=4, group=6, num_prb=1, num_sym=1, alloc_num=52)
+    pushed = make_desc(layers=2, qm=6, group=4, num_prb=1, num_sym=1, alloc_num=51)
+    cut = alloc_stream(wide)
+    del cut[find(cut, KIND_RX, 0, 3) + 1:]
+    stray = alloc_stream(pushed)
+    start = len(tb.res)
+    rest = await tb.run([wide, waiting], cut + stray + alloc_stream(waiting) + alloc_stream(pushed),
+                        stop_after=tb.cycle + 40, first_tag=2)
+    assert tb.model.drops == 2 + len(stale) - 1 + 2
+    assert len(tb.res) < len(tb.model.res), "the erasure ended before the push"
+    await tb.run([waiting, pushed], rest, first_tag=3)
+    tb.check_complete([wide, waiting, pushed], first_tag=2)
+    assert [record["tag"]["alloc"] for record in tb.res[start:]] == [2] * 144 + [3] * 12 + [4] * 12
+    assert len(erased_indices(tb, 2)) == 140 and not erased_indices(tb, 3) and not erased_indices(tb, 4)
+
+    # A close while dropping that matches nothing counts only the dropped beat
+    dropping = make_desc(layers=2, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=60)
+    again = make_desc(layers=1, qm=4, group=12, num_prb=1, num_sym=1, alloc_num=61)
+    cut = alloc_stream(dropping)
+    bad = find(cut, KIND_RX, 0, 2)
+    cut[bad]["user"] ^= 1
+    del cut[bad + 3:]
+    before = tb.drops
+    rest = await tb.run([dropping], cut + alloc_stream(again) + alloc_stream(again),
+                        stop_after=tb.cycle + 300, first_tag=5)
+    assert tb.drops - before == len(cut) - bad + 1
+    await tb.run([again], rest, first_tag=6)
+    tb.check_complete([dropping, again], first_tag=5)
+    assert not erased_indices(tb, 6)
