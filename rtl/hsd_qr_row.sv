@@ -507,11 +507,17 @@ module hsd_qr_row
     end
   end
 
-  assign ctx_row   = ring_row_q[out_slot];
-  assign ctx_w     = ring_w_q[out_slot];
-  assign ctx_order = ring_order_q[out_slot];
-  assign ctx_zd    = ring_zd_q[out_slot];
-  assign ctx_rdiag = ring_rdiag_q[out_slot];
+  // The output slot arrives at a port, so a slot past the last context
+  // reads slot 0 rather than x. QR never sends such a slot.
+  logic [CTX_W-1:0] ring_slot;
+
+  assign ring_slot = (32'(out_slot) < CTX) ? out_slot : '0;
+
+  assign ctx_row   = ring_row_q[ring_slot];
+  assign ctx_w     = ring_w_q[ring_slot];
+  assign ctx_order = ring_order_q[ring_slot];
+  assign ctx_zd    = ring_zd_q[ring_slot];
+  assign ctx_rdiag = ring_rdiag_q[ring_slot];
 
   // HANDOFF TO THE NEXT ROW
   logic [MAX_LAYERS-1:0] chosen_q;

@@ -39,6 +39,24 @@ module hsd_qr_select
   localparam int unsigned L2_DELAY = MR_BABAI_STEP - (MR_START + 2 * MR_LEVEL_STEPS + MR_ROW_STEP);
   localparam int unsigned COMPARE_STEP = MR_BABAI_STEP + MR_BABAI_STAGES - 1;
 
+  // SLOT RECORDS
+  // Slot numbers arrive at the ports, so the records are padded to every
+  // slot number with zeros, and a slot past the last context reads the Hn
+  // of slot 0 rather than x. QR never sends such a slot.
+  localparam int unsigned SLOT_N = 2 ** CTX_W;
+
+  logic [SLOT_N-1:0][2:0] slot_layers;
+  logic [SLOT_N-1:0][3:0] slot_qm;
+  logic [SLOT_N-1:0][3:0] slot_sh;
+  logic [SLOT_N-1:0] slot_mr;
+  logic [CTX_W-1:0] hn_slot;
+
+  assign slot_layers = (SLOT_N * 3)'(meta_layers);
+  assign slot_qm = (SLOT_N * 4)'(meta_qm);
+  assign slot_sh = (SLOT_N * 4)'(meta_sh);
+  assign slot_mr = SLOT_N'(meta_mr);
+  assign hn_slot = (32'(step_slot_q[MR_CHAIN_STEP-1]) < CTX) ? step_slot_q[MR_CHAIN_STEP-1] : '0;
+
   // GROUP COLUMNS
   // Hn waits by slot for the W rows of the best order.
   hn_part_t [MAX_LAYERS-1:0][NUM_ANT-1:0] hn_re_q[CTX];
@@ -49,8 +67,8 @@ module hsd_qr_select
     if (adv && step_q[1]) begin
       for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
         for (int unsigned a = 0; a < NUM_ANT; a++) begin
-          hn_re_q[step_slot_q[1]][l][a] <= HN_W'(in_h[l][a].re) <<< meta_sh[step_slot_q[1]];
-          hn_im_q[step_slot_q[1]][l][a] <= HN_W'(in_h[l][a].im) <<< meta_sh[step_slot_q[1]];
+          hn_re_q[step_slot_q[1]][l][a] <= HN_W'(in_h[l][a].re) <<< slot_sh[step_slot_q[1]];
+          hn_im_q[step_slot_q[1]][l][a] <= HN_W'(in_h[l][a].im) <<< slot_sh[step_slot_q[1]];
         end
       end
     end
@@ -147,7 +165,7 @@ module hsd_qr_select
   assign feed_p0 = 2'(feed_n / 3);
   assign feed_r1 = 2'(feed_n % 3);
   assign feed_slot = step_slot_q[MR_BABAI_STEP+32'(feed_n)];
-  assign feed_layers = meta_layers[feed_slot];
+  assign feed_layers = slot_layers[feed_slot];
   assign feed_cols = others(feed_p0);
   assign feed_rest = rest(feed_r1);
   assign feed_root_entry = (feed_r1 == 2'd0) ? root_line : root_hold_q;
@@ -166,7 +184,7 @@ module hsd_qr_select
     for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
       feed_levels[k] = 3'(k) < feed_layers;
     end
-    case (meta_qm[feed_slot])
+    case (slot_qm[feed_slot])
       4'd2: feed_amp_max = amp_t'(1);
       4'd4: feed_amp_max = amp_t'(3);
       4'd6: feed_amp_max = amp_t'(7);
@@ -184,7 +202,7 @@ module hsd_qr_select
     assign level[1] = feed_l1;
     assign level[2] = l2_line[j].row;
     assign level[3] = l3_row[j];
-    assign order_valid = feed_on && meta_mr[feed_slot] && order_ok(
+    assign order_valid = feed_on && slot_mr[feed_slot] && order_ok(
         feed_layers, feed_p0, feed_r1, 1'(j)
     );
 
@@ -280,7 +298,7 @@ module hsd_qr_select
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
-      chain_levels[k] = 3'(k) < meta_layers[chain_slot];
+      chain_levels[k] = 3'(k) < slot_layers[chain_slot];
     end
   end
 
@@ -295,8 +313,8 @@ module hsd_qr_select
     if (adv && step_q[MR_CHAIN_STEP-1]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         for (int unsigned a = 0; a < NUM_ANT; a++) begin
-          chain_hn_q[k][a].re <= hn_re_q[step_slot_q[MR_CHAIN_STEP-1]][chain_order[k]][a];
-          chain_hn_q[k][a].im <= hn_im_q[step_slot_q[MR_CHAIN_STEP-1]][chain_order[k]][a];
+          chain_hn_q[k][a].re <= hn_re_q[hn_slot][chain_order[k]][a];
+          chain_hn_q[k][a].im <= hn_im_q[hn_slot][chain_order[k]][a];
         end
       end
     end
@@ -306,7 +324,7 @@ module hsd_qr_select
       .clk      (clk),
       .rst_n    (rst_n),
       .adv      (adv),
-      .start    (step_q[MR_CHAIN_STEP] && meta_mr[chain_slot]),
+      .start    (step_q[MR_CHAIN_STEP] && slot_mr[chain_slot]),
       .in_rec   (best_rec_q),
       .in_levels(chain_levels),
       .in_hn    (chain_hn_q),
