@@ -227,7 +227,9 @@ PUSH        0x050  WO   any write pushes the staged descriptor
 =========== ====== ==== =======================================================
 
 STATUS.BUSY is set while at least one queue entry is held. DESC0 to DESC3
-reset to 0 and read back only their defined fields. CTRL.ENABLE at 0 holds
+reset to 0 and read back only their defined fields. A write sets only the
+defined fields of a register and ignores its other bits, so the range check
+of POOL_MAX looks at bits 11:0 alone. CTRL.ENABLE at 0 holds
 ``s_axis_tready`` low, also in the middle of an allocation.
 
 The RE counters count every RE that leaves on the LLR stream, with or
@@ -241,8 +243,10 @@ cleared only by reset. ERR_COUNT adds one for every error event, and the
 events of one cycle add up. A bad push on a full queue counts two. A flagged
 beat that closes an allocation taking beats in order and skips k pending
 descriptors counts 1 + k, and one that closes such an allocation and
-matches no descriptor counts two. ERR_COUNT changes on the same clock edge
-as the ERR bits of its events. NODES_HI is the upper part of the total at
+matches no descriptor counts two. Ingest reports one event a cycle, so the
+events of one such beat reach ERR_COUNT on successive edges while the input
+is held, and a read between them sees part of the sum. ERR_COUNT changes on
+the same clock edge as the ERR bits of its events. NODES_HI is the upper part of the total at
 the time of the read of NODES_HI itself.
 
 A push copies DESC0 to DESC3 into the queue. It is refused with ``pslverr``
