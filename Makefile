@@ -65,8 +65,9 @@ clean:
 	rm -rf $(BUILD)
 
 # FORMAL
+FORMAL_SOLVERS ?= 2
 formal:
-	$(PYTHON) formal/run.py --build $(BUILD)/formal
+	$(PYTHON) formal/run.py --build $(BUILD)/formal --solvers $(FORMAL_SOLVERS)
 
 # SYNTHESIS
 include tools/synth.mk

@@ -101,14 +101,13 @@ RE that is not credited in the same cycle. POOL_MAX changes only with its
 reload pulse, and the checker twin ``a_max_idle`` requires only that nothing
 is in flight.
 
-The harness lets POOL_MAX take any value from 64 to 4,095, below the
-register's lower limit of 512, while descriptors keep caps up to 512 and
-top-ups stay at 32 nodes. A pool of 64 empties after two top-ups, so the
-faults that show only on a nearly empty pool are found within the proof
-depth. A pool of 512 empties only after 16 top-ups, which takes a base case
-of more than 20 steps. The dispatcher has no width or constant that assumes
-a ceiling of 512 or more, and the proof covers every legal ceiling as well.
-The register's range itself is a check of allocation control, made in
+POOL_MAX takes any value of the register's range, 512 to 4,095, from the
+first cycle on. The range holds the reset value of 1,024 and every value that
+a write can leave, and no descriptor cap is above 512, so no RE's cap is above
+the ceiling. The checker twin ``a_max_range`` holds the port to the same
+range in simulation. A pool of 512 nodes empties only after 16 top-ups, 22
+steps from reset, which the cover run reaches (``c_topup_wait``). The
+register's own checks, its range and a write only when idle, are made in
 simulation by ``regs.test_pool_max_write``. Simulation also runs the pool at
 512 in the dispatcher testbench and at 1,024 and 4,095 in the top-level
 tests, with the checker twins on.
@@ -119,6 +118,31 @@ engine, A, C and grant g. While it lives its engine may ask for it when
 credit carries its final grant. Every top-up served to it is added to g, and
 ``a_topup_cap`` requires ``g + d <= C``. The other requests keep free needs,
 so the tracked RE stands for every RE.
+
+The harness also counts the pool's shortfall S, the nodes that P + B lacks
+of POOL_MAX, from the events that it sees. A completion adds
+``n - min(g, A)`` with the grant that the dispatcher holds, a trimmed dispatch
+takes ``A - g`` off, and S never goes below 0, because the clamp at the
+ceiling drops what would lift P + B above POOL_MAX. Reset and a reload clear
+it. ``a_pool_total`` requires ``P + B + S = POOL_MAX`` in every cycle, and
+``a_pool_idle`` requires ``B = 0`` and ``P = POOL_MAX - S`` once nothing is
+in flight. Over the terms c_1 to c_m of the events since the last reload, S
+is ``max(0, max_k (c_k + ... + c_m))``, the largest sum of the last terms, so
+the idle P is exact for a given order of events. That order is not seen at
+the block's ports, and it changes P. Starting from a full pool, an RE that
+ends 10 nodes under A followed by one that spends 10 nodes past A leaves
+P = POOL_MAX - 10, and the same two REs in the other order leave
+P = POOL_MAX. The top-level tests therefore bound P at rest between POOL_MAX
+less every node spent past A and POOL_MAX, and the checker twin of
+``a_pool_idle`` holds it to the exact value.
+
+The two are proved in a run of their own (task ``total``), which assumes
+every property of the main proof and proves them by induction of length 1.
+Within the main proof at length 10 the solver had not finished after 9
+minutes with Yices, nor after 4 minutes with Boolector or Bitwuzla, because
+the sum must be carried through the clamps bit by bit. The split is sound
+because the main proof does not use the two properties, so every state that
+is reachable from reset meets the assumptions of the second run.
 
 Every ``a_`` property and assumption is also a concurrent assertion of the
 same name in the bound checker, so simulation runs it too. The tracked RE is
@@ -135,8 +159,9 @@ unit     task  method      depth size                     result
 ======== ===== =========== ===== ======================== ================
 rob      prove k-induction 4     full                     pass
 rob      cover bmc         12    full                     4 of 4 reached
-dispatch prove k-induction 10    POOL_MAX 64 to 4,095     pass
-dispatch cover bmc         30    POOL_MAX 64 to 4,095     15 of 15 reached
+dispatch prove k-induction 10    POOL_MAX 512 to 4,095    pass
+dispatch total k-induction 1     POOL_MAX 512 to 4,095    pass
+dispatch cover bmc         30    POOL_MAX 512 to 4,095    17 of 17 reached
 bound    prove k-induction 4     full                     pass
 bound    cover bmc         6     full                     4 of 4 reached
 ======== ===== =========== ===== ======================== ================
@@ -144,9 +169,11 @@ bound    cover bmc         6     full                     4 of 4 reached
 Every formal property is listed below with its proof and its concurrent twin
 in the bound checker. A k-induction proof holds at every depth, and the depth
 given is the induction length. A cover is reached by bounded model checking
-within the depth given, at the step shown. The six tasks were run with
-``sby`` on the RTL of these notes, all passing, and the planted faults below
-were not run again with them. An assumption is a property of the unit's
+within the depth given, at the step shown. ``make formal`` ran the seven
+tasks on the RTL of these notes, all passing, together with the planted
+faults below, all caught, in 7 minutes with two solvers at once (the make
+variable ``FORMAL_SOLVERS``, 2 unless set). The run of ``total`` took 6 of
+those minutes. An assumption is a property of the unit's
 environment, and its twin checks that environment in simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
 ``make unit-dispatch``, those of the bound unit in ``make unit-engine``, and
@@ -176,8 +203,8 @@ being freed
 dispatch: descriptor fields assumption        ``a_input_cfg``
 dispatch: broadcast cap     assumption        ``a_cap_range``
 dispatch: need of 1 to 32   assumption        ``a_topup_need``
-dispatch: POOL_MAX of 64    assumption        none                         the register's range is
-or more                                                                    ``regs.test_pool_max_write``
+dispatch: POOL_MAX of 512   assumption        ``a_max_range``              the register's refusal of other values is
+to 4,095                                                                   ``regs.test_pool_max_write``
 dispatch: POOL_MAX moves    assumption        ``a_max_idle``               the twin requires only that nothing is in
 with its reload                                                            flight
 dispatch: reload when idle  assumption        ``a_reload_idle``
@@ -203,14 +230,17 @@ every context loaded                                                       ready
 ``a_topup_cap``             k-induction 10    none                         ``grant_within_cap`` of the engine checker
                                                                            and ``test_dispatch.py`` instead
 ``a_pool_step``             k-induction 10    ``a_pool_step``
+``a_pool_total``            k-induction 1     ``a_pool_total``             task ``total``, assuming the properties
+                                                                           above
+``a_pool_idle``             k-induction 1     ``a_pool_idle``              task ``total``
 ``h_init`` to ``h_track``   k-induction 10    none                         eleven invariants on the dispatcher's
                                                                            stages and the harness
 ``c_topup``                 bmc 30, step 6    none
 ``c_topup_full``            bmc 30, step 6    none
-``c_topup_short``           bmc 30, step 8    ``c_topup_short``
-``c_topup_wait``            bmc 30, step 8    ``c_topup_refused_empty``
+``c_topup_short``           bmc 30, step 22   ``c_topup_short``
+``c_topup_wait``            bmc 30, step 22   ``c_topup_refused_empty``
 ``c_topup_turn``            bmc 30, step 6    none
-``c_credit_and_topup``      bmc 30, step 9    none
+``c_credit_and_topup``      bmc 30, step 22   none
 ``c_credit_dispatch_topup`` bmc 30, step 8    ``c_credit_dispatch_topup``
 ``c_credit_clamp``          bmc 30, step 7    none
 ``c_trimmed``               bmc 30, step 4    ``c_grant_trimmed``
@@ -220,6 +250,8 @@ every context loaded                                                       ready
 ``c_track_to_cap``          bmc 30, step 6    none
 ``c_track_credit``          bmc 30, step 7    none
 ``c_reload``                bmc 30, step 1    none
+``c_idle_short``            bmc 30, step 9    ``c_idle_short``
+``c_short_clamp``           bmc 30, step 9    ``c_short_clamp``
 bound: level masks of one   assumption        none                         the engine forms them
 pending level
 ``a_tail_pass_below_ml``    k-induction 4     ``a_tail_pass_below_ml``     in ``hsd_engine_tail_chk``
@@ -257,11 +289,22 @@ dispatch that grants the cap, a completion that keeps B, a credit clamp that
 ignores B, a trimmed dispatch that gives nothing to P, a top-up of 32
 whatever the need, a tail base that keeps the counter distances, a tail
 radius that keeps the clip radius, a switch one node late, a pending test
-that ignores the radius and a switch of the leaf level. Each fault runs with
-the depth of its proof and counts as caught only when the base case finds a
-trace from reset, because a failed induction step alone may start from an
-unreachable state. Every one fails within nine steps. The trim limit beyond L and C, the cap table and the order
-in which engines are served are left to simulation.
+that ignores the radius and a switch of the leaf level. Each fault runs as a
+bounded check from reset (task ``catch``) to the depth of its proof, so it
+counts as caught only with a trace from reset, never by a failed induction
+step alone, which may start from an unreachable state. Two faults, the
+top-up sized before the completion and the dispatch and the top-up from an
+empty pool, show only when the pool is empty or nearly so, which a pool of
+512 nodes reaches after 16 top-ups. A bounded check of every step did not
+pass step 10 in four minutes, so their task ``catch_empty`` checks the
+assertions at step 23 alone, and finds each fault there in about 90 s. The
+other faults fail within ten steps. The trim limit beyond L and C, the cap
+table and the order in which engines are served are left to simulation.
+
+A deliberate test bug was planted in a copy of the dispatcher checker to
+show the twins of the shortfall, never in the product. With a shortfall that
+ignores the clamp at the ceiling, ``make unit-dispatch`` failed
+``a_pool_total`` and ``a_pool_idle`` in five of its seven tests.
 
 Coverage
 --------

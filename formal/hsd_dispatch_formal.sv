@@ -26,9 +26,7 @@ module hsd_dispatch_formal
   localparam int unsigned CONTEXTS = NUM_ENGINES * NUM_CTX;
   localparam int unsigned ENG_W = $clog2(NUM_ENGINES);
   localparam int unsigned CAP_MAX = 512;
-  // The ceiling may go below the register's 512, so that two top-ups empty
-  // the pool and a fault seen only near empty shows within the proof depth.
-  localparam int unsigned POOL_MAX_MIN = 64;
+  localparam int unsigned POOL_MAX_MIN = 512;
 
   // RESET
   logic rst_n = 1'b0;
@@ -218,8 +216,9 @@ module hsd_dispatch_formal
   // ENVIRONMENT
   // Descriptors keep L <= AVG <= CAP <= 512. A credit names a budgeted RE
   // still out, through the count and the sum of lent parts only, which admits
-  // more orders than the LLR unit can give. POOL_MAX changes only with its
-  // reload pulse, and both only while nothing is in flight.
+  // more orders than the LLR unit can give. POOL_MAX keeps to the register's
+  // range of 512 to 4,095, which holds the reset value of 1,024, and changes
+  // only with its reload pulse, both only while nothing is in flight.
   //
   // Top-up requests and their needs are free in every cycle, so a request may
   // be held, changed or withdrawn at will. A need is 1 to 32, and an asking
@@ -346,37 +345,76 @@ module hsd_dispatch_formal
     end
   end
 
+  // POOL SHORTFALL
+  // Nodes that P + B lacks of the ceiling. A completion adds n - min(g, A),
+  // a trimmed dispatch takes A - g off, and the clamp at the ceiling keeps
+  // the count at 0 or more. A reload clears it.
+  logic [POOL_W+1:0] short_plus;
+  logic [POOL_W+1:0] short_minus;
+  logic [  POOL_W:0] short_next;
+  logic [  POOL_W:0] short_q;
+
+  assign short_plus = {1'b0, short_q} + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0);
+  assign short_minus = (credit_q ? (POOL_W + 2)'(credit_return_q) : '0)
+      + (trimmed ? (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect) : '0);
+  assign short_next = (short_plus > short_minus) ? (POOL_W + 1)'(short_plus - short_minus) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reload) begin
+      short_q <= '0;
+    end else begin
+      short_q <= short_next;
+    end
+  end
+
   // PROPERTIES
+  // The run of the total assumes every property that the main run proves.
+`ifdef POOL_TOTAL
+`define PROVED assume
+`else
+`define PROVED assert
+`endif
+
   always_comb begin
     if (rst_n) begin
-      a_pool_ceiling : assert ({1'b0, pool_free} + {1'b0, pool_lent} <= {1'b0, ceiling_q});
+      a_pool_ceiling : `PROVED ({1'b0, pool_free} + {1'b0, pool_lent} <= {1'b0, ceiling_q});
       a_lent_no_wrap :
-      assert ((!credit_q || credit_over_q <= pool_lent)
-              && lent_credited + (POOL_W + 1)'(topup_lent) <= {1'b0, ceiling_q});
+      `PROVED ((!credit_q || credit_over_q <= pool_lent)
+               && lent_credited + (POOL_W + 1)'(topup_lent) <= {1'b0, ceiling_q});
       a_free_no_wrap :
-      assert (lent_credited <= {1'b0, ctrl_dispatch_pool_max}
-              && (reload || (POOL_W + 1)'(topup_lent) <= free_dispatched));
+      `PROVED (lent_credited <= {1'b0, ctrl_dispatch_pool_max}
+               && (reload || (POOL_W + 1)'(topup_lent) <= free_dispatched));
       a_lent_sum :
-      assert ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q)
-              + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0));
-      a_grant_first : assert (!dispatching || u_dut.grant == grant_expect);
-      a_grant_cap : assert (!load_budgeted || dispatch_engine_load.grant <= nodes_t'(load_cfg.cap));
-      a_grant_layers : assert (!loading || dispatch_engine_load.grant >= nodes_t'(load_cfg.layers));
+      `PROVED ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q)
+               + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0));
+      a_grant_first : `PROVED (!dispatching || u_dut.grant == grant_expect);
+      a_grant_cap : `PROVED (!load_budgeted || dispatch_engine_load.grant <= nodes_t'(load_cfg.cap));
+      a_grant_layers : `PROVED (!loading || dispatch_engine_load.grant >= nodes_t'(load_cfg.layers));
       a_topup_one_hot :
-      assert ((dispatch_engine_topup_valid & (dispatch_engine_topup_valid - 1'b1)) == '0);
+      `PROVED ((dispatch_engine_topup_valid & (dispatch_engine_topup_valid - 1'b1)) == '0);
       a_topup_to_requester :
-      assert ((dispatch_engine_topup_valid & ~engine_dispatch_topup_req) == '0);
-      a_topup_waits_on_empty : assert (topup_served == topup_due);
+      `PROVED ((dispatch_engine_topup_valid & ~engine_dispatch_topup_req) == '0);
+      a_topup_waits_on_empty : `PROVED (topup_served == topup_due);
       a_topup_amount :
-      assert (!topup_served || (POOL_W + 1)'(dispatch_engine_topup_nodes) == topup_expect);
-      a_topup_within_need : assert (!topup_served || dispatch_engine_topup_nodes <= need_served);
+      `PROVED (!topup_served || (POOL_W + 1)'(dispatch_engine_topup_nodes) == topup_expect);
+      a_topup_within_need : `PROVED (!topup_served || dispatch_engine_topup_nodes <= need_served);
       a_topup_cap :
-      assert (!track_served
-              || track_grant_q + nodes_t'(dispatch_engine_topup_nodes) <= nodes_t'(track_cap_q));
+      `PROVED (!track_served
+               || track_grant_q + nodes_t'(dispatch_engine_topup_nodes) <= nodes_t'(track_cap_q));
     end
+`ifdef POOL_TOTAL
+    if (rst_n) begin
+      a_pool_total :
+      assert ((POOL_W + 2)'(pool_free) + (POOL_W + 2)'(pool_lent) + (POOL_W + 2)'(short_q)
+              == (POOL_W + 2)'(ceiling_q));
+      a_pool_idle :
+      assert (!idle || (pool_lent == '0 && (POOL_W + 2)'(pool_free) + (POOL_W + 2)'(short_q)
+                                             == (POOL_W + 2)'(ceiling_q)));
+    end
+`endif
     if (step_q) begin
       a_pool_step :
-      assert ({1'b0, pool_free} == free_expect_q && {1'b0, pool_lent} == lent_expect_q);
+      `PROVED ({1'b0, pool_free} == free_expect_q && {1'b0, pool_lent} == lent_expect_q);
     end
   end
 
@@ -402,6 +440,8 @@ module hsd_dispatch_formal
              && track_grant_q + nodes_t'(dispatch_engine_topup_nodes) == nodes_t'(track_cap_q));
       c_track_credit : cover (track_end && track_grant_q > nodes_t'(track_avg_q));
       c_reload : cover (ctrl_dispatch_pool_load && ctrl_dispatch_pool_max != pool_max_q);
+      c_idle_short : cover (idle && short_q != '0);
+      c_short_clamp : cover (short_q != '0 && short_minus > short_plus);
     end
   end
 
@@ -412,25 +452,25 @@ module hsd_dispatch_formal
 
   always_comb begin
     if (rst_n) begin
-      h_init : assert (first_q == u_dut.pool_init_q);
-      h_inside : assert (inside_q == 2'(u_dut.s1_valid_q) + 2'(u_dut.s2_valid_q));
-      h_settled : assert (!u_dut.s1_settled_q || u_dut.s1_valid_q);
-      h_s1_cfg : assert (!u_dut.s1_valid_q || cfg_ok(s1_cfg));
-      h_s2_cfg : assert (!u_dut.s2_valid_q || cfg_ok(s2_cfg));
+      h_init : `PROVED (first_q == u_dut.pool_init_q);
+      h_inside : `PROVED (inside_q == 2'(u_dut.s1_valid_q) + 2'(u_dut.s2_valid_q));
+      h_settled : `PROVED (!u_dut.s1_settled_q || u_dut.s1_valid_q);
+      h_s1_cfg : `PROVED (!u_dut.s1_valid_q || cfg_ok(s1_cfg));
+      h_s2_cfg : `PROVED (!u_dut.s2_valid_q || cfg_ok(s2_cfg));
       h_s2_grant :
-      assert (!u_dut.s2_valid_q || u_dut.s2_erased || s2_cfg.unlimited
-              || (u_dut.s2_load_q.grant <= nodes_t'(s2_cfg.avg)
-                  && u_dut.s2_load_q.grant >= nodes_t'(s2_cfg.layers)));
+      `PROVED (!u_dut.s2_valid_q || u_dut.s2_erased || s2_cfg.unlimited
+               || (u_dut.s2_load_q.grant <= nodes_t'(s2_cfg.avg)
+                   && u_dut.s2_load_q.grant >= nodes_t'(s2_cfg.layers)));
       h_s2_unlimited :
-      assert (!u_dut.s2_valid_q || u_dut.s2_erased || !s2_cfg.unlimited
-              || u_dut.s2_load_q.grant == NODE_LIMIT);
-      h_loaded : assert (loaded_q != '0 || loaded_over_q == '0);
-      h_contexts : assert (loaded_q <= 7'(CONTEXTS));
-      h_ceiling : assert (first_q || ceiling_q == pool_max_q);
+      `PROVED (!u_dut.s2_valid_q || u_dut.s2_erased || !s2_cfg.unlimited
+               || u_dut.s2_load_q.grant == NODE_LIMIT);
+      h_loaded : `PROVED (loaded_q != '0 || loaded_over_q == '0);
+      h_contexts : `PROVED (loaded_q <= 7'(CONTEXTS));
+      h_ceiling : `PROVED (first_q || ceiling_q == pool_max_q);
       h_track :
-      assert (!track_valid_q || (track_avg_q <= track_cap_q && track_cap_q <= budget_t'(CAP_MAX)
-                                 && track_grant_q <= nodes_t'(track_cap_q) && loaded_q != '0
-                                 && (POOL_W + 1)'(track_over) <= loaded_over_q));
+      `PROVED (!track_valid_q || (track_avg_q <= track_cap_q && track_cap_q <= budget_t'(CAP_MAX)
+                                  && track_grant_q <= nodes_t'(track_cap_q) && loaded_q != '0
+                                  && (POOL_W + 1)'(track_over) <= loaded_over_q));
     end
   end
 

@@ -1,12 +1,15 @@
 [tasks]
 prove
 cover
+catch
 
 [options]
 prove: mode prove
 cover: mode cover
+catch: mode bmc
 prove: depth 4
 cover: depth 12
+catch: depth 4
 
 [engines]
 smtbmc yices

@@ -1,16 +1,24 @@
 #!/usr/bin/env python3
 import argparse
-import os
 import shutil
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-JOBS = ["rob", "dispatch", "bound"]
-TASKS = {"prove": "PASS", "cover": "PASS"}
+# Tasks of each job, all expected to pass. The pool's total is proved in a
+# run of its own, which assumes what the dispatcher's proof has proved.
+JOBS = {
+    "rob": ["prove", "cover"],
+    "dispatch": ["prove", "total", "cover"],
+    "bound": ["prove", "cover"],
+}
+MUTANT_TASK = "catch"
 
-# Planted faults, each applied to a copy of the RTL, that must make the proof fail
+# Planted faults, each applied to a copy of the RTL, that must make the proof
+# fail, with the bounded task that shows it when that is not catch. A fault
+# seen only near an empty pool needs more than 20 steps from reset at a
+# ceiling of 512, so catch_empty checks the last step alone.
 MUTANTS = [
     ("rob", "rtl/hsd_rob.sv",
      "&& !(llr_rob_valid && (write_bank == read_bank));",
@@ -23,10 +31,12 @@ MUTANTS = [
      "pool_free_q <= free_after_dispatch;"),
     ("dispatch", "rtl/hsd_dispatch.sv",
      "assign topup_nodes = (POOL_W'(topup_need) < free_after_dispatch)",
-     "assign topup_nodes = (POOL_W'(topup_need) < pool_free_q)"),
+     "assign topup_nodes = (POOL_W'(topup_need) < pool_free_q)",
+     "catch_empty"),
     ("dispatch", "rtl/hsd_dispatch.sv",
      "&& !pool_reload && free_after_dispatch != '0;",
-     "&& !pool_reload;"),
+     "&& !pool_reload;",
+     "catch_empty"),
     ("dispatch", "rtl/hsd_dispatch.sv",
      ": (engine_dispatch_topup_req & (~engine_dispatch_topup_req + NUM_ENGINES'(1)));",
      ": engine_dispatch_topup_req;"),
@@ -66,8 +76,9 @@ MUTANTS = [
 def run_sby(sby_file, workdir, task):
     shutil.rmtree(workdir, ignore_errors=True)
     log = workdir.with_suffix(".log")
+    # One solver per task: the base case and the induction step take turns
     with open(log, "w") as out:
-        subprocess.run(["sby", "-f", "-d", str(workdir), str(sby_file), task],
+        subprocess.run(["sby", "-j", "1", "-f", "-d", str(workdir), str(sby_file), task],
                        stdout=out, stderr=subprocess.STDOUT, check=False)
     status = workdir / "status"
     if not status.exists():
@@ -97,31 +108,34 @@ def make_mutant(build, label, job, rtl, old, new):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
+    parser.add_argument("--solvers", type=int, default=2, help="solver processes at once")
     args = parser.parse_args()
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
 
     runs = []
-    for job in JOBS:
-        for task, want in TASKS.items():
-            runs.append((f"{job} {task}", want, (Path(f"formal/{job}.sby"), build / f"{job}_{task}", task)))
-    for number, (job, rtl, old, new) in enumerate(MUTANTS, 1):
+    for job, tasks in JOBS.items():
+        for task in tasks:
+            runs.append((f"{job} {task}", "PASS", (Path(f"formal/{job}.sby"), build / f"{job}_{task}", task)))
+    for number, (job, rtl, old, new, *task) in enumerate(MUTANTS, 1):
+        task = task[0] if task else MUTANT_TASK
         sby_file = make_mutant(build, f"{job}_{number}", job, rtl, old, new)
-        run = None if sby_file is None else (sby_file, sby_file.parent / "prove", "prove")
+        run = None if sby_file is None else (sby_file, sby_file.parent / task, task)
         runs.append((f"{job} mutant {number}", "FAIL", run))
 
     # Mutants that no longer match the RTL text count as failures of the flow.
-    # A mutant is caught only by a base-case trace, because a failed induction
-    # step alone may start from a state that reset never reaches.
+    # A mutant is caught only by a trace from reset, which the bounded check
+    # gives, because a failed induction step alone may start from a state that
+    # reset never reaches.
     def status(run):
         if run is None:
             return "NOT APPLIED"
         got = run_sby(*run)
-        if run[2] == "prove" and got == "FAIL" and not (run[1] / "engine_0" / "trace.vcd").exists():
+        if got == "FAIL" and not (run[1] / "engine_0" / "trace.vcd").exists():
             return "NO TRACE"
         return got
 
-    with ThreadPoolExecutor(max_workers=os.cpu_count() or 1) as pool:
+    with ThreadPoolExecutor(max_workers=max(1, args.solvers)) as pool:
         statuses = list(pool.map(status, [run for _, _, run in runs]))
     results = [(name, want, got) for (name, want, _), got in zip(runs, statuses)]
 

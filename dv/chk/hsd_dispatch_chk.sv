@@ -178,6 +178,7 @@ module hsd_dispatch_chk
   // POOL ACCOUNTING
   // Budgeted REs loaded but not yet credited, and the sum of their lent parts
   localparam int unsigned CAP_MAX = 512;
+  localparam int unsigned POOL_MAX_MIN = 512;
 
   function automatic logic [POOL_W-1:0] over_avg(input nodes_t value, input budget_t avg);
     return (value > nodes_t'(avg)) ? POOL_W'(value - nodes_t'(avg)) : '0;
@@ -281,6 +282,12 @@ module hsd_dispatch_chk
   ) !== 1'b1) engine_dispatch_topup_req != '0 |-> loaded_q > 7'(credit_budgeted))
   else fail("a_topup_live");
 
+  a_max_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) ctrl_dispatch_pool_max >= POOL_W'(POOL_MAX_MIN))
+  else fail("a_max_range");
+
   a_max_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
@@ -367,6 +374,41 @@ module hsd_dispatch_chk
       {1'b0, dispatch_ctrl_pool_lent} == lent_expect_q)
   else fail("a_pool_step");
 
+  // Pool shortfall: nodes that P + B lacks of the ceiling. A completion adds
+  // n - min(g, A), a trimmed dispatch takes A - g off, and the clamp at the
+  // ceiling keeps the count at 0 or more.
+  logic [POOL_W+1:0] short_plus;
+  logic [POOL_W+1:0] short_minus;
+  logic [  POOL_W:0] short_q;
+
+  assign short_plus = {1'b0, short_q} + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0);
+  assign short_minus = (credit_q ? (POOL_W + 2)'(credit_return_q) : '0)
+      + (trimmed ? (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_q <= '0;
+    end else if (reload) begin
+      short_q <= '0;
+    end else begin
+      short_q <= (short_plus > short_minus) ? (POOL_W + 1)'(short_plus - short_minus) : '0;
+    end
+  end
+
+  a_pool_total :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1 || ceiling_init_q) (POOL_W + 2)'(dispatch_ctrl_pool_free) +
+      (POOL_W + 2)'(dispatch_ctrl_pool_lent) + (POOL_W + 2)'(short_q) == (POOL_W + 2)'(ceiling_q))
+  else fail("a_pool_total");
+
+  a_pool_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1 || ceiling_init_q) idle |-> dispatch_ctrl_pool_lent == '0 &&
+      (POOL_W + 2)'(dispatch_ctrl_pool_free) + (POOL_W + 2)'(short_q) == (POOL_W + 2)'(ceiling_q))
+  else fail("a_pool_idle");
+
   a_grant_first :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
@@ -436,9 +478,9 @@ module hsd_dispatch_chk
   localparam int unsigned RANK4_HELD = 4 * MAX_LAYERS;
   localparam int unsigned SINCE_W = $clog2(RANK4_HELD + 1);
 
-  logic [ SINCE_W-1:0] since_rank4_q;
-  logic [         3:0] rank4_qm_q;
-  logic [    SLOT_W:0] slots_held_q;
+  logic [SINCE_W-1:0] since_rank4_q;
+  logic [        3:0] rank4_qm_q;
+  logic [   SLOT_W:0] slots_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,6 +537,16 @@ module hsd_dispatch_chk
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
   ) !== 1'b1) engine_dispatch_topup_req != '0 && !reload && free_dispatched == '0);
+
+  c_idle_short :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) idle && short_q != '0);
+
+  c_short_clamp :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) short_q != '0 && short_minus > short_plus);
 
   c_grant_trimmed :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) trimmed);

@@ -298,15 +298,9 @@ a probe, with its reason.
 - The QR testbench's check of a group that leaves early was not shown on an
   RTL fault. Each fault that moved a group earlier also broke its data or
   delayed later groups, which other checks caught first (`doc/verification.rst`).
-- The formal pool proof lets POOL_MAX range down to 64, below the register's
-  lower limit of 512, and allows caps above the ceiling. Simulation covers
-  the register's own range.
 - The engine testbench's expected count of a cut RE assumes that context c
   turns in the cycles whose count since reset is c modulo 4. The architecture
   note fixes the rotation but not its phase after reset.
-- An idle pool is checked for B = 0 and for P between POOL_MAX less the nodes
-  spent past AVG and POOL_MAX, not for one exact value, because the order of
-  completions sets the clamps.
 - Mutants M31 and M60 are waived, the most the table allows
   (`dv/mutants/waived.txt`).
 - Release 1.0 is not declared: the layout, the equivalence proofs and the
