@@ -133,8 +133,8 @@ the block's ports, and it changes P. Starting from a full pool, an RE that
 ends 10 nodes under A followed by one that spends 10 nodes past A leaves
 P = POOL_MAX - 10, and the same two REs in the other order leave
 P = POOL_MAX. The top-level tests therefore bound P at rest between POOL_MAX
-less every node spent past A and POOL_MAX, and the checker twin of
-``a_pool_idle`` holds it to the exact value.
+less every node spent past A and POOL_MAX less the sum of ``n - A`` over all
+REs, and the checker twin of ``a_pool_idle`` holds it to the exact value.
 
 The two are proved in a run of their own (task ``total``), which assumes
 every property of the main proof and proves them by induction of length 1.

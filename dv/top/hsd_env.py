@@ -653,7 +653,7 @@ class Scoreboard:
         self.cache = {}
         # Sums over the status stream, plus the model's node counts of unlimited REs without status
         self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "tail": 0, "allocs": 0, "unknown": 0,
-                       "overdraw": 0}
+                       "overdraw": 0, "net": 0}
         self.records = []
         self.checked = False
 
@@ -784,6 +784,7 @@ class Scoreboard:
             self.counts["tail"] += stat["tail"]
             if not (desc.unlimited or erased):
                 self.counts["overdraw"] += max(0, stat["nodes"] - desc.avg)
+                self.counts["net"] += stat["nodes"] - desc.avg
         latency = None if erased or index not in alloc.rx_cycle else last_cycle - alloc.rx_cycle[index]
         if erased:
             self.counts["unknown"] += stat is None
@@ -1088,14 +1089,16 @@ class Env:
         return free, lent
 
     async def check_pool_idle(self):
-        """Once the block is idle every lent node must be back. A node spent past AVG leaves P for good and
-        only REs that end under their own AVG refill it, so P lies between POOL_MAX less those nodes and
-        POOL_MAX. Without the node counts of every RE only B is checked."""
+        """Once the block is idle every lent node must be back. The exact P depends on the order of
+        completions, which the ports do not show, and the dispatcher checker holds it to that value. Here P
+        must lie between POOL_MAX less every node spent past AVG and POOL_MAX less the sum of n - A over all
+        REs. Without the node counts of every RE only B is checked."""
         free, lent = await self.read_pool()
         counts = self.sb.counts
         floor = 0 if counts["unknown"] else max(0, self.pool_max - counts["overdraw"])
-        assert lent == 0 and floor <= free <= self.pool_max, \
-            f"idle pool holds P {free}, B {lent}, expected P in [{floor}, {self.pool_max}], B 0"
+        top = self.pool_max if counts["unknown"] else self.pool_max - max(0, counts["net"])
+        assert lent == 0 and floor <= free <= top, \
+            f"idle pool holds P {free}, B {lent}, expected P in [{floor}, {top}], B 0"
 
     async def pool_watch(self, every=200):
         while True:
