@@ -19,6 +19,9 @@ also fails when anything logged an error while it ran, and when it leaves
 its environment running. An environment stops its sinks, monitors and
 helper coroutines when it finishes, and its clock when the next one is
 built, so a test that builds several drives the ports from one at a time.
+``test_reset_x`` uses neither the random start nor the environment. It
+starts from unknown values and drives the ports itself for a fixed number of
+cycles.
 
 The parts of the testbench are:
 
@@ -176,6 +179,14 @@ Tests
    * - ``reset.test_alloc_number_mismatch``
      - a whole allocation with the wrong number, then the right one
      - allocation number check, ``irq``
+   * - ``reset_x.test_reset_from_x``
+     - every flop starts unknown and ``rst_n`` is low for four cycles. The
+       ports that must be quiet in reset stay low until the block has left
+       it, and every control output is known for 64 cycles after that. It
+       runs with ``make rtl-reset_x``, which ``make test`` includes, and on
+       the synthesized netlist with ``make gate``.
+     - ports quiet in reset, control outputs known after a reset from
+       unknown values
    * - ``regs.test_register_map``
      - reset values, read-write masks, undefined addresses, no wait
        states
@@ -194,6 +205,81 @@ Tests
      - a stray beat sets MISORDER while a W1C of it lands from two cycles
        before to four after, with the set edge found from ``irq``
      - W1C set wins
+   * - ``control.test_header_matches_map``
+     - the register header against the register map typed in from the
+       specification: offsets, fields, error bits, reset values, limits
+       and recommended settings, and no name the map lacks
+     - register header
+   * - ``control.test_undefined_addresses``
+     - all-ones and zero writes, then a read, at every word address
+       outside the map (1,003 of them) and at unaligned addresses inside
+       it, then every register compared with its value before
+     - undefined addresses, address decode
+   * - ``control.test_read_only_and_w1c``
+     - writes to every read-only register, reads of PUSH, pushes with
+       any write data, W1C with zeros, with ones on clear bits and on
+       bits 31:7
+     - access types
+   * - ``control.test_push_limits``
+     - 22 refused descriptors at field values that the register widths
+       allow, sums that wrap in the field width and unlimited
+       descriptors among them, and 16 accepted ones at the limits
+     - push checks, ERR_COUNT
+   * - ``control.test_back_to_back``
+     - 32 accesses with ``psel`` held high between them, from the first
+       cycle after reset, each checked by the next
+     - back-to-back APB, access in the first cycle after reset
+   * - ``control.test_access_in_reset``, ``test_reset_in_access_phase``
+     - accesses whose phases start while ``rst_n`` is low, and ``rst_n``
+       falling in the access phase of a write. Each must complete once,
+       at the edge after the block leaves reset.
+     - APB access meeting reset
+   * - ``control.test_random_accesses``
+     - 3,000 random accesses in back-to-back bursts with resets between
+       them, against a register model written from the specification
+     - register map, push checks, POOLWR, ``irq``, queue to full
+   * - ``control.test_irq_walk``
+     - six ERR bits set by their own events, then 80 random ERR_EN
+       writes, W1C clears and refused accesses, with ``irq`` compared in
+       the cycle of every ERR read
+     - error interrupt, sticky bits
+   * - ``control.test_queue_life``
+     - STATUS BUSY, held and pending before and after an allocation's
+       first beat and last RE, a full queue and one more, 22 allocations
+       with refused pushes between them and tags past 15
+     - descriptor queue, tags
+   * - ``control.test_push_meets_completion_below_full``
+     - a good push placed from 3 cycles before to 8 after the completion
+       of the oldest of five allocations
+     - push meeting a completion
+   * - ``control.test_push_meets_flagged_beat``
+     - the flagged first beat of an allocation placed from 2 cycles
+       before to 3 after the push of its descriptor
+     - push meeting a flagged beat
+   * - ``control.test_pool_at_minimum``
+     - POOL_MAX at 512 while one RE in eight borrows, then a cap-32
+       allocation
+     - pool at the register's lower limit
+   * - ``control.test_flag_not_first_column``
+     - flagged beats of kind 1, of symbol 1 and of a received vector
+       before an allocation and inside one
+     - flagged beat that cannot start
+   * - ``control.test_skip_whole_queue``
+     - with 16 entries held, the newest allocation's first beat skips
+       the other 15 (1,440 erased REs), then a flagged beat with its own
+       number closes it with nothing pending
+     - skip of a full queue, close that matches nothing
+   * - ``control.test_flag_with_nothing_pending``
+     - the first beat of an allocation not yet pushed closes the open
+       allocation with nothing pending, and its descriptor is pushed 300
+       cycles later with fresh beats behind the stale ones
+     - close that matches nothing, stale beats never paired with a later
+       descriptor
+   * - ``control.test_enable_toggled_under_traffic``,
+       ``test_disable_mid_allocation``
+     - CTRL.ENABLE cleared and set every few cycles under traffic with
+       gaps and stalls, and cleared for 600 cycles in mid-allocation
+     - CTRL.ENABLE in mid-allocation
    * - ``review.test_dr1_pool_ceiling``
      - 30 dB then 10 dB at 4 layers, 256-QAM, cap 512, pool read every
        64 cycles
@@ -472,8 +558,9 @@ asserts it.
   the engine's tail checker (``make unit-engine``).
 
 The engine's checker adds cover properties on the search. The engine
-testbench (``make unit-engine``) hits every one of them, and the hits in the
-third column come from the per-test data of ``make coverage``.
+testbench (``make unit-engine``) hits every one of them. The third column
+comes from the per-test data of ``make coverage``, where every one means
+every top-level module but ``test_reset_x``.
 
 ================================ ============================================ ================================
 cover property                   event                                        top-level tests that hit it
@@ -485,14 +572,17 @@ cover property                   event                                        to
 ``pending_skip_cover``           a pending node fails and the next candidate  all but ``test_flow``
                                  of its level takes its place (Skip)
 ``failed_leaf_cover``            a leaf that fails its test                   every one
-``finish_by_cut_cover``          a turn cut at the finish-by time             ``test_counters``, ``test_mixed``,
+``finish_by_cut_cover``          a turn cut at the finish-by time             ``test_budget``, ``test_counters``,
                                                                               ``test_modes``, ``test_review``
-``distance_tie_cover``           a passing leaf with d equal to D             ``test_mixed``, ``test_review``
-``first_leaf_arms_cover``        the first leaf arms the spheres              ``test_modes``, ``test_review``,
+``distance_tie_cover``           a passing leaf with d equal to D             ``test_budget``, ``test_mixed``,
+                                                                              ``test_review``
+``first_leaf_arms_cover``        the first leaf arms the spheres              ``test_budget``, ``test_modes``,
+                                                                              ``test_review``, ``test_targets``
+``new_ml_sets_cover``            a new ML point sets a sphere                 ``test_budget``, ``test_modes``,
                                                                               ``test_targets``
-``new_ml_sets_cover``            a new ML point sets a sphere                 ``test_modes``, ``test_targets``
-``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_modes``, ``test_targets``
-``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     none, the engine testbench only
+``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_budget``, ``test_modes``,
+                                                                              ``test_targets``
+``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     ``test_budget``
 ================================ ============================================ ================================
 
 Cover properties
@@ -505,7 +595,8 @@ unit's port signals, and a count that they need is rebuilt from the ports in
 the checker. Those of ingest, rotation and the R store and the queue cover of
 allocation control read internal state. The column on the right names the
 test modules whose runs hit each point in ``make coverage``, top-level
-modules by name and unit testbenches as units.
+modules by name and unit testbenches as units. Every top-level module means
+all of them but ``reset_x``, which only resets the block.
 
 .. list-table::
    :header-rows: 1
@@ -517,36 +608,41 @@ modules by name and unit testbenches as units.
    * - dispatch ``c_rank1_during_rank4``
      - a rank-1 RE is loaded within 16 cycles of a rank-4 load, so while
        that RE is still in its engine
-     - ``mixed``, unit ``dispatch``
+     - ``budget``, ``mixed``, unit ``dispatch``
    * - dispatch ``c_rank2_during_rank4``
      - the same for a rank-2 RE
-     - ``mixed``, unit ``dispatch``
+     - ``budget``, ``counters``, ``flow``, ``mixed``, ``modes``, ``review``,
+       ``targets``, unit ``dispatch``
    * - dispatch ``c_qm_change_during_rank4``
      - an RE of another modulation is loaded while a rank-4 RE is searching
-     - ``mixed``, ``modes``
+     - every top-level module but ``regs`` and ``reset``
    * - dispatch ``c_slots_all_reserved``
      - all 512 reorder slots are reserved and the input waits
-     - ``flow``, unit ``dispatch``
+     - ``budget``, ``flow``, ``review``, unit ``dispatch``
    * - rob ``c_rob_full``
      - all 512 slots hold a record
-     - ``flow``, unit ``rob``
+     - ``budget``, ``flow``, ``review``, unit ``rob``
    * - dispatch ``c_grant_trimmed``
      - a budgeted RE is dispatched with a grant below its average budget
        (the dispatcher designer's, on the checker's pool step)
-     - not yet measured (see below)
+     - ``budget``, ``counters``, ``modes``, ``review``, unit ``dispatch``
    * - dispatch ``c_topup_refused_empty``
      - a top-up is asked for while P after the credit and the dispatch is 0
        (the dispatcher designer's, on the checker's pool step)
-     - not yet measured (see below)
+     - every top-level module but ``counters`` and ``smoke``, unit
+       ``dispatch``
    * - dispatch ``c_topup_short``
      - a top-up is served below the need of its engine
-     - ``review``, ``targets``, unit ``dispatch``
+     - every top-level module but ``counters`` and ``smoke``, unit
+       ``dispatch``
    * - dispatch ``c_credit_dispatch_topup``
      - a credit, a load and a top-up in one cycle
-     - ``flow``, unit ``dispatch``
+     - every top-level module but ``regs``, ``reset`` and ``smoke``, unit
+       ``dispatch``
    * - dispatch ``c_cap_broadcast_at_load``
      - a cap broadcast in the cycle of a load
-     - ``modes``, unit ``dispatch``
+     - ``flow``, ``mixed``, ``modes``, ``review``, ``targets``, unit
+       ``dispatch``
    * - dispatch ``c_erase_passed``
      - an erased RE is handed to the LLR unit
      - ``review``, ``counters``, unit ``dispatch``
@@ -561,16 +657,16 @@ modules by name and unit testbenches as units.
      - every top-level module, unit ``llr``
    * - llr ``c_searched_zero_llr``
      - a searched RE's record holds a zero LLR, an exact tie
-     - ``mixed``, ``review``, unit ``llr``
+     - ``budget``, ``mixed``, ``review``, unit ``llr``
    * - llr ``c_erased_record``
      - an erased RE's record is written
      - ``counters``, ``review``, unit ``llr``
    * - egress ``c_partial_flush``
      - a partial LLR beat leaves before the end of its allocation
-     - ``flow``, unit ``egress``
+     - every top-level module but ``regs``, unit ``egress``
    * - egress ``c_llr_sink_stall``
      - the LLR sink stalls while status beats leave
-     - ``flow``, unit ``egress``
+     - ``budget``, ``flow``, ``reset``, unit ``egress``
    * - egress ``c_stat_sink_stall``
      - the status sink stalls while LLR beats leave
      - ``flow``, unit ``egress``
@@ -579,38 +675,40 @@ modules by name and unit testbenches as units.
      - every top-level module, unit ``egress``
    * - egress ``c_time_stopped``
      - an output stall stops the time base
-     - ``flow``, ``review``, unit ``egress``
+     - ``budget``, ``counters``, ``flow``, ``reset``, ``review``, unit
+       ``egress``
    * - rob ``c_read_retried``
      - a write and a read meet on one bank, so the read is retried
      - every top-level module, unit ``rob``
    * - rob ``c_write_and_free``
      - a write and a free in one cycle
-     - every top-level module, unit ``rob``
+     - every top-level module but ``regs``, unit ``rob``
    * - alloc_ctrl ``queue_full_cover``
      - 16 queue entries are held
      - ``counters``, ``regs``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_baddesc_cover``
      - a push is refused with fewer than 16 entries held
-     - ``regs``, ``counters``, unit ``alloc_ctrl``
+     - ``counters``, ``regs``, ``reset``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_qfull_cover``
      - a push is refused with 16 entries held
      - ``regs``, ``counters``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_misorder_cover``, ``err_short_cover``,
        ``err_notlast_cover``
      - ingest reports each stream error
-     - ``counters``, unit ``alloc_ctrl``
+     - ``counters`` for all three, ``review`` for MISORDER and SHORT,
+       ``regs`` and ``reset`` for MISORDER, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_nlim_cover``
      - an RE leaves with NLIM
      - unit ``alloc_ctrl`` only, because no top-level test runs an RE to 2^18 - 1 nodes
    * - alloc_ctrl ``err_poolwr_cover``
      - a write of POOL_MAX is refused
-     - ``regs``, unit ``alloc_ctrl``
+     - ``counters``, ``regs``, ``review``, unit ``alloc_ctrl``
    * - alloc_ctrl ``err_set_and_clear_cover``
      - a W1C of a stream error bit meets the same error
      - ``regs``, unit ``alloc_ctrl``
    * - alloc_ctrl ``push_and_done_cover``
      - a push and an allocation completion in one cycle
-     - unit ``alloc_ctrl``
+     - ``budget``, unit ``alloc_ctrl``
    * - ingest ``erased_group_end_cover``
      - an RE of a group without its columns is erased
      - ``counters``, ``review``, unit ``ingest``
@@ -619,11 +717,11 @@ modules by name and unit testbenches as units.
      - ``counters``, ``review``, unit ``ingest``
    * - ingest ``short_symbol_cover``, ``missing_tlast_cover``
      - SHORT and NOTLAST are reported
-     - ``counters``, unit ``ingest``
+     - ``counters`` for both, ``review`` for SHORT, unit ``ingest``
    * - ingest ``skip_cover``, ``skip_again_cover``
      - a flagged beat skips a pending descriptor, and does so again while
        a beat is held
-     - ``counters`` (first only), unit ``ingest``
+     - ``counters``, unit ``ingest``
    * - ingest ``pending_full_cover``
      - 32 REs wait between ingest and dispatch
      - every top-level module, unit ``ingest``
@@ -631,8 +729,9 @@ modules by name and unit testbenches as units.
      - four channel columns are staged
      - every top-level module
    * - rotate ``queue_full_cover``
-     - the W FIFO holds two groups
-     - ``modes``, ``review``, unit ``rotate``
+     - the W FIFO holds four groups
+     - ``budget``, ``modes``, ``reset``, ``review``, ``targets``, unit
+       ``rotate``
    * - rotate ``out_stall_cover``
      - the dispatcher stalls rotation's output
      - every top-level module, unit ``rotate``
@@ -647,30 +746,34 @@ modules by name and unit testbenches as units.
      - unit ``rstore``
    * - rstore ``write_and_release_cover``
      - a write and a release in one cycle
-     - ``review``, ``targets``, unit ``rstore``
+     - ``counters``, ``flow``, ``modes``, ``review``, ``targets``, unit
+       ``rstore``
    * - engine ``column_skip_cover``, ``row_skip_cover``,
        ``pending_skip_cover``, ``failed_leaf_cover``,
        ``finish_by_cut_cover``, ``distance_tie_cover``
      - the engine's own search events, on internal state
-     - not yet measured (see below)
+     - as in the table of the engine's cover properties above, unit
+       ``engine``
    * - engine ``first_leaf_arms_cover``, ``new_ml_sets_cover``,
        ``counter_babai_sets_cover``, ``tie_leaf_stays_armed_cover``
      - each radius update of the leaf processor, on internal state
-     - not yet measured (see below)
+     - as in the table of the engine's cover properties above, unit
+       ``engine``
    * - engine tail ``tail_switch_cover``, ``tail_switch_first_leaf_cover``,
        ``tail_switch_topup_asked_cover``, ``tail_failed_node_cover``
      - the switch to the tail, on internal state
-     - not yet measured (see below)
+     - every top-level module for the first and the last, ``budget`` for
+       the switch after the first leaf, ``budget``, ``mixed``, ``modes``,
+       ``reset``, ``review`` and ``targets`` for the switch while a request
+       waits, unit ``engine``
    * - qr ``zero_diagonal_cover``
      - a zero diagonal in QR, on internal state
-     - not yet measured (see below)
+     - ``mixed``, ``review``, unit ``qr``
 
 The cover points of the engine and QR are their designers', and so are the
 two of the dispatcher on the checker's pool step, which replaced our own
-points of the same meaning on the ports. They came with the final RTL of the
-engine, QR and the tail rule, after our coverage runs, so no run of ``make
-coverage`` has yet shown them hit. Our own points were all hit on the RTL
-before that merge, and have not been measured again since.
+points of the same meaning on the ports. The column is from the last run of
+``make coverage``, on the final RTL, which hit every point.
 
 Readings of the specification
 -----------------------------
@@ -690,7 +793,13 @@ below.
   beat, so a flagged beat may skip any of them.
 * A beat dropped before the first flagged beat after reset sets
   MISORDER.
-* Bits of a register that the map does not name read as 0.
+* Bits of a register that the map does not name read as 0, and so does
+  PUSH.
+* An unaligned address is an undefined address.
+* A write to a read-only register is ignored without ``pslverr``.
+* An access that is already under way when the block leaves reset
+  completes at the same edge as one presented in the first cycle after
+  ``rst_n`` rises.
 * ``irq`` follows ERR in the same cycle.
 * The turns left before the finish-by time, which limit a top-up, are
   counted as for the trim at dispatch, and neither count is exact. A cut

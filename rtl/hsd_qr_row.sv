@@ -430,8 +430,7 @@ module hsd_qr_row
 
   always_comb begin
     for (int unsigned lane = 0; lane < WIDE_MULTS; lane++) begin
-      wide_high[lane] =
-          PROD_W'($signed(wide_q[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
+      wide_high[lane] = PROD_W'($signed(wide_q[lane][SCALED_W-1:LOW_W]) * $signed({1'b0, recip_q}));
       wide_low[lane] = (2 * LOW_W)'($unsigned(wide_q[lane][LOW_W-1:0])) * (2 * LOW_W)'(recip_low_q);
     end
   end
@@ -508,11 +507,17 @@ module hsd_qr_row
     end
   end
 
-  assign ctx_row   = ring_row_q[out_slot];
-  assign ctx_w     = ring_w_q[out_slot];
-  assign ctx_order = ring_order_q[out_slot];
-  assign ctx_zd    = ring_zd_q[out_slot];
-  assign ctx_rdiag = ring_rdiag_q[out_slot];
+  // The output slot arrives at a port, so a slot past the last context
+  // reads slot 0 rather than x. QR never sends such a slot.
+  logic [CTX_W-1:0] ring_slot;
+
+  assign ring_slot = (32'(out_slot) < CTX) ? out_slot : '0;
+
+  assign ctx_row   = ring_row_q[ring_slot];
+  assign ctx_w     = ring_w_q[ring_slot];
+  assign ctx_order = ring_order_q[ring_slot];
+  assign ctx_zd    = ring_zd_q[ring_slot];
+  assign ctx_rdiag = ring_rdiag_q[ring_slot];
 
   // HANDOFF TO THE NEXT ROW
   logic [MAX_LAYERS-1:0] chosen_q;
