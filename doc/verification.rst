@@ -106,7 +106,11 @@ needs are free every cycle, so a request may be held, changed or withdrawn at
 any time. We assume that a need is 1 to 32 and that an asking engine holds an
 RE that is not credited in the same cycle. POOL_MAX changes only with its
 reload pulse, and the checker twin ``a_max_idle`` requires only that nothing
-is in flight.
+is in flight. Egress frees a reorder slot only when some RE that holds one
+has left the dispatcher and, if budgeted, has been credited, so the REs out
+are at most the 512 slots. An engine frees a context when it hands the
+finished RE to its completion buffer, before the LLR unit takes it and
+sends the credit, so the REs out are not bounded by the 64 contexts.
 
 POOL_MAX takes any value of the register's range, 512 to 4,095, from the
 first cycle on. The range holds the reset value of 1,024 and every value that
@@ -220,8 +224,8 @@ still out
 dispatch: asking engine     assumption        ``a_topup_live``
 holds an RE
 dispatch: tracked RE        assumption        none                         the ports do not say which context asks
-dispatch: no ready with     assumption        none                         no checker states that an engine offers
-every context loaded                                                       ready only for a free context
+dispatch: slot freed only   assumption        ``a_free_after_credit``      bounds the REs out by the reorder slots
+after the credit
 ``a_pool_ceiling``          k-induction 10    ``a_pool_ceiling``
 ``a_lent_no_wrap``          k-induction 10    ``a_lent_no_wrap``
 ``a_free_no_wrap``          k-induction 10    ``a_free_no_wrap``

@@ -23,7 +23,7 @@ module hsd_dispatch_formal
     input logic                           track_credit
 );
 
-  localparam int unsigned CONTEXTS = NUM_ENGINES * NUM_CTX;
+  localparam int unsigned LOADED_W = SLOT_W + 1;
   localparam int unsigned ENG_W = $clog2(NUM_ENGINES);
   localparam int unsigned CAP_MAX = 512;
   localparam int unsigned POOL_MAX_MIN = 512;
@@ -96,8 +96,8 @@ module hsd_dispatch_formal
   endfunction
 
   // OUTSTANDING WORK
-  // REs inside the dispatcher, and budgeted REs loaded but not yet credited
-  // with the sum of their lent parts.
+  // REs inside the dispatcher, budgeted REs loaded but not yet credited with
+  // the sum of their lent parts, and reorder slots held.
   re_cfg_t              load_cfg;
   logic                 taking;
   logic                 loading;
@@ -107,8 +107,9 @@ module hsd_dispatch_formal
   logic    [POOL_W-1:0] credit_over;
   logic    [POOL_W-1:0] topup_lent;
   logic    [       1:0] inside_q;
-  logic    [       6:0] loaded_q;
+  logic    [LOADED_W-1:0] loaded_q;
   logic    [  POOL_W:0] loaded_over_q;
+  logic    [LOADED_W-1:0] held_q;
 
   assign load_cfg = dispatch_engine_load.rot.tag.cfg;
   assign taking = rotate_dispatch_valid && dispatch_rotate_ready;
@@ -124,9 +125,11 @@ module hsd_dispatch_formal
       inside_q <= '0;
       loaded_q <= '0;
       loaded_over_q <= '0;
+      held_q <= '0;
     end else begin
       inside_q <= inside_q + 2'(taking) - 2'(loading || erasing);
-      loaded_q <= loaded_q + 7'(load_budgeted) - 7'(credit_budgeted);
+      loaded_q <= loaded_q + LOADED_W'(load_budgeted) - LOADED_W'(credit_budgeted);
+      held_q <= held_q + LOADED_W'(taking) - LOADED_W'(egress_dispatch_free);
       loaded_over_q <= loaded_over_q + (load_budgeted ? (POOL_W + 1)'(over_avg(
           dispatch_engine_load.grant, load_cfg.avg
       )) : '0) + (POOL_W + 1)'(topup_lent) - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
@@ -224,6 +227,11 @@ module hsd_dispatch_formal
   // be held, changed or withdrawn at will. A need is 1 to 32, and an asking
   // engine holds a budgeted RE that is not credited in the same cycle. Only
   // the tracked RE below ties a need to its own grant and cap.
+  //
+  // Egress frees a reorder slot only once an RE that holds one has left the
+  // dispatcher and, if budgeted, been credited. Engines may offer a context
+  // while their finished REs still wait for the LLR unit, so the count of
+  // REs out is bounded by the slots and not by the contexts.
   logic idle;
 
   assign idle = inside_q == '0 && loaded_q == '0 && !credit_q;
@@ -248,12 +256,12 @@ module hsd_dispatch_formal
       if (credit_budgeted) begin
         assume (loaded_q != '0);
         assume ((POOL_W + 1)'(credit_over) <= loaded_over_q);
-        assume (loaded_q != 7'd1 || (POOL_W + 1)'(credit_over) == loaded_over_q);
+        assume (loaded_q != LOADED_W'(1) || (POOL_W + 1)'(credit_over) == loaded_over_q);
         assume (llr_dispatch_credit.grant <= nodes_t'(CAP_MAX));
         assume (llr_dispatch_credit.nodes <= llr_dispatch_credit.grant);
       end
       if (engine_dispatch_topup_req != '0) begin
-        assume (loaded_q > 7'(credit_budgeted));
+        assume (loaded_q > LOADED_W'(credit_budgeted));
       end
       if (track_asks) begin
         assume (track_valid_q && engine_dispatch_topup_req[track_engine_q]);
@@ -265,11 +273,11 @@ module hsd_dispatch_formal
         assume (llr_dispatch_credit.avg == track_avg_q && llr_dispatch_credit.grant == track_grant_q);
       end
       if (track_valid_q && credit_budgeted && !track_credit) begin
-        assume (loaded_q > 7'd1);
+        assume (loaded_q > LOADED_W'(1));
         assume ((POOL_W + 1)'(credit_over) + (POOL_W + 1)'(track_over) <= loaded_over_q);
       end
-      if (loaded_q == 7'(CONTEXTS)) begin
-        assume (engine_dispatch_ready == '0);
+      if (egress_dispatch_free) begin
+        assume ({1'b0, held_q} > (LOADED_W + 1)'(inside_q) + {1'b0, loaded_q});
       end
     end
   end
@@ -465,7 +473,9 @@ module hsd_dispatch_formal
       `PROVED (!u_dut.s2_valid_q || u_dut.s2_erased || !s2_cfg.unlimited
                || u_dut.s2_load_q.grant == NODE_LIMIT);
       h_loaded : `PROVED (loaded_q != '0 || loaded_over_q == '0);
-      h_contexts : `PROVED (loaded_q <= 7'(CONTEXTS));
+      h_slots :
+      `PROVED (held_q == u_dut.slots_used_q && held_q <= LOADED_W'(ROB_SLOTS)
+               && (LOADED_W + 1)'(inside_q) + {1'b0, loaded_q} <= {1'b0, held_q});
       h_ceiling : `PROVED (first_q || ceiling_q == pool_max_q);
       h_track :
       `PROVED (!track_valid_q || (track_avg_q <= track_cap_q && track_cap_q <= budget_t'(CAP_MAX)

@@ -190,7 +190,7 @@ module hsd_dispatch_chk
   logic [POOL_W-1:0] topup_lent;
   logic [POOL_W-1:0] credit_over;
   logic [       1:0] inside_q;
-  logic [       6:0] loaded_q;
+  logic [  SLOT_W:0] loaded_q;
   logic [  POOL_W:0] loaded_over_q;
   logic              credit_q;
   logic [POOL_W-1:0] credit_over_q;
@@ -213,7 +213,7 @@ module hsd_dispatch_chk
     end else begin
       inside_q <= inside_q + 2'(taking)
                   - 2'(loading || (dispatch_llr_erase_valid && llr_dispatch_erase_ready));
-      loaded_q <= loaded_q + 7'(load_budgeted) - 7'(credit_budgeted);
+      loaded_q <= loaded_q + (SLOT_W + 1)'(load_budgeted) - (SLOT_W + 1)'(credit_budgeted);
       loaded_over_q <= loaded_over_q + (load_budgeted ? (POOL_W + 1)'(over_avg(
           dispatch_engine_load.grant, load_cfg.avg
       )) : '0) + (POOL_W + 1)'(topup_lent) - (credit_budgeted ? (POOL_W + 1)'(credit_over) : '0);
@@ -260,8 +260,9 @@ module hsd_dispatch_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
   ) !== 1'b1) credit_budgeted |-> loaded_q != '0 && (POOL_W + 1)'(credit_over) <= loaded_over_q &&
-      (loaded_q != 7'd1 || (POOL_W + 1)'(credit_over) == loaded_over_q) && llr_dispatch_credit.grant
-      <= nodes_t'(CAP_MAX) && llr_dispatch_credit.nodes <= llr_dispatch_credit.grant)
+      (loaded_q != (SLOT_W + 1)'(1) || (POOL_W + 1)'(credit_over) == loaded_over_q) &&
+      llr_dispatch_credit.grant <= nodes_t'(CAP_MAX) &&
+      llr_dispatch_credit.nodes <= llr_dispatch_credit.grant)
   else fail("a_credit_known");
 
   a_reload_idle :
@@ -279,7 +280,7 @@ module hsd_dispatch_chk
   a_topup_live :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) engine_dispatch_topup_req != '0 |-> loaded_q > 7'(credit_budgeted))
+  ) !== 1'b1) engine_dispatch_topup_req != '0 |-> loaded_q > (SLOT_W + 1)'(credit_budgeted))
   else fail("a_topup_live");
 
   a_max_range :
@@ -497,6 +498,15 @@ module hsd_dispatch_chk
       slots_held_q <= slots_held_q + (SLOT_W + 1)'(taking) - (SLOT_W + 1)'(egress_dispatch_free);
     end
   end
+
+  // Egress frees only the slot of an RE that has left the dispatcher and,
+  // if budgeted, been credited
+  a_free_after_credit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1)
+      egress_dispatch_free |-> {1'b0, slots_held_q} > (SLOT_W + 2)'(inside_q) + {1'b0, loaded_q})
+  else fail("a_free_after_credit");
 
   // Requirements' corner cases
   c_rank1_during_rank4 :

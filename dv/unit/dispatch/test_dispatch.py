@@ -38,6 +38,7 @@ class Bench:
         self.left = []  # (cycle, kind, tag or load)
         self.credits = []  # (cycle due, credit dict)
         self.frees = []  # cycle due, in slot order
+        self.slot_counts = dict(take=0, left=0, free=0, loaded=0, credited=0)
         self.releases = []
         self.errors = []
         self.pool_load_at = None
@@ -142,16 +143,22 @@ class Bench:
                 self.before_drive()
             dut.engine_dispatch_topup_req.value = sum(1 << e for e in self.topup_req)
             dut.engine_dispatch_topup_need.value = sum(need << (6 * e) for e, need in self.topup_req.items())
+            # Egress frees only the slot of an RE that has left and, if budgeted, been credited
+            counts = self.slot_counts
+            slot_owned = counts["take"] - counts["left"] + counts["loaded"] - counts["credited"]
+            slot_spare = counts["take"] - counts["free"] > slot_owned
             due = [c for c in self.credits if c[0] <= self.cycle]
             if due:
                 self.credits.remove(due[0])
+                counts["credited"] += not due[0][1]["unlimited"]
                 self.credit_driven[self.cycle] = due[0][1]
                 dut.llr_dispatch_credit_valid.value = 1
                 dut.llr_dispatch_credit.value = hp.pack("pool_credit_t", due[0][1])
             else:
                 dut.llr_dispatch_credit_valid.value = 0
-            if self.frees and self.frees[0] <= self.cycle:
+            if self.frees and self.frees[0] <= self.cycle and slot_spare:
                 self.frees.pop(0)
+                counts["free"] += 1
                 dut.egress_dispatch_free.value = 1
             else:
                 dut.egress_dispatch_free.value = 0
@@ -163,6 +170,7 @@ class Bench:
             if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
                 re = self.source.pop(0)
                 self.taken.append(re)
+                self.slot_counts["take"] += 1
                 self.take_now[re["tag"]["seq"]] = self.now
                 self.take_cycle[re["tag"]["seq"]] = self.cycle
             if int(dut.credit_valid_q.value):
@@ -194,6 +202,8 @@ class Bench:
 
     def on_leave(self, kind, tag, load):
         self.left.append((self.cycle, kind, tag, load, self.now))
+        self.slot_counts["left"] += 1
+        self.slot_counts["loaded"] += kind == "load" and not tag["cfg"]["unlimited"]
         if kind == "load" and self.auto_credit:
             cfg = tag["cfg"]
             nodes = self.rng.randint(cfg["layers"] - 1, load["grant"]) if load["grant"] < NODE_LIMIT else 1000
