@@ -156,14 +156,13 @@ because the main proof does not use the two properties, so every state that
 is reachable from reset meets the assumptions of the second run.
 
 Every ``a_`` property and assumption is also a concurrent assertion of the
-same name in the bound checker, so simulation runs it too. The tracked RE is
-the exception, because the dispatcher's ports do not say which context asks.
-Its assumptions and ``a_topup_cap`` have no twin in the dispatcher checker,
-which holds every top-up to the need of its engine instead
-(``a_topup_within_need``, also proved). In simulation the engine checker
-keeps every context's grant within its cap, and the dispatcher testbench
-checks every top-up against the cap of the RE that asked. Properties named
-``h_`` are induction invariants.
+same name in a bound checker, so simulation runs it too. ``a_topup_cap``
+stands in the engine checker, which knows the asking context, and holds every
+top-up served to it within its cap. The tracked RE's own assumptions have no
+twin, because that RE is a device of the harness, picked freely to stand for
+every RE. What they state of an engine, a need of at most ``C - g`` for the
+context that asks, is checked in simulation by the engine checker's
+``topup_request_rule``. Properties named ``h_`` are induction invariants.
 
 ======== ===== =========== ===== ======================== ================
 unit     task  method      depth size                     result
@@ -223,7 +222,9 @@ dispatch: credit of an RE   assumption        ``a_credit_known``
 still out
 dispatch: asking engine     assumption        ``a_topup_live``
 holds an RE
-dispatch: tracked RE        assumption        none                         the ports do not say which context asks
+dispatch: tracked RE        assumption        none                         a device of the harness, whose need rule
+                                                                           is ``topup_request_rule`` of the engine
+                                                                           checker
 dispatch: slot freed only   assumption        ``a_free_after_credit``      bounds the REs out by the reorder slots
 after the credit
 ``a_pool_ceiling``          k-induction 10    ``a_pool_ceiling``
@@ -238,8 +239,8 @@ after the credit
 ``a_topup_waits_on_empty``  k-induction 10    ``a_topup_waits_on_empty``
 ``a_topup_amount``          k-induction 10    ``a_topup_amount``
 ``a_topup_within_need``     k-induction 10    ``a_topup_within_need``
-``a_topup_cap``             k-induction 10    none                         ``grant_within_cap`` of the engine checker
-                                                                           and ``test_dispatch.py`` instead
+``a_topup_cap``             k-induction 10    ``a_topup_cap``              in ``hsd_engine_chk``, for the context
+                                                                           that asks
 ``a_pool_step``             k-induction 10    ``a_pool_step``
 ``a_pool_total``            k-induction 1     ``a_pool_total``             task ``total``, assuming the properties
                                                                            above
@@ -268,7 +269,7 @@ pending level
 ``a_tail_pass_below_ml``    k-induction 4     ``a_tail_pass_below_ml``     in ``hsd_engine_tail_chk``
 ``a_tail_base_at_ml``       k-induction 4     ``a_tail_base_at_ml``        in ``hsd_engine_tail_chk``
 ``a_tail_clip_at_ml``       k-induction 4     ``a_tail_clip_at_ml``        in ``hsd_engine_tail_chk``
-``a_plain_unchanged``       k-induction 4     none                         needs the second copy of the unit
+``a_plain_unchanged``       k-induction 4     ``a_plain_unchanged``        in ``hsd_engine_bound_chk``
 ``c_tail_pass``             bmc 6, step 3     none
 ``c_tail_turned_away``      bmc 6, step 3     none
 ``c_plain_pass_at_ml``      bmc 6, step 3     none
@@ -288,7 +289,12 @@ output of a turn outside the tail, leaf turns of a tail included, must equal
 that copy's (``a_plain_unchanged``). The properties hold without any
 assumption on the counter distances. The first three have twins in
 ``hsd_engine_tail_chk``, which forms the switch from the context's own node
-count and A, so simulation also checks the wiring of the switch. The same
+count and A, so simulation also checks the wiring of the switch.
+``hsd_engine_bound_chk`` runs a second copy of the unit with the switch held
+off beside the bound unit of every engine, and its ``a_plain_unchanged``
+compares the two on every turn outside the tail. Coverage counts the lines of
+that copy with the unit's own, and the copy sees only turns that the unit
+itself runs. The same
 checker holds the top-up rule (``a_topup_ask_rule``, ``a_topup_need_rule``)
 in simulation only, because the bound unit's harness has no contexts.
 
@@ -312,10 +318,12 @@ assertions at step 23 alone, and finds each fault there in about 90 s. The
 other faults fail within ten steps. The trim limit beyond L and C, the cap
 table and the order in which engines are served are left to simulation.
 
-A deliberate test bug was planted in a copy of the dispatcher checker to
-show the twins of the shortfall, never in the product. With a shortfall that
-ignores the clamp at the ceiling, ``make unit-dispatch`` failed
-``a_pool_total`` and ``a_pool_idle`` in five of its seven tests.
+Two deliberate test bugs were planted in copies to show new twins, never in
+the product. With a shortfall that ignores the clamp at the ceiling, in a
+copy of the dispatcher checker, ``make unit-dispatch`` failed
+``a_pool_total`` and ``a_pool_idle`` in five of its seven tests. With the
+tail switch also on at the leaf level, in a copy of the bound unit,
+``make unit-engine`` failed ``a_plain_unchanged`` in eight of its tests.
 
 Coverage
 --------

@@ -7,6 +7,7 @@ dv/chk/hsd_rstore_chk.sv
 dv/chk/hsd_dispatch_chk.sv
 dv/chk/hsd_engine_chk.sv
 dv/chk/hsd_engine_tail_chk.sv
+dv/chk/hsd_engine_bound_chk.sv
 dv/chk/hsd_llr_chk.sv
 dv/chk/hsd_rob_chk.sv
 dv/chk/hsd_egress_chk.sv

@@ -3,57 +3,57 @@ module hsd_engine_chk
   import hsd_pkg::*;
   import hsd_engine_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     dispatch_engine_load_valid,
-    input logic                                     engine_dispatch_ready,
-    input logic                                     engine_llr_valid,
-    input logic                                     llr_engine_ready,
-    input logic      [NUM_CTX-1:0]                  record_held,
-    input logic                                     record_write,
-    input logic      [        1:0]                  record_ctx,
-    input eng_done_t                                engine_llr_done,
-    input logic      [NUM_CTX-1:0][            1:0] mode_q,
-    input nodes_t    [NUM_CTX-1:0]                  nodes_q,
-    input logic      [NUM_CTX-1:0]                  unlimited,
-    input nodes_t    [NUM_CTX-1:0]                  grant,
-    input budget_t   [NUM_CTX-1:0]                  cap,
-    input logic                                     engine_dispatch_topup_req,
-    input topup_t                                   engine_dispatch_topup_need,
-    input logic                                     dispatch_engine_topup_valid,
-    input topup_t                                   dispatch_engine_topup_nodes,
-    input logic      [        1:0]                  topup_ctx_q,
-    input logic      [NUM_CTX-1:0][            1:0] level_q,
-    input logic      [NUM_CTX-1:0][            2:0] layers,
-    input logic                                     select4,
-    input logic                                     pick_valid4,
-    input logic                                     pick_exists4,
-    input logic                                     first_turn3,
-    input logic      [        1:0]                  first_level3,
-    input logic                                     first_none3,
-    input dist_t     [NUM_CTX-1:0]                  ml_dist,                      // by context
-    input logic      [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set,
-    input dist_t     [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound,
-    input logic                                     select3,                      // enumeration
-    input logic      [  CANDS-1:0]                  cand_live3,
-    input logic      [  CANDS-1:0]                  cand_base3,
-    input logic      [  CANDS-1:0]                  cand_own3,
-    input logic                                     skip4,
-    input logic                                     leaf3,
-    input logic                                     pass3,
-    input logic                                     cut1,
-    input logic                                     leaf_commit3,                 // leaf processor
-    input logic                                     leaf_first3,
-    input dist_t                                    leaf_dist3,
-    input dist_t                                    leaf_ml_dist3,
-    input logic                                     radius4,
-    input logic                                     radius_first4,
-    input logic                                     radius_new_ml4,
-    input logic      [MAX_SPHERES-1:0]              radius_differs4,
-    input logic      [MAX_SPHERES-1:0]              radius_armed4,
-    input logic      [MAX_SPHERES-1:0]              radius_evidence4,
-    input dist_t     [MAX_SPHERES-1:0]              radius_bound4,
-    input dist_t                                    radius_ml_dist4
+    input logic clk,
+    input logic rst_n,
+    input logic dispatch_engine_load_valid,
+    input logic engine_dispatch_ready,
+    input logic engine_llr_valid,
+    input logic llr_engine_ready,
+    input logic [NUM_CTX-1:0] record_held,
+    input logic record_write,
+    input logic [1:0] record_ctx,
+    input eng_done_t engine_llr_done,
+    input logic [NUM_CTX-1:0][1:0] mode_q,
+    input nodes_t [NUM_CTX-1:0] nodes_q,
+    input logic [NUM_CTX-1:0] unlimited,
+    input nodes_t [NUM_CTX-1:0] grant,
+    input budget_t [NUM_CTX-1:0] cap,
+    input logic engine_dispatch_topup_req,
+    input topup_t engine_dispatch_topup_need,
+    input logic dispatch_engine_topup_valid,
+    input topup_t dispatch_engine_topup_nodes,
+    input logic [1:0] topup_ctx_q,
+    input logic [NUM_CTX-1:0][1:0] level_q,
+    input logic [NUM_CTX-1:0][2:0] layers,
+    input logic select4,
+    input logic pick_valid4,
+    input logic pick_exists4,
+    input logic first_turn3,
+    input logic [1:0] first_level3,
+    input logic first_none3,
+    input dist_t [NUM_CTX-1:0] ml_dist,  // by context
+    input logic [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_set,
+    input dist_t [NUM_CTX-1:0][MAX_SPHERES-1:0] sphere_bound,
+    input logic select3,  // enumeration
+    input logic [CANDS-1:0] cand_live3,
+    input logic [CANDS-1:0] cand_base3,
+    input logic [CANDS-1:0] cand_own3,
+    input logic skip4,
+    input logic leaf3,
+    input logic pass3,
+    input logic cut1,
+    input logic leaf_commit3,  // leaf processor
+    input logic leaf_first3,
+    input dist_t leaf_dist3,
+    input dist_t leaf_ml_dist3,
+    input logic radius4,
+    input logic radius_first4,
+    input logic radius_new_ml4,
+    input logic [MAX_SPHERES-1:0] radius_differs4,
+    input logic [MAX_SPHERES-1:0] radius_armed4,
+    input logic [MAX_SPHERES-1:0] radius_evidence4,
+    input dist_t [MAX_SPHERES-1:0] radius_bound4,
+    input dist_t radius_ml_dist4
 );
 
   localparam logic [1:0] MODE_FREE = 2'd0;
@@ -109,6 +109,11 @@ module hsd_engine_chk
   topup_within_need :
   assert property (dispatch_engine_topup_valid |-> dispatch_engine_topup_nodes != '0 &&
       dispatch_engine_topup_nodes <= engine_dispatch_topup_need);
+
+  // Twin of the pool proof's a_topup_cap, which holds the tracked RE alone
+  a_topup_cap :
+  assert property (dispatch_engine_topup_valid |-> topup_grant + nodes_t'(dispatch_engine_topup_nodes)
+      <= nodes_t'(cap[topup_ctx_q]));
 
   topup_request_rule :
   assert property (engine_dispatch_topup_req |-> mode_q[topup_ctx_q] inside {MODE_SETUP, MODE_RUN}

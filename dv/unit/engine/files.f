@@ -15,3 +15,4 @@ rtl/hsd_leaf.sv
 rtl/hsd_engine.sv
 dv/chk/hsd_engine_chk.sv
 dv/chk/hsd_engine_tail_chk.sv
+dv/chk/hsd_engine_bound_chk.sv
