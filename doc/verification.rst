@@ -150,10 +150,11 @@ REs, and the checker twin of ``a_pool_idle`` holds it to the exact value.
 The two are proved in a run of their own (task ``total``), which assumes
 every property of the main proof and proves them by induction of length 1.
 Within the main proof at length 10 the solver had not finished after 9
-minutes with Yices, nor after 4 minutes with Boolector or Bitwuzla, because
-the sum must be carried through the clamps bit by bit. The split is sound
-because the main proof does not use the two properties, so every state that
-is reachable from reset meets the assumptions of the second run.
+minutes with Yices, nor after 4 minutes with Boolector or 13 with
+Bitwuzla, because the sum must be carried through the clamps bit by bit.
+The split is sound because the main proof does not use the two properties,
+so every state that is reachable from reset meets the assumptions of the
+second run.
 
 Every ``a_`` property and assumption is also a concurrent assertion of the
 same name in a bound checker, so simulation runs it too. ``a_topup_cap``
@@ -181,9 +182,9 @@ in the bound checker. A k-induction proof holds at every depth, and the depth
 given is the induction length. A cover is reached by bounded model checking
 within the depth given, at the step shown. ``make formal`` ran the seven
 tasks on the RTL of these notes, all passing, together with the planted
-faults below, all caught, in 7 minutes with two solvers at once (the make
-variable ``FORMAL_SOLVERS``, 2 unless set). The run of ``total`` took 6 of
-those minutes. An assumption is a property of the unit's
+faults below, all caught, in 13 minutes with two solvers at once (the make
+variable ``FORMAL_SOLVERS``, 2 unless set) on a machine shared with other
+jobs. The run of ``total`` took 775 s of that, and ``prove`` 170 s. An assumption is a property of the unit's
 environment, and its twin checks that environment in simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
 ``make unit-dispatch``, those of the bound unit in ``make unit-engine``, and
