@@ -646,6 +646,12 @@ all of them but ``reset_x``, which only resets the block.
    * - dispatch ``c_erase_passed``
      - an erased RE is handed to the LLR unit
      - ``review``, ``counters``, unit ``dispatch``
+   * - dispatch ``c_idle_short``
+     - the pool is at rest below POOL_MAX, with nodes spent past A
+     - unit ``dispatch`` (the top-level modules were not measured)
+   * - dispatch ``c_short_clamp``
+     - returns exceed the shortfall, so the clamp at the ceiling drops some
+     - unit ``dispatch`` (the top-level modules were not measured)
    * - llr ``c_completions_meet``
      - two or more engines offer a completion in one cycle
      - every top-level module, unit ``llr``
