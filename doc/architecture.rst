@@ -240,9 +240,16 @@ the 15 stages of rotation stay within the 134 cycles that the admission limit
 of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
-the sink is ready. The finish-by time leaves 128 cycles for the path behind
-the engine (completion arbiter, LLR unit, reorder and egress, the RE's own
-beats), and the wait before dispatch comes out of the same 200 cycles.
+the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
+the wait before dispatch and the search both come out of ``4 C' + 128``, and
+when C' = C the finish-by time leaves 72 cycles for the path behind the
+engine (cut, completion arbiter, LLR unit, reorder and egress, the RE's own
+beats). Unloaded, that path takes about 23 cycles, or 39 when the RE's last
+beat waits for the next RE to fill it. Completions reach the LLR unit in an
+order that ignores their age (lowest context first in each engine, round
+robin over the engines, one record every 2 cycles), so a burst of cut REs,
+such as the one a lower cap broadcast makes, can hold the oldest of them
+past the bound.
 
 Latency at high SNR
 -------------------
@@ -273,8 +280,9 @@ cycles, 2,067 cycles for 512 nodes, and in-order egress holds every RE
 behind it in the reorder buffer. The worst RE at group 4 and 30 dB is such
 an RE itself, and at group 12 it is one that waited 1,418 cycles behind
 another. Ingest, QR, rotation and dispatch take the same time at every SNR
-and no admission limit binds, so there is no stall to remove. The bound
-holds because the finish-by time ends every RE by ``arrival + 4 C' + 128``.
+and no admission limit binds, so there is no stall to remove. The finish-by
+time ends the search of every RE by ``arrival + 4 C' + 128``, which keeps
+these REs within the bound.
 The wait shrinks only where the pool lends less to a single RE, which is a
 question for the budget rule.
 
