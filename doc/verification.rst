@@ -345,7 +345,7 @@ and merges the data.
 * Verilator never counts an arm whose body is a ``return`` inside a
   function. Such arms stay counted as missed.
 
-The last run, on the final RTL, measured 98.9% of lines and 98.7% of
+The last run, on the final RTL, measured 99.0% of lines and 98.6% of
 branches, with every cover point hit.
 
 Mutants

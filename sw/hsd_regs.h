@@ -3,6 +3,8 @@
 
 #include <stdint.h>
 
+/* Release 1.0 */
+
 /* Register offsets in bytes */
 #define HSD_ID          0x000u
 #define HSD_CTRL        0x004u
