@@ -137,11 +137,56 @@ distances. With an adaptive radius each counter distance below DMAX is
 already clipped to ``D + rho`` of its sphere, and the LLR unit applies
 ``D + RCLIP`` for every radius mode but none, so it needs no sphere state.
 
-The LLR unit takes one completion per cycle from the 16 engines and the
-erasure path, forms the LLRs, restores the original layer order and NR bit
-order and writes the record into the RE's slot. Egress reads slots in order,
-packs LLR bytes densely into beats, sends the status beat, frees the slot
-and reports finished allocations.
+The LLR unit takes finished REs from the 16 engines and the erasure path,
+oldest first (Completion order), forms the LLRs, restores the original layer
+order and NR bit order and writes the record into the RE's slot. Egress
+reads slots in order, packs LLR bytes densely into beats, sends the status
+beat, frees the slot and reports finished allocations.
+
+Completion order
+----------------
+
+Finished REs reach the LLR unit oldest first, because egress sends REs in
+order and the oldest RE is the one that every later RE waits for. The age of
+an RE is its sequence number. Ingest numbers REs in the order of their
+received-vector beats, so the sequence number also orders arrival times,
+and it orders the finish-by times of budgeted REs as well, because every
+cap broadcast that reaches a younger RE reaches the older ones too. Every RE
+in flight holds one of the 512 reorder slots, so the low ten bits of the
+sequence number (``AGE_W``) order any two of them: ``a`` is older than ``b``
+when ``(a - b) mod 1024`` is 512 or more.
+
+Each engine keeps the age of every record in its completion register file
+beside its held bit and offers the LLR unit its oldest held record. The
+offer (valid, age) is registered from the held state of the next cycle, so
+it shows a record written in the cycle before and no longer shows one
+granted in the cycle before. An offer stays until it is granted, and its age
+only changes to an older record's. The dispatcher offers an erased RE in the
+same way, with its tag's sequence number, and holds it until it is granted.
+
+The LLR unit compares the ages of the 17 offers all against all in one
+cycle and registers the oldest. It grants the registered winner when its
+lanes are open, that is in every cycle that follows a cycle without a
+grant, so it grants at most every second cycle and takes one RE per two
+cycles. The decision made in the cycle of a grant leaves out the requester
+just granted, whose offer still shows the granted record in that cycle. An
+engine that is granted reads its oldest held record from the register file,
+frees that entry and drives the record in the next cycle, when the LLR unit
+takes it. An erased RE's tag is taken in the cycle of its grant and waits
+one cycle beside it, so both kinds reach the lanes two cycles after the
+grant.
+
+Two rules follow and are checked by assertions:
+
+* A grant goes to the oldest of the offers that were valid in the cycle
+  before it, leaving out the requester granted in that cycle.
+* An offer that is the oldest valid offer in cycle ``t`` is granted by cycle
+  ``t + 2``.
+
+Completions of different REs never meet on one entry, because a context
+writes its entry only after the LLR unit has taken its last record. A record
+written in the cycle of a grant to the same engine is not the one read,
+because the grant reads the oldest entry that was held before that cycle.
 
 Flow control
 ------------
@@ -244,12 +289,11 @@ the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
 the wait before dispatch and the search both come out of ``4 C' + 128``, and
 when C' = C the finish-by time leaves 72 cycles for the path behind the
 engine (cut, completion arbiter, LLR unit, reorder and egress, the RE's own
-beats). Unloaded, that path takes about 23 cycles, or 39 when the RE's last
-beat waits for the next RE to fill it. Completions reach the LLR unit in an
-order that ignores their age (lowest context first in each engine, round
-robin over the engines, one record every 2 cycles), so a burst of cut REs,
-such as the one a lower cap broadcast makes, can hold the oldest of them
-past the bound.
+beats). Unloaded, that path takes about 25 cycles, or 41 when the RE's last
+beat waits for the next RE to fill it. Completions reach the LLR unit oldest
+first, one every 2 cycles, so an RE cut at its finish-by time waits in the
+arbiter only for older REs that finished before it and have not yet been
+taken.
 
 Latency at high SNR
 -------------------

@@ -320,6 +320,9 @@ Where requests meet
   the search with the grant held at its start, GRANT shows that grant, and
   the completion returns the top-up to the pool with the rest of the lent
   part.
+* Several REs that finish their search in one cycle, searched or erased:
+  the LLR unit takes them oldest first, by arrival, one every two cycles,
+  so an RE's latency depends only on the REs ahead of it.
 * A reorder write and an egress read on one bank in one cycle: the write
   goes ahead and the read is retried in the next cycle.
 * A cap broadcast and a dispatch in one cycle: the dispatched RE takes the
