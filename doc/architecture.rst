@@ -164,22 +164,24 @@ granted in the cycle before. An offer stays until it is granted, and its age
 only changes to an older record's. The dispatcher offers an erased RE in the
 same way, with its tag's sequence number, and holds it until it is granted.
 
-The LLR unit compares the ages of the 17 offers all against all in one
-cycle and registers the oldest. It grants the registered winner when its
-lanes are open, that is in every cycle that follows a cycle without a
-grant, so it grants at most every second cycle and takes one RE per two
-cycles. The decision made in the cycle of a grant leaves out the requester
-just granted, whose offer still shows the granted record in that cycle. An
-engine that is granted reads its oldest held record from the register file,
-frees that entry and drives the record in the next cycle, when the LLR unit
-takes it. An erased RE's tag is taken in the cycle of its grant and waits
-one cycle beside it, so both kinds reach the lanes two cycles after the
-grant.
+The arbiter of the LLR unit (``hsd_llr_arb``) compares the ages of the 17
+offers all against all in one cycle and registers the oldest, the lowest
+requester number on equal ages. It grants the registered winner in every
+cycle that follows a cycle without a grant, so it grants at most every
+second cycle and the LLR unit takes one RE per two cycles. The decision of
+the cycle of a grant is never used, because the next cycle grants nothing,
+and by the cycle after that the granted offer has moved on. An engine that
+is granted reads its oldest held record from the register file, frees that
+entry and drives the record in the next cycle, when the LLR unit takes it.
+An erased RE's tag is taken in the cycle of its grant and waits one cycle
+beside it, so both kinds reach the lanes two cycles after the grant.
 
-Two rules follow and are checked by assertions:
+Three rules follow and are checked by assertions:
 
-* A grant goes to the oldest of the offers that were valid in the cycle
-  before it, leaving out the requester granted in that cycle.
+* A grant is one-hot, goes to a valid offer and never follows a grant in
+  the cycle before.
+* A grant in cycle ``t`` goes to the oldest of the offers valid in cycle
+  ``t - 1``, by their ages in that cycle.
 * An offer that is the oldest valid offer in cycle ``t`` is granted by cycle
   ``t + 2``.
 
