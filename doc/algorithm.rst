@@ -525,9 +525,15 @@ Finish-by time
 --------------
 
 A budgeted RE accepted at time t with cap C must end its search by
-``t + 4 C' + 128``. ``C'`` starts as C. Each time ingest starts an allocation
+``t + 4 C' + 120``. ``C'`` starts as C. Each time ingest starts an allocation
 its cap is broadcast, and every RE already accepted, queued or searching,
-takes ``C' = min(C', cap)``. Time is a free-running count of cycles that
-stops while either output has ``tvalid`` high and ``tready`` low, so a sink
-stall does not eat the search time of waiting REs. Unlimited REs have no
-finish-by time.
+takes ``C' = min(C', cap)``. Unlimited REs have no finish-by time.
+
+Time is a count of cycles that stops while either output has ``tvalid``
+high and ``tready`` low, so a sink stall does not eat the search time of
+waiting REs. A stalled cycle still counts when a received vector is taken
+in it or in the cycle before. While an output is stalled ingest takes at
+most one received vector every second cycle, so REs accepted during a
+stall are stamped at least two counts apart, the rate at which the LLR unit
+takes completions. Without this, every RE accepted in one stall would share
+one finish-by time and reach the LLR unit at once.

@@ -151,8 +151,10 @@ order and the oldest RE is the one that every later RE waits for. The age of
 an RE is its sequence number. Ingest numbers REs in the order of their
 received-vector beats, so the sequence number also orders arrival times,
 and it orders the finish-by times of budgeted REs as well, because every
-cap broadcast that reaches a younger RE reaches the older ones too. Every RE
-in flight holds one of the 512 reorder slots, so the low ten bits of the
+cap broadcast that reaches a younger RE reaches the older ones too. No two REs
+share a time stamp, because the time base counts every cycle that takes a
+received vector (Budget and time). Every
+RE in flight holds one of the 512 reorder slots, so the low ten bits of the
 sequence number (``AGE_W``) order any two of them: ``a`` is older than ``b``
 when ``(a - b) mod 1024`` is 512 or more.
 
@@ -182,8 +184,9 @@ Three rules follow and are checked by assertions:
   the cycle before.
 * A grant in cycle ``t`` goes to the oldest of the offers valid in cycle
   ``t - 1``, by their ages in that cycle.
-* An offer that is the oldest valid offer in cycle ``t`` is granted by cycle
-  ``t + 2``.
+* An offer that is the oldest valid offer in cycles ``t`` and ``t + 1`` is
+  granted by cycle ``t + 2``. An older offer that appears in ``t + 1`` goes
+  first.
 
 Completions of different REs never meet on one entry, because a context
 writes its entry only after the LLR unit has taken its last record. A record
@@ -241,11 +244,22 @@ drops in stage 4 of the turn that ends its search, and in stage 3 of a turn
 that reaches its grant, so no top-up is served to it from the cycle after
 its last turn on.
 
-Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 128``. Ingest
+Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 120``. Ingest
 broadcasts the cap of every budgeted allocation that starts, and every RE
 already accepted takes the smaller cap, so an RE ahead ends in time for the
 REs behind it. The time base stops while an output is stalled, so a sink
-stall does not eat the search time of REs that wait behind it.
+stall does not eat the search time of REs that wait behind it, but a
+stalled cycle that takes a received vector, and the cycle after it, still
+count, and ingest takes at most one received vector every second cycle
+during a stall. REs accepted in a stall are then stamped at least two
+counts apart, and their finish-by times never come faster than the LLR
+unit takes completions.
+
+A budgeted RE is not admitted while an unlimited allocation ahead of it is
+still in the block. An unlimited RE can search up to the node limit, about
+a million cycles, and every RE behind it waits for it in order, so its
+latency bound would otherwise be lost. Such an RE's latency then starts
+once the unlimited allocation has left.
 
 Errors on the input stream
 --------------------------
@@ -288,8 +302,8 @@ of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
-the wait before dispatch and the search both come out of ``4 C' + 128``, and
-when C' = C the finish-by time leaves 72 cycles for the path behind the
+the wait before dispatch and the search both come out of ``4 C' + 120``, and
+when C' = C the finish-by time leaves 80 cycles for the path behind the
 engine (cut, completion arbiter, LLR unit, reorder and egress, the RE's own
 beats). Unloaded, that path takes about 25 cycles, or 41 when the RE's last
 beat waits for the next RE to fill it. Completions reach the LLR unit oldest
@@ -327,7 +341,7 @@ behind it in the reorder buffer. The worst RE at group 4 and 30 dB is such
 an RE itself, and at group 12 it is one that waited 1,418 cycles behind
 another. Ingest, QR, rotation and dispatch take the same time at every SNR
 and no admission limit binds, so there is no stall to remove. The finish-by
-time ends the search of every RE by ``arrival + 4 C' + 128``, which keeps
+time ends the search of every RE by ``arrival + 4 C' + 120``, which keeps
 these REs within the bound.
 The wait shrinks only where the pool lends less to a single RE, which is a
 question for the budget rule.

@@ -97,7 +97,12 @@ received-vector beat is admitted only when all of these hold:
   (256 bytes) after reset and each cycle becomes
   ``min(256, bucket - taken + 16)``;
 * the LLR bytes accepted but not yet sent, plus the RE's own, are at most
-  ``64 C`` for the RE's cap C (unlimited REs: 32,768).
+  ``64 C`` for the RE's cap C (unlimited REs: 32,768);
+* no received vector was admitted in the cycle before while either output
+  was stalled (``tvalid`` high and ``tready`` low) in that cycle;
+* for an RE of a budgeted allocation, no unlimited allocation that ingest
+  has started is still held, that is, every RE of an unlimited allocation
+  ahead of it has left the block.
 
 Stream errors
 ~~~~~~~~~~~~~
@@ -321,8 +326,8 @@ Where requests meet
   the completion returns the top-up to the pool with the rest of the lent
   part.
 * Several REs that finish their search in one cycle, searched or erased:
-  the LLR unit takes them oldest first, by arrival, one every two cycles,
-  so an RE's latency depends only on the REs ahead of it.
+  the LLR unit takes them oldest first, by sequence number, one every two
+  cycles.
 * A reorder write and an egress read on one bank in one cycle: the write
   goes ahead and the read is retried in the next cycle.
 * A cap broadcast and a dispatch in one cycle: the dispatched RE takes the
