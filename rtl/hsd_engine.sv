@@ -19,6 +19,7 @@ module hsd_engine
     input  logic      ingest_cap_valid,
     input  budget_t   ingest_cap,
     input  time_t     ingest_now,
+    input  logic      ingest_now_step,
     output logic      engine_llr_valid,
     input  logic      llr_engine_ready,
     output eng_done_t engine_llr_done
@@ -42,6 +43,7 @@ module hsd_engine
   logic [NUM_CTX-1:0] exh_q, capl_q, cut_q, nlim_q, done_q;
   budget_t [NUM_CTX-1:0] cap_eff_q;
   time_t [NUM_CTX-1:0] finish_by_q;
+  time_t now_q;  // ingest_now of this cycle, registered at the engine
 
   logic [CTX_W-1:0] slot_q;
   logic [CTX_W-1:0] ctx1, ctx2, ctx3, ctx4;
@@ -153,7 +155,7 @@ module hsd_engine
   assign run1 = mode_q[ctx1] == CTX_RUN;
   assign setup1 = mode_q[ctx1] == CTX_SETUP;
   assign finish1 = mode_q[ctx1] == CTX_FINISH;
-  assign late_by1 = ingest_now - finish_by_q[ctx1];
+  assign late_by1 = now_q - finish_by_q[ctx1];
   assign late1 = !late_by1[TIME_W-1];
 
   // The first leaf is always searched, so a cut RE still has an ML point
@@ -573,6 +575,19 @@ module hsd_engine
       .operand_engine_diag_s1  (diag1)
   );
 
+  // TIME BASE
+  // The time base is registered where it enters the engine, so its long wire
+  // from ingest ends at a flop. The copy adds the step that ingest takes at the
+  // same edge, because the time base stops while an output stalls, and it is
+  // reset with the time base, so it equals ingest_now in every cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+    end else begin
+      now_q <= ingest_now + time_t'(ingest_now_step);
+    end
+  end
+
   // TOP-UP REQUEST
   logic [NUM_CTX-1:0] topup_ending;
   logic [CTX_W-1:0] topup_ctx_q;  // the request's context, registered in u_topup
@@ -630,7 +645,7 @@ module hsd_engine
       .engine_topup_grant({re_q[3].grant, re_q[2].grant, re_q[1].grant, re_q[0].grant}),
       .engine_topup_nodes(nodes_q),
       .engine_topup_finish_by(finish_by_q),
-      .engine_topup_now(ingest_now),
+      .engine_topup_now(now_q),
       .topup_engine_turn_grant(turn_grant),
       .engine_dispatch_topup_req(engine_dispatch_topup_req),
       .engine_dispatch_topup_need(engine_dispatch_topup_need),

@@ -38,6 +38,7 @@ module hsd_ingest
     input  logic                           egress_ingest_stall,
     // Time base and cap broadcast
     output time_t                          ingest_now,
+    output logic                           ingest_now_step,
     output logic                           ingest_cap_valid,
     output budget_t                        ingest_cap
 );
@@ -436,6 +437,7 @@ module hsd_ingest
   end
 
   assign ingest_now = now_q;
+  assign ingest_now_step = !egress_ingest_stall;
 
   // ADMISSION
   // The admission test is formed a cycle ahead from the next counts, once for

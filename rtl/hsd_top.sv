@@ -80,6 +80,7 @@ module hsd_top
   logic         [            4:0] egress_ingest_bytes;
   logic                           egress_ingest_stall;
   time_t                          ingest_now;
+  logic                           ingest_now_step;
   logic                           ingest_cap_valid;
   budget_t                        ingest_cap;
 
@@ -192,6 +193,7 @@ module hsd_top
       .egress_ingest_bytes     (egress_ingest_bytes),
       .egress_ingest_stall     (egress_ingest_stall),
       .ingest_now              (ingest_now),
+      .ingest_now_step         (ingest_now_step),
       .ingest_cap_valid        (ingest_cap_valid),
       .ingest_cap              (ingest_cap)
   );
@@ -290,6 +292,7 @@ module hsd_top
         .ingest_cap_valid           (ingest_cap_valid),
         .ingest_cap                 (ingest_cap),
         .ingest_now                 (ingest_now),
+        .ingest_now_step            (ingest_now_step),
         .engine_llr_valid           (engine_llr_valid[engine]),
         .llr_engine_ready           (llr_engine_ready[engine]),
         .engine_llr_done            (engine_llr_done[engine])

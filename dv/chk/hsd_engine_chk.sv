@@ -42,6 +42,8 @@ module hsd_engine_chk
     input logic leaf3,
     input logic pass3,
     input logic cut1,
+    input time_t ingest_now,
+    input time_t now_copy,  // the engine's registered time base
     input logic leaf_commit3,  // leaf processor
     input logic leaf_first3,
     input dist_t leaf_dist3,
@@ -123,6 +125,10 @@ module hsd_engine_chk
   ) <= ((topup_room > nodes_t'(TOPUP_MAX)) ? nodes_t'(TOPUP_MAX) : topup_room));
 
   // The tail checker holds the need and a waiting request to the top-up rule
+
+  // TIME BASE
+  time_base_exact :
+  assert property (now_copy == ingest_now);
 
   // SEARCH
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_level
@@ -277,6 +283,8 @@ bind hsd_engine hsd_engine_chk u_chk (
     .leaf3(leaf3),
     .pass3(pass3),
     .cut1(cut1),
+    .ingest_now(ingest_now),
+    .now_copy(now_q),
     .leaf_commit3(u_leaf.commit_s3),
     .leaf_first3(u_leaf.engine_leaf_first_s3),
     .leaf_dist3(u_leaf.leaf_s3),

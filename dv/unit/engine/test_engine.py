@@ -49,6 +49,7 @@ class Bench:
         dut.ingest_cap_valid.value = 0
         dut.ingest_cap.value = 0
         dut.ingest_now.value = 0
+        dut.ingest_now_step.value = 1
         dut.llr_engine_ready.value = 0
         dut.dispatch_engine_topup_valid.value = 0
         dut.dispatch_engine_topup_nodes.value = 0
@@ -59,9 +60,10 @@ class Bench:
         cocotb.start_soon(self._monitor())
 
     async def _clock_time(self):
+        # The time base shares the engine's reset, as in the block
         while True:
             await RisingEdge(self.dut.clk)
-            self.now = (self.now + 1) & TIME_MASK
+            self.now = (self.now + 1) & TIME_MASK if int(self.dut.rst_n.value) else 0
             self.dut.ingest_now.value = self.now
 
     async def _monitor(self):
@@ -130,11 +132,12 @@ class Bench:
 # TURN TIMING
 # The contexts take turns in a fixed rotation from reset, context c in the
 # cycles whose time since the end of reset is c modulo 4. The time base counts
-# every cycle here. A load is taken at the clock edge that ends its load cycle,
-# and the context's first turn after that cycle starts the RE. Its first L - 1
-# turns set up the levels of the first descent and count no nodes, the count
-# starting at L - 1, and every later turn counts one node. The first turn that
-# starts at or after the finish-by time is the cut.
+# every cycle here and restarts at 0 with a reset. A load is taken at the clock
+# edge that ends its load cycle, and the context's first turn after that cycle
+# starts the RE. Its first L - 1 turns set up the levels of the first descent
+# and count no nodes, the count starting at L - 1, and every later turn counts
+# one node. The first turn that starts at or after the finish-by time is the
+# cut.
 
 def since(start, end):
     """Cycles from start to end on the wrapping time base, negative when end is past."""

@@ -307,6 +307,7 @@ class Bench:
             model = self.model
             tready = int(dut.s_axis_tready.value)
             assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
+            assert int(dut.ingest_now_step.value) == int(not stall), f"time step at cycle {self.cycle}"
 
             # Admission: exact while a received vector is due, never without an allocation
             if model.expect_rx() and not model.erased:
