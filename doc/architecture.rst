@@ -100,10 +100,12 @@ of a group frees the group's R store entry whether it was searched or erased.
 
 Each engine runs four contexts in strict rotation on a four-stage node
 pipeline, so a context gets one turn every four cycles and a turn visits one
-node. The slow parts stay out of the loop: the first child of a level is a
-threshold slice, the pruning test compares the pending node with every
-relevant counter distance in parallel, and R times each odd amplitude is
-formed at load.
+node. The rotation starts again at every reset of the engine. Counting the
+first cycle with the engine's reset released as cycle 0, stage 1 holds
+context c in the cycles whose number is c modulo 4. The slow parts stay out
+of the loop: the first child of a level is a threshold slice, the pruning
+test compares the pending node with every relevant counter distance in
+parallel, and R times each odd amplitude is formed at load.
 
 Every turn at a level above the leaves also runs that level's selection with
 the thresholds as they stand. The level's distance lists in zigzag order

@@ -56,16 +56,17 @@ cover A = L, every radius code, and a switch while a top-up asked for before
 it is in flight.
 
 The engine testbench also checks the node count of every RE cut at its
-finish-by time against the turns that the time leaves, apart from the model's
-replay. The contexts take turns in a fixed rotation, context c in the cycles
-whose count since the end of reset is c modulo 4. The first turn after the
-load cycle starts the RE, its L - 1 set-up turns count no nodes while the
-count starts at L - 1, and the first turn that starts at or after the
-finish-by time is the cut. The architecture note fixes the rotation but not
-its phase after reset, so the phase is our reading, and the tests also cut
-REs after a reset in mid-search. The QR testbench fails a group that leaves
-earlier or later than the later of its pilot beat plus its mode's latency and
-two cycles after the group ahead.
+finish-by time against the turns that the time leaves, apart from the
+model's replay. The contexts take turns in the rotation and phase that the
+architecture note gives (Data path). The first turn after the load cycle
+starts the RE, its L - 1 set-up turns count no nodes while the count starts
+at L - 1, and the first turn that starts at or after the finish-by time is
+the cut. The tests also cut REs after a reset in mid-search, where the
+rotation and the time base start again. The engine's checker holds its
+registered copy of the time base equal to the time base in every cycle out
+of reset. The QR testbench fails a group that leaves earlier or later than
+the later of its pilot beat plus its mode's latency and two cycles after the
+group ahead.
 
 Deliberate test bugs were planted on copies of the RTL to show these
 checks, never in the product.

@@ -17,6 +17,9 @@ PERIOD_NS = 2.604
 READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in cycles
 FLAGS = ("done", "exh", "capl", "cut", "nlim", "tail")
 TURN_CYCLES = 4  # one turn of a context every four cycles
+# Stage 1 holds context c in the cycles numbered c modulo 4 from the first cycle
+# out of reset (architecture note, Data path)
+ROTATION_PHASE = 0
 FINISH_MARGIN = 128  # K of the finish-by time
 TOPUP_LIMIT = 32  # nodes of one top-up at most
 
@@ -131,13 +134,13 @@ class Bench:
 
 # TURN TIMING
 # The contexts take turns in a fixed rotation from reset, context c in the
-# cycles whose time since the end of reset is c modulo 4. The time base counts
-# every cycle here and restarts at 0 with a reset. A load is taken at the clock
-# edge that ends its load cycle, and the context's first turn after that cycle
-# starts the RE. Its first L - 1 turns set up the levels of the first descent
-# and count no nodes, the count starting at L - 1, and every later turn counts
-# one node. The first turn that starts at or after the finish-by time is the
-# cut.
+# cycles whose time since the end of reset is c + ROTATION_PHASE modulo 4. The
+# time base counts every cycle here and restarts at 0 with a reset. A load is
+# taken at the clock edge that ends its load cycle, and the context's first
+# turn after that cycle starts the RE. Its first L - 1 turns set up the levels
+# of the first descent and count no nodes, the count starting at L - 1, and
+# every later turn counts one node. The first turn that starts at or after the
+# finish-by time is the cut.
 
 def since(start, end):
     """Cycles from start to end on the wrapping time base, negative when end is past."""
@@ -148,7 +151,8 @@ def since(start, end):
 def first_turn(bench, seq):
     """Start of the first turn of an RE, the first of its context's turns after the load cycle."""
     load = bench.load_time[seq]
-    return load + 1 + (bench.rotation_origin + bench.load_ctx[seq] - load - 1) % TURN_CYCLES
+    phase = bench.rotation_origin + ROTATION_PHASE + bench.load_ctx[seq]
+    return load + 1 + (phase - load - 1) % TURN_CYCLES
 
 
 def turn_start(bench, seq, nodes):
