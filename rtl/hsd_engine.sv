@@ -217,19 +217,22 @@ module hsd_engine
 
   // REGISTER FILE OF LEVEL LISTS
   // Entry {context, level}. A turn reads its own level in stage 1, and the
-  // lists of a new level are written in stage 3 of the turn that builds them.
-  logic list_write3;
-  logic [LEVEL_W-1:0] target3;
-  level_entry_t entry2;
+  // lists of a new level are written in stage 4 of the turn that builds them.
+  // The write is taken from registers so that the squares of stage 3 end at
+  // flops rather than at the macro pins. The context's next turn reads the
+  // entry a cycle after the write.
+  logic list_write3, list_write4;
+  logic [LEVEL_W-1:0] target3, target4;
+  level_entry_t entry2, entry4;
 
   hsd_ram_1r1w #(
       .WIDTH($bits(level_entry_t)),
       .DEPTH(ENTRIES)
   ) u_lists (
       .clk  (clk),
-      .we   (list_write3),
-      .waddr({ctx3, target3}),
-      .wdata(entry_s3),
+      .we   (list_write4),
+      .waddr({ctx4, target4}),
+      .wdata(entry4),
       .re   (turn1),
       .raddr({ctx1, pos1.level}),
       .rdata(entry2)
@@ -452,7 +455,6 @@ module hsd_engine
 
   // Stage 3 to 4
   logic turn4, setup4, cut4, job4, pass4;
-  logic [LEVEL_W-1:0] target4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -468,9 +470,20 @@ module hsd_engine
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_write4 <= 1'b0;
+    end else begin
+      list_write4 <= list_write3;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (job3) begin
       target4 <= target3;
+    end
+    if (list_write3) begin
+      entry4 <= entry_s3;
     end
     if (turn3) begin
       pass4 <= pass3;
