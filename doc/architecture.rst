@@ -376,6 +376,15 @@ SYNTH_AIM=1``), the engine kept +58 ps, from the context count to the
 position that stage 4 writes back, on the RTL before the leaf's unread
 forcing of counter distances was dropped.
 
+Each engine registers the time base where it enters, together with the step
+that ingest takes at the same edge, because the time base stops while an
+output stalls. The copy is reset with the time base and equals it in every
+cycle, so the lateness test and the top-up need are unchanged, and the wire
+from ingest into the sixteen engines ends at a flop. The lists of a new
+level are written into their register file in stage 4 from registers, so
+the squares of stage 3 end at flops rather than at the macro pins. The
+context's next turn reads them a cycle after the write.
+
 In QR the stall that holds every register comes from a flop, and a wide sum
 is not left in one step with a product where the schedule has room. The
 Cholesky rows take their updates off in two halves over two steps, the order
@@ -390,10 +399,10 @@ chain.
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine, aim 0.95          +149 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
+one engine, aim 0.95          +141 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
 QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
                                         ``u_select.u_wchain.y_re_q``
-whole block, aim 0.95         +65 ps    ``u_ingest.now_q`` to an engine's                ``make synth``
+whole block, aim 0.95         +68 ps    an engine's ``now_q`` to its                     ``make synth``
                                         ``u_topup.topup_need_q``
 ============================= ========= ================================================ ==================================
 
@@ -403,8 +412,10 @@ Every synthesis target therefore builds for 95% of the period and reports its
 slack against the full period, so a unit that meets keeps about 130 ps for
 the wires of its layout. Every unit keeps at least +133 ps in its own run, and
 the README lists the figures of each. The whole block keeps less, because it
-builds the engine once for its sixteen places and times the paths that cross
-into it with longer wires. Its worst path runs from the time base in ingest to
-the top-up need of an engine, and its slack swings by tens of picoseconds
-between nearby versions of the RTL (-3 ps one change before the +65 ps
-above).
+builds the engine once for its sixteen places and times it with the longer
+wires of the whole die. Its worst path runs inside an engine, from the
+registered time base through the top-up rule to the need of a request, and
+its slack swings by tens of picoseconds between nearby versions of the RTL.
+With the time base registered but the lists still written in stage 3, the
+path from the squares of stage 3 to the register file's pins missed the
+clock by 79 ps, where the engine's own run kept +146 ps.
