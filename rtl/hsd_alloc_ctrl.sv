@@ -27,6 +27,7 @@ module hsd_alloc_ctrl
     output logic       [      TAG_W-1:0]      ctrl_ingest_pend_tag,
     output logic       [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
     output logic       [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    output logic                              ctrl_ingest_budget_hold,
     input  logic                              ingest_ctrl_take,
     input  logic                              ingest_ctrl_err_misorder,
     input  logic                              ingest_ctrl_err_short,
@@ -220,6 +221,31 @@ module hsd_alloc_ctrl
     for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
       ctrl_ingest_pend_numbers[age] = queue_desc_q[pend_head_q+TAG_W'(age)].alloc_num;
       ctrl_ingest_pend_mask[age] = COUNT_W'(age) < pend_count_q;
+    end
+  end
+
+  // STARTED UNLIMITED ALLOCATIONS
+  // An entry is marked from its take until its last RE has left egress.
+  logic [QUEUE_DEPTH-1:0] unlimited_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlimited_started_q <= '0;
+    end else begin
+      if (egress_ctrl_alloc_done) begin
+        unlimited_started_q[held_head_q] <= 1'b0;
+      end
+      if (ingest_ctrl_take) begin
+        unlimited_started_q[pend_head_q] <= queue_desc_q[pend_head_q].unlimited;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_ingest_budget_hold <= 1'b0;
+    end else begin
+      ctrl_ingest_budget_hold <= |unlimited_started_q;
     end
   end
 

@@ -20,6 +20,7 @@ module hsd_ingest
     input  logic    [      TAG_W-1:0]      ctrl_ingest_pend_tag,
     input  logic    [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
     input  logic    [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    input  logic                           ctrl_ingest_budget_hold,
     output logic                           ingest_ctrl_take,
     output logic                           ingest_ctrl_err_misorder,
     output logic                           ingest_ctrl_err_short,
@@ -425,12 +426,26 @@ module hsd_ingest
   assign ingest_cap = cfg_q.cap;
 
   // TIME BASE
+  // A stalled cycle still counts when it takes a received vector or follows
+  // one that did, so REs taken during a stall are stamped two counts apart.
   time_t now_q;
+  logic  rx_taken_q1;
+  logic  now_advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_taken_q1 <= 1'b0;
+    end else begin
+      rx_taken_q1 <= rx_fire;
+    end
+  end
+
+  assign now_advance = !egress_ingest_stall || rx_fire || rx_taken_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
-    end else if (!egress_ingest_stall) begin
+    end else if (now_advance) begin
       now_q <= now_q + 1'b1;
     end
   end
@@ -455,6 +470,9 @@ module hsd_ingest
   logic [ BYTES_W-1:0] outstanding_fire;
   logic                admit_idle;
   logic                admit_fire;
+  logic                admit_stall_ok;
+  logic                admit_budget_ok;
+  logic                unlimited_next;
   logic                col_room;
 
   function automatic logic [BUCKET_W-1:0] bucket_clamp(input logic [BUCKET_W:0] sum);
@@ -480,6 +498,13 @@ module hsd_ingest
       && bucket_fire >= BUCKET_W'(re_bytes_next)
       && outstanding_fire + BYTES_W'(re_bytes_next) <= byte_limit_next;
 
+  // Stall and unlimited rules
+  // The stall term comes from the output ports, but it only reaches the
+  // admission flop, so tready keeps no path from the sinks.
+  assign unlimited_next = arm ? ctrl_ingest_pend_desc.unlimited : cfg_q.unlimited;
+  assign admit_stall_ok = !(rx_fire && egress_ingest_stall);
+  assign admit_budget_ok = unlimited_next || !ctrl_ingest_budget_hold;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_count_q  <= '0;
@@ -490,12 +515,12 @@ module hsd_ingest
       pend_count_q  <= pend_fire;
       bucket_q      <= bucket_fire;
       outstanding_q <= outstanding_fire;
-      rx_admit_q    <= admit_fire;
+      rx_admit_q    <= admit_fire && admit_stall_ok && admit_budget_ok;
     end else begin
       pend_count_q  <= pend_idle;
       bucket_q      <= bucket_idle;
       outstanding_q <= outstanding_idle;
-      rx_admit_q    <= admit_idle;
+      rx_admit_q    <= admit_idle && admit_budget_ok;
     end
   end
 

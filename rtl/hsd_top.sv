@@ -57,6 +57,7 @@ module hsd_top
   logic         [      TAG_W-1:0] ctrl_ingest_pend_tag;
   numbers_t                       ctrl_ingest_pend_numbers;
   logic         [QUEUE_DEPTH-1:0] ctrl_ingest_pend_mask;
+  logic                           ctrl_ingest_budget_hold;
   logic                           ingest_ctrl_take;
   logic                           ingest_ctrl_err_misorder;
   logic                           ingest_ctrl_err_short;
@@ -149,6 +150,7 @@ module hsd_top
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
       .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
       .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+      .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
       .ingest_ctrl_err_short   (ingest_ctrl_err_short),
@@ -178,6 +180,7 @@ module hsd_top
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
       .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
       .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+      .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
       .ingest_ctrl_err_short   (ingest_ctrl_err_short),

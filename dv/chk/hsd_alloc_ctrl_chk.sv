@@ -4,39 +4,43 @@ module hsd_alloc_ctrl_chk
 #(
     localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic  [           11:0]      paddr,
-    input logic                         psel,
-    input logic                         penable,
-    input logic                         pwrite,
-    input logic  [           31:0]      pwdata,
-    input logic                         pready,
-    input logic                         pslverr,
-    input logic                         irq,
-    input logic  [   ERR_BITS-1:0]      err_q,
-    input logic  [   ERR_BITS-1:0]      err_en_q,
-    input logic  [    COUNT_W-1:0]      held_count_q,
-    input logic  [    COUNT_W-1:0]      pend_count_q,
-    input logic  [      TAG_W-1:0]      held_head_q,
-    input logic                         ctrl_ingest_pend_valid,
-    input desc_t                        ctrl_ingest_pend_desc,
-    input logic  [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
-    input logic  [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
-    input logic                         ingest_ctrl_take,
-    input logic                         ingest_ctrl_err_misorder,
-    input logic                         ingest_ctrl_err_short,
-    input logic                         ingest_ctrl_err_notlast,
-    input logic                         egress_ctrl_re_valid,
-    input stat_beat_t                   egress_ctrl_re_stat,
-    input logic                         egress_ctrl_alloc_done,
-    input logic  [      TAG_W-1:0]      egress_ctrl_alloc_tag
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic       [           11:0]      paddr,
+    input logic                              psel,
+    input logic                              penable,
+    input logic                              pwrite,
+    input logic       [           31:0]      pwdata,
+    input logic                              pready,
+    input logic                              pslverr,
+    input logic                              irq,
+    input logic       [   ERR_BITS-1:0]      err_q,
+    input logic       [   ERR_BITS-1:0]      err_en_q,
+    input logic       [    COUNT_W-1:0]      held_count_q,
+    input logic       [    COUNT_W-1:0]      pend_count_q,
+    input logic       [      TAG_W-1:0]      held_head_q,
+    input logic                              ctrl_ingest_pend_valid,
+    input desc_t                             ctrl_ingest_pend_desc,
+    input logic       [      TAG_W-1:0]      ctrl_ingest_pend_tag,
+    input logic                              ctrl_ingest_budget_hold,
+    input logic       [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
+    input logic       [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    input logic                              ingest_ctrl_take,
+    input logic                              ingest_ctrl_err_misorder,
+    input logic                              ingest_ctrl_err_short,
+    input logic                              ingest_ctrl_err_notlast,
+    input logic                              egress_ctrl_re_valid,
+    input stat_beat_t                        egress_ctrl_re_stat,
+    input logic                              egress_ctrl_alloc_done,
+    input logic       [      TAG_W-1:0]      egress_ctrl_alloc_tag
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
+  default disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1);
 
   // APB
   apb_access_follows_setup :
@@ -96,6 +100,35 @@ module hsd_alloc_ctrl_chk
         ctrl_ingest_pend_numbers[age]
     ));
   end
+
+  // BUDGET HOLD
+  // Started unlimited allocations are tracked by tag from the take and the
+  // completion ports, and the hold must follow them one cycle later.
+  logic [QUEUE_DEPTH-1:0] unlimited_tags_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlimited_tags_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < QUEUE_DEPTH; tag++) begin
+        if (ingest_ctrl_take && ctrl_ingest_pend_tag == TAG_W'(tag)) begin
+          unlimited_tags_q[tag] <= ctrl_ingest_pend_desc.unlimited;
+        end else if (egress_ctrl_alloc_done && egress_ctrl_alloc_tag == TAG_W'(tag)) begin
+          unlimited_tags_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  budget_hold_follows_started :
+  assert property (ctrl_ingest_budget_hold == $past(|unlimited_tags_q));
+
+  budget_hold_cover :
+  cover property (ctrl_ingest_budget_hold ##1 !ctrl_ingest_budget_hold);
+
+  // Checked outside the disable so that reset itself is covered.
+  budget_hold_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !ctrl_ingest_budget_hold);
 
   // INTERRUPT
   irq_follows_enabled_errors :
@@ -171,6 +204,8 @@ bind hsd_alloc_ctrl hsd_alloc_ctrl_chk u_alloc_ctrl_chk (
     .held_head_q             (held_head_q),
     .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
     .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
+    .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
+    .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
     .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
     .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
     .ingest_ctrl_take        (ingest_ctrl_take),

@@ -2,48 +2,52 @@
 module hsd_ingest_chk
   import hsd_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          s_axis_tvalid,
-    input logic                          s_axis_tready,
-    input logic   [          127:0]      s_axis_tdata,
-    input logic   [           23:0]      s_axis_tuser,
-    input logic                          s_axis_tlast,
-    input logic                          ctrl_ingest_pend_valid,
-    input logic   [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
-    input logic   [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
-    input logic                          ingest_ctrl_take,
-    input logic                          ingest_ctrl_err_misorder,
-    input logic                          ingest_qr_valid,
-    input logic                          qr_ingest_ready,
-    input qr_in_t                        ingest_qr_group,
-    input logic                          ingest_rotate_valid,
-    input logic                          rotate_ingest_ready,
-    input rx_re_t                        ingest_rotate_re,
-    input logic                          dispatch_ingest_taken,
-    input logic   [            4:0]      egress_ingest_bytes,
-    input logic                          rx_fire,
-    input logic                          erase_fire,
-    input logic                          re_fire,
-    input logic                          rx_admit,
-    input logic                          grp_ok_q,
-    input logic                          held_valid_q,
-    input logic                          armed,
-    input logic   [            7:0]      alloc_num_q,
-    input logic                          skip_fire,
-    input logic                          close_event,
-    input logic                          close_drop,
-    input logic                          erase_run,
-    input logic                          ingest_ctrl_err_short,
-    input logic                          ingest_ctrl_err_notlast,
-    input logic   [            5:0]      pend_count_q,
-    input logic   [            8:0]      bucket_q,
-    input logic   [           16:0]      outstanding_q,
-    input logic   [           16:0]      byte_limit_q,
-    input logic   [            5:0]      re_bytes_q,
-    input logic   [            2:0]      col_count_q,
-    input logic   [            6:0]      stage_level,
-    input logic   [            1:0]      out_count_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_axis_tvalid,
+    input logic                           s_axis_tready,
+    input logic    [          127:0]      s_axis_tdata,
+    input logic    [           23:0]      s_axis_tuser,
+    input logic                           s_axis_tlast,
+    input logic                           ctrl_ingest_pend_valid,
+    input logic    [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
+    input logic    [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
+    input logic                           ctrl_ingest_budget_hold,
+    input logic                           ingest_ctrl_take,
+    input logic                           ingest_ctrl_err_misorder,
+    input logic                           ingest_qr_valid,
+    input logic                           qr_ingest_ready,
+    input qr_in_t                         ingest_qr_group,
+    input logic                           ingest_rotate_valid,
+    input logic                           rotate_ingest_ready,
+    input rx_re_t                         ingest_rotate_re,
+    input logic                           dispatch_ingest_taken,
+    input logic    [            4:0]      egress_ingest_bytes,
+    input logic                           egress_ingest_stall,
+    input time_t                          now_q,
+    input re_cfg_t                        cfg_q,
+    input logic                           rx_fire,
+    input logic                           erase_fire,
+    input logic                           re_fire,
+    input logic                           rx_admit,
+    input logic                           grp_ok_q,
+    input logic                           held_valid_q,
+    input logic                           armed,
+    input logic    [            7:0]      alloc_num_q,
+    input logic                           skip_fire,
+    input logic                           close_event,
+    input logic                           close_drop,
+    input logic                           erase_run,
+    input logic                           ingest_ctrl_err_short,
+    input logic                           ingest_ctrl_err_notlast,
+    input logic    [            5:0]      pend_count_q,
+    input logic    [            8:0]      bucket_q,
+    input logic    [           16:0]      outstanding_q,
+    input logic    [           16:0]      byte_limit_q,
+    input logic    [            5:0]      re_bytes_q,
+    input logic    [            2:0]      col_count_q,
+    input logic    [            6:0]      stage_level,
+    input logic    [            1:0]      out_count_q
 );
 
   default clocking cb @(posedge clk);
@@ -111,9 +115,49 @@ module hsd_ingest_chk
     end
   end
 
+  // Previous cycle
+  logic  rx_taken_q;
+  logic  stalled_take_q;
+  logic  budget_hold_q;
+  time_t now_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_taken_q     <= 1'b0;
+      stalled_take_q <= 1'b0;
+      budget_hold_q  <= 1'b0;
+      now_expected_q <= '0;
+    end else begin
+      rx_taken_q     <= rx_fire;
+      stalled_take_q <= rx_fire && egress_ingest_stall;
+      budget_hold_q  <= ctrl_ingest_budget_hold;
+      now_expected_q <= now_expected_q + time_t'(!egress_ingest_stall || rx_fire || rx_taken_q);
+    end
+  end
+
   admission_ahead_exact :
   assert property (armed_seen_q |-> rx_admit == (pend_count_q < 6'(PENDING_MAX)
-                   && bucket_q >= 9'(re_bytes_q) && outstanding_q + 17'(re_bytes_q) <= byte_limit_q));
+                   && bucket_q >= 9'(re_bytes_q) && outstanding_q + 17'(re_bytes_q) <= byte_limit_q
+                   && !stalled_take_q && (cfg_q.unlimited || !budget_hold_q)));
+
+  // TIME BASE AND STALLS
+  time_base_rule :
+  assert property (now_q == now_expected_q);
+
+  stalled_take_not_followed :
+  assert property (rx_fire && egress_ingest_stall |=> !rx_fire);
+
+  stalled_take_cover :
+  cover property (rx_fire && egress_ingest_stall ##2 rx_fire && egress_ingest_stall);
+
+  // UNLIMITED ALLOCATIONS
+  // The hold reaches the admission flop a cycle late, so a budgeted RE is
+  // checked against the hold of the cycle before.
+  budgeted_re_not_held :
+  assert property (re_fire && !cfg_q.unlimited |-> !budget_hold_q);
+
+  budget_hold_release_cover :
+  cover property (budget_hold_q && !ctrl_ingest_budget_hold ##[1:4] rx_fire && !cfg_q.unlimited);
 
   pending_room_for_re :
   assert property (re_fire |-> pend_count_q < 6'(PENDING_MAX));
@@ -202,6 +246,7 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
     .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
     .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+    .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
     .ingest_ctrl_take        (ingest_ctrl_take),
     .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
     .ingest_qr_valid         (ingest_qr_valid),
@@ -212,6 +257,9 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .ingest_rotate_re        (ingest_rotate_re),
     .dispatch_ingest_taken   (dispatch_ingest_taken),
     .egress_ingest_bytes     (egress_ingest_bytes),
+    .egress_ingest_stall     (egress_ingest_stall),
+    .now_q                   (now_q),
+    .cfg_q                   (cfg_q),
     .rx_fire                 (rx_fire),
     .erase_fire              (erase_fire),
     .re_fire                 (re_fire),

@@ -617,3 +617,68 @@ async def pending_numbers_by_age(dut):
     # Reset empties the list
     await reset(dut)
     assert pending_numbers(dut) == []
+
+
+@cocotb.test()
+async def budget_hold(dut):
+    """The hold is the registered OR of the started unlimited allocations, which change at the edge
+    that samples a take or a completion."""
+    apb = await start(dut)
+    random.seed(7)
+    pushed = []
+    started = []  # tags taken and not yet done, oldest first
+    marks = set()  # started unlimited tags
+    hold = False
+    taken = 0
+    done = 0
+    rises = 0
+    for _ in range(600):
+        push = len(pushed) - done < 16 and random.random() < 0.1
+        take = not push and taken < len(pushed) and random.random() < 0.3
+        finish = not push and bool(started) and random.random() < 0.25
+        await FallingEdge(dut.clk)
+        dut.ingest_ctrl_take.value = int(take)
+        dut.egress_ctrl_alloc_done.value = int(finish)
+        dut.egress_ctrl_alloc_tag.value = started[0] if finish else 0
+        await ReadOnly()
+        assert int(dut.ctrl_ingest_budget_hold.value) == int(hold), f"hold with {marks} started"
+        updated = set(marks)
+        if finish:
+            updated.discard(started.pop(0))
+            done += 1
+        if take:
+            if pushed[taken]["unlimited"]:
+                updated.add(taken % 16)
+            started.append(taken % 16)
+            taken += 1
+        await RisingEdge(dut.clk)
+        rises += int(not hold and bool(marks))
+        hold, marks = bool(marks), updated
+        if push:
+            desc = dict(GOOD, unlimited=int(random.random() < 0.3), alloc_num=random.getrandbits(8))
+            assert await apb.push(desc) == 0
+            pushed.append(desc)
+            hold = bool(marks)
+    assert taken > 30 and rises > 3, (taken, rises)
+
+    # Reset clears the hold while an unlimited allocation is started
+    await FallingEdge(dut.clk)
+    dut.ingest_ctrl_take.value = 0
+    dut.egress_ctrl_alloc_done.value = 0
+    while len(pushed) - done >= 16:
+        await pulse(dut, dut.egress_ctrl_alloc_done, tag=started.pop(0))
+        done += 1
+    assert await apb.push(dict(GOOD, unlimited=1)) == 0
+    pushed.append(dict(GOOD, unlimited=1))
+    while taken < len(pushed):
+        await pulse(dut, dut.ingest_ctrl_take)
+        taken += 1
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.ctrl_ingest_budget_hold.value) == 1
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.ctrl_ingest_budget_hold.value) == 0
+    await FallingEdge(dut.clk)
+    await reset(dut)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.ctrl_ingest_budget_hold.value) == 0

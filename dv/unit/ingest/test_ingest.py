@@ -205,7 +205,8 @@ class Bench:
         self.dut = dut
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
-        self.knobs = dict(valid=1.0, qr_ready=1.0, rot_ready=1.0, stall=0.0, egress=True,
+        # stall and hold are a probability or a function of the cycle
+        self.knobs = dict(valid=1.0, qr_ready=1.0, rot_ready=1.0, stall=0.0, hold=0.0, egress=True,
                           dispatch=True, dispatch_delay=(1, 6), enable=True)
         self.quiet()
 
@@ -226,6 +227,7 @@ class Bench:
         dut.dispatch_ingest_taken.value = 0
         dut.egress_ingest_bytes.value = 0
         dut.egress_ingest_stall.value = 0
+        dut.ctrl_ingest_budget_hold.value = 0
 
     async def reset(self, cycles=3):
         """Reset, checking that no beat is taken meanwhile, then let the bucket fill."""
@@ -257,6 +259,14 @@ class Bench:
         self.sendable = 0
         self.cycle = 0
         self.max_pending = 0
+        self.rx_log = []  # (cycle, stalled, allocation tag, arrival) of every received vector taken
+        self.rx_before = False
+        self.stalled_take_before = False
+        self.hold_before = False
+
+    def draw(self, name):
+        knob = self.knobs[name]
+        return bool(knob(self.cycle)) if callable(knob) else random.random() < knob
 
     async def run(self, descs, beats, max_cycles=20000, stop_after=None, first_tag=0):
         """Streams `beats` with `descs` pending and checks every cycle against the model."""
@@ -300,8 +310,10 @@ class Bench:
             sent = min(PACE_STEP, self.sendable) if knobs["egress"] else 0
             self.sendable -= sent
             dut.egress_ingest_bytes.value = sent
-            stall = random.random() < knobs["stall"]
+            stall = self.draw("stall")
             dut.egress_ingest_stall.value = int(stall)
+            hold = bool(knobs["hold"]) and self.draw("hold")
+            dut.ctrl_ingest_budget_hold.value = int(hold)
 
             await ReadOnly()
             model = self.model
@@ -310,19 +322,27 @@ class Bench:
 
             # Admission: exact while a received vector is due, never without an allocation
             if model.expect_rx() and not model.erased:
-                expect = int(knobs["enable"] and model.admit())
+                held_back = self.hold_before and not model.active["desc"]["unlimited"]
+                expect = int(knobs["enable"] and model.admit() and not self.stalled_take_before
+                             and not held_back)
                 assert tready == expect, (
                     f"tready {tready} at cycle {self.cycle}: pending {model.pending}, "
-                    f"bucket {model.bucket}, outstanding {model.outstanding}")
+                    f"bucket {model.bucket}, outstanding {model.outstanding}, "
+                    f"stalled take before {self.stalled_take_before}, hold before {self.hold_before}")
             elif model.active is None and (not knobs["enable"] or not model_pend):
                 assert tready == 0, f"tready without an allocation at cycle {self.cycle}"
             elif not knobs["enable"]:
                 assert tready == 0
 
             # Handshakes
+            rx_now = False
             if current is not None and tready:
+                received = len(model.res) - model.erased
                 model.accept(current, self.now, model_pend)
                 current = None
+                rx_now = len(model.res) - model.erased > received
+                if rx_now:
+                    self.rx_log.append((self.cycle, stall, model.res[-1]["tag"]["alloc"], self.now))
             if int(dut.ingest_qr_valid.value) and qr_ready:
                 self.groups.append(hsd_pack.unpack("qr_in_t", dut.ingest_qr_group.value))
             if int(dut.ingest_rotate_valid.value) and rot_ready:
@@ -346,8 +366,12 @@ class Bench:
             model.outstanding -= sent
             assert model.pending >= 0 and model.outstanding >= 0
             self.max_pending = max(self.max_pending, model.pending)
-            if not stall:
+            # A stalled cycle counts when it or the cycle before takes a received vector
+            if not stall or rx_now or self.rx_before:
                 self.now = (self.now + 1) & TIME_MASK
+            self.rx_before = rx_now
+            self.stalled_take_before = rx_now and stall
+            self.hold_before = hold
 
             if stop_after is not None and self.cycle >= stop_after:
                 if current is not None:
@@ -375,6 +399,9 @@ class Bench:
             assert int(dut.ingest_now.value) == self.now
             assert int(dut.s_axis_tready.value) == 0
             self.now = (self.now + 1) & TIME_MASK
+            self.rx_before = False
+            self.stalled_take_before = False
+            self.hold_before = False
 
     def check(self):
         model = self.model
@@ -1002,3 +1029,123 @@ async def close_no_match(dut):
     await tb.run([again], rest, first_tag=6)
     tb.check_complete([dropping, again], first_tag=5)
     assert not erased_indices(tb, 6)
+
+
+# TIME BASE AND STALLS
+def rx_in(tb, first, last):
+    """Received vectors taken in cycles first to last."""
+    return [entry for entry in tb.rx_log if first <= entry[0] <= last]
+
+
+def check_stamps(tb):
+    """No received vector follows a stalled take, and no two share a time stamp."""
+    for before, after in zip(tb.rx_log, tb.rx_log[1:]):
+        assert not (after[0] == before[0] + 1 and before[1]), f"takes in cycles {before[0]} and {after[0]}"
+        assert after[3] != before[3], f"time stamp {after[3]} shared by cycles {before[0]} and {after[0]}"
+    received = [record["tag"]["arrival"] for record in tb.res if not record["tag"]["erased"]]
+    assert received == [entry[3] for entry in tb.rx_log]
+
+
+@cocotb.test()
+async def stall_spaces_time_stamps(dut):
+    tb = await bench(dut, 30)
+    desc = make_desc(layers=1, qm=2, group=12, num_prb=6, num_sym=1, alloc_num=30)
+    start = tb.cycle
+    long_stall = (start + 12, start + 51)
+    tb.knobs.update(stall=lambda cycle: long_stall[0] <= cycle <= long_stall[1]
+                    or (start + 70 <= cycle < start + 100 and cycle % 2 == 0))
+    await tb.run([desc], alloc_stream(desc))
+    check_stamps(tb)
+
+    # Inside the long stall a received vector is taken every second cycle, two counts apart
+    inside = rx_in(tb, long_stall[0], long_stall[1])
+    assert len(inside) >= 16, inside
+    for before, after in zip(inside, inside[1:]):
+        assert after[0] - before[0] >= 2
+        assert after[3] - before[3] == 2, f"stamps {before[3]} and {after[3]} during the stall"
+    gaps = [after[0] - before[0] for before, after in zip(inside, inside[1:])]
+    assert gaps.count(2) >= len(gaps) - 3, gaps
+
+    # Every received vector is stamped with the cycles counted before it
+    counted = 0
+    stalled = tb.knobs["stall"]
+    taken = {entry[0] for entry in tb.rx_log}
+    stamps = {}
+    for cycle in range(start + 1, tb.cycle + 1):
+        if cycle in taken:
+            stamps[cycle] = counted
+        if not stalled(cycle) or cycle in taken or cycle - 1 in taken:
+            counted += 1
+    first_stamp = tb.rx_log[0][3] - stamps[tb.rx_log[0][0]]
+    assert [entry[3] - first_stamp for entry in tb.rx_log] == [stamps[entry[0]] for entry in tb.rx_log]
+
+
+@cocotb.test()
+async def stall_alternating(dut):
+    tb = await bench(dut, 31)
+    # A stall in every second cycle takes at most one received vector in two cycles,
+    # and a stall in every third cycle lets an unstalled take be followed at once
+    descs = [make_desc(layers=2, qm=2, group=4, num_prb=2, num_sym=1, alloc_num=31),
+             make_desc(layers=1, qm=2, group=6, num_prb=2, num_sym=1, alloc_num=32, unlimited=1)]
+    tb.knobs.update(stall=lambda cycle: cycle % 2 == 0)
+    await tb.run(descs[:1], alloc_stream(descs[0]))
+    tb.knobs.update(stall=lambda cycle: cycle % 3 == 0)
+    await tb.run(descs[1:], alloc_stream(descs[1]), first_tag=1)
+    check_stamps(tb)
+    runs = [after[0] - before[0] for before, after in zip(tb.rx_log, tb.rx_log[1:])]
+    assert 1 in runs and 2 in runs
+
+
+@cocotb.test()
+async def random_stall_and_hold(dut):
+    tb = await bench(dut, 32)
+    hold = [False]
+
+    def hold_runs(cycle):
+        if random.random() < 0.03:
+            hold[0] = not hold[0]
+        return hold[0]
+
+    tb.knobs.update(valid=0.8, qr_ready=0.6, rot_ready=0.7, stall=0.4, hold=hold_runs,
+                    dispatch_delay=(1, 20))
+    descs = []
+    for number in range(14):
+        layers = random.randint(1, 4)
+        avg = random.randint(layers, 64)
+        descs.append(make_desc(layers=layers, qm=random.choice([2, 4, 6, 8]),
+                               group=random.choice([4, 6, 12]), num_prb=random.randint(1, 2),
+                               num_sym=random.randint(1, 2), avg=avg,
+                               cap=random.randint(avg, 512), unlimited=random.getrandbits(1),
+                               alloc_num=number * 11 + 3))
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    await tb.run(descs, beats, max_cycles=80000)
+    check_stamps(tb)
+    stalled_takes = sum(entry[1] for entry in tb.rx_log)
+    assert stalled_takes > 50, stalled_takes
+
+
+# UNLIMITED ALLOCATIONS
+@cocotb.test()
+async def budget_hold_admission(dut):
+    tb = await bench(dut, 33)
+    unlimited = make_desc(layers=1, qm=2, group=12, num_prb=1, num_sym=1, unlimited=1, alloc_num=70)
+    budgeted = make_desc(layers=1, qm=2, group=12, num_prb=1, num_sym=1, alloc_num=71)
+    release = tb.cycle + 80
+    tb.knobs.update(hold=lambda cycle: cycle < release)
+    descs = [unlimited, budgeted, dict(unlimited, alloc_num=72), dict(budgeted, alloc_num=73)]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+
+    # The unlimited REs go in under the hold and the budgeted ones wait for the cycle after it drops
+    rest = await tb.run(descs, beats, stop_after=release + 12)
+    takes = {tag: [entry[0] for entry in tb.rx_log if entry[2] == tag] for tag in range(4)}
+    assert len(takes[0]) == 12 and takes[0][-1] < release - 20
+    assert takes[1] == list(range(release + 1, release + 13)), takes[1]
+
+    # The next unlimited allocation is not held back by the hold, the budgeted one behind it is
+    raised = tb.cycle + 1
+    dropped = raised + 60
+    tb.knobs.update(hold=lambda cycle: raised <= cycle < dropped)
+    await tb.run(descs[2:], rest, first_tag=2)
+    takes = {tag: [entry[0] for entry in tb.rx_log if entry[2] == tag] for tag in range(4)}
+    assert len(takes[2]) == 12 and takes[2][-1] < dropped - 20
+    assert takes[3] == list(range(dropped + 1, dropped + 13)), takes[3]
