@@ -41,7 +41,7 @@ package hsd_pkg;
   localparam logic [D_W-1:0] DMAX = '1;
   localparam logic [NODE_W-1:0] NODE_LIMIT = '1;
   localparam int unsigned ZERO_DIAG_MIN = 1 << 20;  // smallest D_k kept
-  localparam int unsigned FINISH_MARGIN = 128;  // K of the finish-by time
+  localparam int unsigned FINISH_MARGIN = 120;  // K of the finish-by time
   localparam int unsigned PACE_BYTES = 256;
   localparam int unsigned FLUSH_WAIT = 16;
   localparam int unsigned TOPUP_MAX = 32;  // nodes per top-up

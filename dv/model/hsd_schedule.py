@@ -8,7 +8,7 @@ CONTEXTS = 4  # per engine, one turn each every CONTEXTS cycles
 CYCLES_PER_RE = 4.186
 ADMIT_MAX = 32  # REs between ingest and dispatch
 ROB_SLOTS = 512
-FINISH_MARGIN = 128
+FINISH_MARGIN = 120
 
 
 @dataclass

@@ -17,7 +17,7 @@ PERIOD_NS = 2.604
 READY_WAIT_LIMIT = 4 * hm.NODE_LIMIT + 4096  # longest RE a context can hold, in cycles
 FLAGS = ("done", "exh", "capl", "cut", "nlim", "tail")
 TURN_CYCLES = 4  # one turn of a context every four cycles
-FINISH_MARGIN = 128  # K of the finish-by time
+FINISH_MARGIN = 120  # K of the finish-by time
 TOPUP_LIMIT = 32  # nodes of one top-up at most
 
 
