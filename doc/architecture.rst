@@ -261,6 +261,16 @@ a million cycles, and every RE behind it waits for it in order, so its
 latency bound would otherwise be lost. Such an RE's latency then starts
 once the unlimited allocation has left.
 
+Allocation control marks a queue entry when ingest takes an unlimited
+allocation and clears the mark when egress reports that allocation done. The
+OR of the marks goes to ingest from a flop (``ctrl_ingest_budget_hold``), so
+the hold rises two cycles after the take pulse and falls two cycles after the
+done pulse. Ingest forms its admission a cycle ahead from the hold of that
+cycle, and the first budgeted received vector can be taken three cycles after
+the done pulse. The hold never stops the REs of an unlimited allocation, and
+ingest takes all of them before it starts the next allocation, so the hold
+always falls once they have left.
+
 Errors on the input stream
 --------------------------
 

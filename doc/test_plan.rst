@@ -77,9 +77,8 @@ The scoreboard also checks these invariants on every RE:
 * TAIL is set exactly when a budgeted RE that was searched has NODES
   above AVG;
 * when the sink has been ready throughout, a budgeted RE leaves within
-  4 x cap + 200 cycles of its received-vector beat. REs whose input
-  arrived while an unlimited RE ahead of them was still in flight are
-  exempt, because no latency is promised behind an unlimited RE.
+  4 x cap + 200 cycles of its received-vector beat, also when an unlimited
+  allocation is ahead of it.
 
 The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
@@ -132,6 +131,11 @@ Tests
    * - ``mixed.test_zero_diagonal``, ``test_zero_diagonal_sorted``
      - two identical columns in natural and sorted order
      - zero R diagonal, ZDIAG, layer still searched
+   * - ``mixed.test_budgeted_behind_unlimited``
+     - two unlimited allocations, each followed by a budgeted one, pushed
+       back to back. The first received vector of each budgeted allocation
+       must be taken after the last LLR beat of the unlimited one.
+     - budgeted REs held behind an unlimited allocation, latency
    * - ``flow.test_reorder_full``
      - 600 one-layer QPSK REs against a held sink until the input
        stalls with at least 512 REs taken, then release
@@ -775,6 +779,16 @@ all of them but ``reset_x``, which only resets the block.
    * - ingest ``columns_full_cover``
      - four channel columns are staged
      - every top-level module
+   * - ingest ``stalled_take_cover``
+     - received vectors are taken in two stalled cycles two apart
+     - unit ``ingest`` (the top-level modules were not measured)
+   * - ingest ``budget_hold_release_cover``
+     - a budgeted received vector is taken in the first cycle that the
+       hold allows
+     - unit ``ingest`` (the top-level modules were not measured)
+   * - alloc_ctrl ``budget_hold_cover``
+     - the budget hold falls
+     - unit ``alloc_ctrl`` (the top-level modules were not measured)
    * - rotate ``queue_full_cover``
      - the W FIFO holds four groups
      - ``budget``, ``modes``, ``reset``, ``review``, ``targets``, unit

@@ -48,6 +48,14 @@ distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
 
+The ingest testbench follows the time base and ``s_axis_tready`` cycle by
+cycle while a received vector is due. The stall and the budget hold are driven
+by the test, as random runs or as fixed patterns, and the expected time
+stamps and admission cycles are computed from the stall and hold rules of the
+interface specification. The allocation control testbench checks the budget
+hold in every cycle against the unlimited allocations that it has taken and
+not yet completed.
+
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
 the grant held with every top-up and the grant of the last turn, which leaves

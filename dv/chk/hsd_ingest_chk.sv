@@ -157,7 +157,7 @@ module hsd_ingest_chk
   assert property (re_fire && !cfg_q.unlimited |-> !budget_hold_q);
 
   budget_hold_release_cover :
-  cover property (budget_hold_q && !ctrl_ingest_budget_hold ##[1:4] rx_fire && !cfg_q.unlimited);
+  cover property (budget_hold_q && !ctrl_ingest_budget_hold ##1 rx_fire && !cfg_q.unlimited);
 
   pending_room_for_re :
   assert property (re_fire |-> pend_count_q < 6'(PENDING_MAX));
