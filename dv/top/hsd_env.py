@@ -661,8 +661,6 @@ class Scoreboard:
         self.latency_checked = 0
         self.check_latency = True
         self.check_pool_rules = False  # GRANT against the top-up rules of the tail
-        self.unlimited_left = 0  # last cycle at which an unlimited RE left; no latency is promised behind one
-        self.latency_exempt = 0
         self.cache = {}
         # Sums over the status stream, plus the model's node counts of unlimited REs without status
         self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "tail": 0, "allocs": 0, "unknown": 0,
@@ -845,12 +843,7 @@ class Scoreboard:
             zdiag = int(any(det.qr.zdiag[:desc.layers]))
             if stat["zdiag"] != zdiag:
                 self.error(f"{where}: ZDIAG {stat['zdiag']}, model {zdiag}")
-        if desc.unlimited:
-            self.unlimited_left = max(self.unlimited_left, last_cycle)
-        elif index in alloc.rx_cycle and alloc.rx_cycle[index] < self.unlimited_left:
-            self.latency_exempt += 1
-            latency = None
-        elif self.check_latency and latency is not None:
+        if not desc.unlimited and self.check_latency and latency is not None:
             self.latency_max = max(self.latency_max, latency)
             self.latency_checked += 1
             if latency > 4 * desc.cap + 200:

@@ -70,3 +70,26 @@ async def test_zero_diagonal(dut):
 async def test_zero_diagonal_sorted(dut):
     """The same rank-deficient channel under sorted QR."""
     await bounded(dut, zero_diagonal_case(dut, 1), 300_000)
+
+
+@cocotb.test()
+async def test_budgeted_behind_unlimited(dut):
+    """Budgeted REs pushed behind an unlimited allocation are taken only once it has left, and then meet their
+    latency bound."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        first = env.make(Desc(nprb=1, layers=4, qm=4, group=4, unlimited=True, alloc_num=1), snr_db=16)
+        behind = env.make(Desc(nprb=2, layers=4, qm=6, group=4, avg=32, cap=64, alloc_num=2), snr_db=12)
+        second = env.make(Desc(nprb=1, layers=2, qm=8, group=6, unlimited=True, alloc_num=3), snr_db=20)
+        last = env.make(Desc(nprb=1, layers=4, qm=4, group=12, avg=16, cap=32, alloc_num=4), snr_db=12)
+        allocs = [first, behind, second, last]
+        await env.run(allocs)
+        env.finish()
+        for unlimited, budgeted in ((first, behind), (second, last)):
+            taken = min(budgeted.rx_cycle.values())
+            left = unlimited.llr_cycles[-1]
+            dut._log.info(f"unlimited allocation left at cycle {left}, first budgeted RE taken at {taken}")
+            assert taken > left, f"budgeted RE taken at cycle {taken}, before the unlimited allocation left at {left}"
+        assert env.sb.latency_checked == behind.desc.num_re + last.desc.num_re
+    await bounded(dut, body(), 300_000)

@@ -220,7 +220,7 @@ async def test_soak_random_mix(dut):
                       f"a full queue, {len(env.pool_reads)} pool reads")
         await check_idle(env, traffic.refused, ERR_QFULL if traffic.refused else 0, "end")
         env.finish()
-        dut._log.info(f"endings {endings(env)}, {env.sb.latency_exempt} REs exempt from the latency check")
+        dut._log.info(f"endings {endings(env)}, {env.sb.latency_checked} REs within the latency bound")
         assert traffic.refused, "no push met a full queue"
     await bounded(dut, body(), 2_000_000)
 
