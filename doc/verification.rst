@@ -94,6 +94,14 @@ checks, never in the product.
   check was therefore not shown on an RTL fault. It was seen to fail when its
   expected time was moved by one.
 
+* The stall rule left out of ingest's admission. The ingest testbench fails
+  seven tests on ``s_axis_tready``, among them ``stall_spaces_time_stamps``,
+  ``stall_alternating`` and ``random_stall_and_hold``.
+* The time base without the stalled cycle after a take. The same testbench
+  fails seven tests on the time base.
+* The budget hold ignored by ingest. ``budget_hold_admission`` and
+  ``random_stall_and_hold`` fail on ``s_axis_tready``.
+
 Each check was also seen to fail on its own when its expected value was
 moved by one (every cut RE of ``finish_by_cut`` and ``cap_broadcast``, and
 every group of ``test_directed`` and ``test_rate``).
