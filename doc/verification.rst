@@ -48,6 +48,14 @@ distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
 
+The ingest testbench follows the time base and ``s_axis_tready`` cycle by
+cycle while a received vector is due. The stall and the budget hold are driven
+by the test, as random runs or as fixed patterns, and the expected time
+stamps and admission cycles are computed from the stall and hold rules of the
+interface specification. The allocation control testbench checks the budget
+hold in every cycle against the unlimited allocations that it has taken and
+not yet completed.
+
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
 the grant held with every top-up and the grant of the last turn, which leaves
@@ -86,6 +94,14 @@ checks, never in the product.
   cycles from its pilot, rule allows 97"). The early branch of the timing
   check was therefore not shown on an RTL fault. It was seen to fail when its
   expected time was moved by one.
+
+* The stall rule left out of ingest's admission. The ingest testbench fails
+  seven tests on ``s_axis_tready``, among them ``stall_spaces_time_stamps``,
+  ``stall_alternating`` and ``random_stall_and_hold``.
+* The time base without the stalled cycle after a take. The same testbench
+  fails seven tests on the time base.
+* The budget hold ignored by ingest. ``budget_hold_admission`` and
+  ``random_stall_and_hold`` fail on ``s_axis_tready``.
 
 Each check was also seen to fail on its own when its expected value was
 moved by one (every cut RE of ``finish_by_cut`` and ``cap_broadcast``, and

@@ -20,7 +20,7 @@ TURN_CYCLES = 4  # one turn of a context every four cycles
 # Stage 1 holds context c in the cycles numbered c modulo 4 from the first cycle
 # out of reset (architecture note, Data path)
 ROTATION_PHASE = 0
-FINISH_MARGIN = 128  # K of the finish-by time
+FINISH_MARGIN = 120  # K of the finish-by time
 TOPUP_LIMIT = 32  # nodes of one top-up at most
 
 
