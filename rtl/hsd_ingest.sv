@@ -452,7 +452,7 @@ module hsd_ingest
   end
 
   assign ingest_now = now_q;
-  assign ingest_now_step = !egress_ingest_stall;
+  assign ingest_now_step = now_advance;
 
   // ADMISSION
   // The admission test is formed a cycle ahead from the next counts, once for

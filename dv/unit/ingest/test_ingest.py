@@ -319,7 +319,7 @@ class Bench:
             model = self.model
             tready = int(dut.s_axis_tready.value)
             assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
-            assert int(dut.ingest_now_step.value) == int(not stall), f"time step at cycle {self.cycle}"
+            step = int(dut.ingest_now_step.value)
 
             # Admission: exact while a received vector is due, never without an allocation
             if model.expect_rx() and not model.erased:
@@ -368,7 +368,9 @@ class Bench:
             assert model.pending >= 0 and model.outstanding >= 0
             self.max_pending = max(self.max_pending, model.pending)
             # A stalled cycle counts when it or the cycle before takes a received vector
-            if not stall or rx_now or self.rx_before:
+            advance = not stall or rx_now or self.rx_before
+            assert step == int(advance), f"time step at cycle {self.cycle}"
+            if advance:
                 self.now = (self.now + 1) & TIME_MASK
             self.rx_before = rx_now
             self.stalled_take_before = rx_now and stall
