@@ -35,6 +35,7 @@ hsd_engine_topup.sv
 hsd_engine_done.sv
 hsd_leaf.sv
 hsd_engine.sv
+hsd_llr_arb.sv
 hsd_llr.sv
 hsd_rob.sv
 hsd_egress.sv

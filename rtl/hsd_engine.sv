@@ -20,7 +20,8 @@ module hsd_engine
     input  budget_t   ingest_cap,
     input  time_t     ingest_now,
     output logic      engine_llr_valid,
-    input  logic      llr_engine_ready,
+    output age_t      engine_llr_age,
+    input  logic      llr_engine_grant,
     output eng_done_t engine_llr_done
 );
 
@@ -745,7 +746,8 @@ module hsd_engine
       .engine_done_ml_bits    (leaf_ml_bits1),
       .engine_done_sphere     (leaf_sphere1),
       .engine_llr_valid       (engine_llr_valid),
-      .llr_engine_ready       (llr_engine_ready),
+      .engine_llr_age         (engine_llr_age),
+      .llr_engine_grant       (llr_engine_grant),
       .engine_llr_done        (engine_llr_done)
   );
 

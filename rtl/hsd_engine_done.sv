@@ -16,15 +16,22 @@ module hsd_engine_done
     input  dist_t       [MAX_SPHERES-1:0] engine_done_sphere,
 
     // LLR unit
-    output logic      engine_llr_valid,
-    input  logic      llr_engine_ready,
-    output eng_done_t engine_llr_done
+    output logic                  engine_llr_valid,
+    output logic      [AGE_W-1:0] engine_llr_age,
+    input  logic                  llr_engine_grant,
+    output eng_done_t             engine_llr_done
 );
 
   logic [NUM_CTX-1:0] held_q;  // written and not yet read out
-  logic out_valid_q;
-  logic read;
-  logic [CTX_W-1:0] read_ctx;
+  age_t [NUM_CTX-1:0] age_q;
+  logic write;
+  logic [NUM_CTX-1:0] held_next;
+  age_t [NUM_CTX-1:0] age_next;
+  logic [NUM_CTX-1:0] oldest;
+  logic [CTX_W-1:0] oldest_ctx;
+  logic offer_valid_q;
+  logic [CTX_W-1:0] offer_ctx_q;
+  age_t offer_age_q;
   eng_done_t record;
   level_dist_t level_lam;
 
@@ -83,52 +90,93 @@ module hsd_engine_done
 
   // A context's entry is free once its last record has been read out
   assign done_engine_flush_ready = !held_q[engine_done_ctx];
+  assign write = engine_done_flush_valid && done_engine_flush_ready;
 
-  // READ OUT
-  // The read data stays on the port until the LLR unit takes it, and the
-  // next held entry is read in that same cycle.
+  // HELD STATE
+  // A grant reads the entry offered in its cycle, which is never the entry
+  // written in that cycle, because a written entry was free.
   always_comb begin
-    read_ctx = '0;
-    for (int c = int'(NUM_CTX) - 1; c >= 0; c--) begin
-      if (held_q[c]) read_ctx = CTX_W'(c);
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      held_next[c] = held_q[c] && !(llr_engine_grant && offer_ctx_q == CTX_W'(c));
+      age_next[c]  = age_q[c];
+      if (write && engine_done_ctx == CTX_W'(c)) begin
+        held_next[c] = 1'b1;
+        age_next[c]  = engine_done_record.tag.seq[AGE_W-1:0];
+      end
     end
   end
-
-  assign read = |held_q && (!out_valid_q || llr_engine_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-      out_valid_q <= 1'b0;
     end else begin
-      for (int c = 0; c < int'(NUM_CTX); c++) begin
-        if (engine_done_flush_valid && done_engine_flush_ready && engine_done_ctx == CTX_W'(c)) begin
-          held_q[c] <= 1'b1;
-        end else if (read && read_ctx == CTX_W'(c)) begin
-          held_q[c] <= 1'b0;
+      held_q <= held_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      age_q[engine_done_ctx] <= engine_done_record.tag.seq[AGE_W-1:0];
+    end
+  end
+
+  // OLDEST HELD ENTRY
+  // Ages that are older than each other count as equal, and the lower
+  // context goes first, so exactly one held entry is the oldest.
+  always_comb begin
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      oldest[c] = held_next[c];
+      for (int d = 0; d < int'(NUM_CTX); d++) begin
+        logic d_older;
+        logic c_older;
+        d_older = age_older(age_next[d], age_next[c]);
+        c_older = age_older(age_next[c], age_next[d]);
+        if (d < c && held_next[d] && (d_older || !c_older)) begin
+          oldest[c] = 1'b0;
         end
-      end
-      if (read) begin
-        out_valid_q <= 1'b1;
-      end else if (llr_engine_ready) begin
-        out_valid_q <= 1'b0;
+        if (d > c && held_next[d] && d_older && !c_older) begin
+          oldest[c] = 1'b0;
+        end
       end
     end
   end
 
+  always_comb begin
+    oldest_ctx = '0;
+    for (int c = 0; c < int'(NUM_CTX); c++) begin
+      if (oldest[c]) oldest_ctx = CTX_W'(c);
+    end
+  end
+
+  // OFFER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_ctx_q   <= '0;
+      offer_age_q   <= '0;
+    end else begin
+      offer_valid_q <= |held_next;
+      offer_ctx_q   <= oldest_ctx;
+      offer_age_q   <= age_next[oldest_ctx];
+    end
+  end
+
+  assign engine_llr_valid = offer_valid_q;
+  assign engine_llr_age   = offer_age_q;
+
+  // READ OUT
+  // The record is on the port in the cycle after the grant.
   hsd_ram_1r1w #(
       .WIDTH($bits(eng_done_t)),
       .DEPTH(NUM_CTX)
   ) u_records (
       .clk  (clk),
-      .we   (engine_done_flush_valid && done_engine_flush_ready),
+      .we   (write),
       .waddr(engine_done_ctx),
       .wdata(record),
-      .re   (read),
-      .raddr(read_ctx),
+      .re   (llr_engine_grant),
+      .raddr(offer_ctx_q),
       .rdata(engine_llr_done)
   );
-
-  assign engine_llr_valid = out_valid_q;
 
 endmodule

@@ -5,7 +5,8 @@ module hsd_llr
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic         [NUM_ENGINES-1:0] engine_llr_valid,
-    output logic         [NUM_ENGINES-1:0] llr_engine_ready,
+    input  age_t         [NUM_ENGINES-1:0] engine_llr_age,
+    output logic         [NUM_ENGINES-1:0] llr_engine_grant,
     input  eng_done_t    [NUM_ENGINES-1:0] engine_llr_done,
     input  logic                           dispatch_llr_erase_valid,
     output logic                           llr_dispatch_erase_ready,
@@ -18,7 +19,6 @@ module hsd_llr
 
   localparam int unsigned NUM_REQ = NUM_ENGINES + 1;
   localparam int unsigned ERASE_REQ = NUM_ENGINES;
-  localparam int unsigned REQ_W = $clog2(NUM_REQ);
   localparam int unsigned LANES = MAX_BITS / 2;  // each RE passes the lanes twice
   localparam int unsigned HALF_D_W = D_W / 2;
   localparam int unsigned PART_W = HALF_D_W + INVN_W;
@@ -50,65 +50,62 @@ module hsd_llr
   } rec_meta_t;
 
   // ARBITER
-  logic      [NUM_REQ-1:0] arb_req;
-  logic      [NUM_REQ-1:0] arb_req_above;
-  logic      [NUM_REQ-1:0] arb_pick;
-  logic      [NUM_REQ-1:0] arb_grant;
-  logic      [  REQ_W-1:0] arb_grant_index;
-  logic      [  REQ_W-1:0] arb_last_q;
-  logic                    arb_open;
-  logic                    arb_take;
-  logic                    arb_take_erase;
-  eng_done_t               arb_done;
+  logic [NUM_REQ-1:0] arb_valid;
+  age_t [NUM_REQ-1:0] arb_age;
+  logic [NUM_REQ-1:0] arb_grant;
 
-  logic                    hold_valid_q0;
-  logic                    hold_phase_q0;
-  // The pool's credit takes the held grant from the arbiter, so it is not read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  eng_done_t               hold_done_q0;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign arb_valid = {dispatch_llr_erase_valid, engine_llr_valid};
+  assign arb_age   = {dispatch_llr_erase_tag.seq[AGE_W-1:0], engine_llr_age};
 
-  assign arb_req = {dispatch_llr_erase_valid, engine_llr_valid};
-  assign arb_req_above = arb_req & ~((NUM_REQ'(2) << arb_last_q) - NUM_REQ'(1));
-  assign arb_pick = (|arb_req_above) ? (arb_req_above & (~arb_req_above + NUM_REQ'(1)))
-                                     : (arb_req & (~arb_req + NUM_REQ'(1)));
+  hsd_llr_arb #(
+      .NUM_REQ(NUM_REQ),
+      .AGE_W  (AGE_W)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_arb_valid(arb_valid),
+      .req_arb_age  (arb_age),
+      .arb_req_grant(arb_grant)
+  );
 
-  // A completion occupies the lanes for two cycles, so a new one is taken
-  // only when the lanes are free or finishing the second half.
-  assign arb_open = !hold_valid_q0 || hold_phase_q0;
-  assign arb_grant = arb_open ? arb_pick : '0;
-  assign arb_take = |arb_grant;
-  assign arb_take_erase = arb_grant[ERASE_REQ];
-
-  assign llr_engine_ready = arb_grant[NUM_ENGINES-1:0];
+  assign llr_engine_grant = arb_grant[NUM_ENGINES-1:0];
   assign llr_dispatch_erase_ready = arb_grant[ERASE_REQ];
 
-  always_comb begin
-    arb_grant_index = '0;
-    for (int req = 0; req < NUM_REQ; req++) begin
-      if (arb_pick[req]) begin
-        arb_grant_index = REQ_W'(req);
-      end
-    end
-  end
-
-  always_comb begin
-    arb_done = '0;
-    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (arb_grant[engine]) begin
-        arb_done = arb_done | engine_llr_done[engine];
-      end
-    end
-    if (arb_take_erase) begin
-      arb_done.tag = dispatch_llr_erase_tag;
-    end
-  end
+  // TAKE
+  // An engine drives its record in the cycle after its grant, so the
+  // erased RE's tag waits one cycle to arrive beside it.
+  logic      [NUM_REQ-1:0] take_q;
+  re_tag_t                 take_erase_tag_q;
+  logic                    take;
+  logic                    take_erase;
+  eng_done_t               take_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_last_q <= REQ_W'(NUM_REQ - 1);
-    end else if (arb_take) begin
-      arb_last_q <= arb_grant_index;
+      take_q <= '0;
+    end else begin
+      take_q <= arb_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_grant[ERASE_REQ]) begin
+      take_erase_tag_q <= dispatch_llr_erase_tag;
+    end
+  end
+
+  assign take = |take_q;
+  assign take_erase = take_q[ERASE_REQ];
+
+  always_comb begin
+    take_done = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (take_q[engine]) begin
+        take_done = take_done | engine_llr_done[engine];
+      end
+    end
+    if (take_erase) begin
+      take_done.tag = take_erase_tag_q;
     end
   end
 
@@ -117,33 +114,42 @@ module hsd_llr
     if (!rst_n) begin
       llr_dispatch_credit_valid <= 1'b0;
     end else begin
-      llr_dispatch_credit_valid <= arb_take && !arb_take_erase;
+      llr_dispatch_credit_valid <= take && !take_erase;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arb_take && !arb_take_erase) begin
-      llr_dispatch_credit.unlimited <= arb_done.tag.cfg.unlimited;
-      llr_dispatch_credit.avg <= arb_done.tag.cfg.avg;
-      llr_dispatch_credit.grant <= arb_done.held;
-      llr_dispatch_credit.nodes <= arb_done.nodes;
+    if (take && !take_erase) begin
+      llr_dispatch_credit.unlimited <= take_done.tag.cfg.unlimited;
+      llr_dispatch_credit.avg <= take_done.tag.cfg.avg;
+      llr_dispatch_credit.grant <= take_done.held;
+      llr_dispatch_credit.nodes <= take_done.nodes;
     end
   end
 
   // HOLD REGISTER
+  // Grants come at most every second cycle, so a record arrives only when
+  // the lanes are free or finishing the second half of the one before.
+  logic      hold_valid_q0;
+  logic      hold_phase_q0;
+  // The pool's credit takes the held grant from the arriving record, so it is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  eng_done_t hold_done_q0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q0 <= 1'b0;
       hold_phase_q0 <= 1'b0;
     end else begin
-      hold_valid_q0 <= arb_take || (hold_valid_q0 && !hold_phase_q0);
-      hold_phase_q0 <= !arb_take && hold_valid_q0 && !hold_phase_q0;
+      hold_valid_q0 <= take || (hold_valid_q0 && !hold_phase_q0);
+      hold_phase_q0 <= !take && hold_valid_q0 && !hold_phase_q0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arb_take) begin
-      hold_done_q0 <= arb_done;
+    if (take) begin
+      hold_done_q0 <= take_done;
     end
   end
 

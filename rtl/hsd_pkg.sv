@@ -27,6 +27,7 @@ package hsd_pkg;
   localparam int unsigned TIME_W = 24;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned SLOT_W = 9;
+  localparam int unsigned AGE_W = SLOT_W + 1;
   localparam int unsigned TAG_W = 4;
   localparam int unsigned GRP_W = 4;
   localparam int unsigned INDEX_W = 16;
@@ -176,6 +177,8 @@ package hsd_pkg;
     budget_t cap;
     logic [6:0] clip;
   } re_cfg_t;
+
+  typedef logic [AGE_W-1:0] age_t;  // completion age, low bits of seq
 
   // RE TAG
   typedef struct packed {
@@ -336,6 +339,14 @@ package hsd_pkg;
     return square[47:16];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Every RE in flight holds a reorder slot, so the low AGE_W bits of two
+  // sequence numbers are less than half their range apart.
+  function automatic logic age_older(input age_t a, input age_t b);
+    age_t diff;
+    diff = a - b;
+    return diff[AGE_W-1];
+  endfunction
 
   function automatic logic [5:0] re_bytes(input logic [2:0] layers, input logic [3:0] qm);
     return 6'(layers * qm);

@@ -108,7 +108,8 @@ module hsd_top
   logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid;
   topup_t                         dispatch_engine_topup_nodes;
   logic         [NUM_ENGINES-1:0] engine_llr_valid;
-  logic         [NUM_ENGINES-1:0] llr_engine_ready;
+  age_t         [NUM_ENGINES-1:0] engine_llr_age;
+  logic         [NUM_ENGINES-1:0] llr_engine_grant;
   eng_done_t    [NUM_ENGINES-1:0] engine_llr_done;
 
   logic                           dispatch_llr_erase_valid;
@@ -291,7 +292,8 @@ module hsd_top
         .ingest_cap                 (ingest_cap),
         .ingest_now                 (ingest_now),
         .engine_llr_valid           (engine_llr_valid[engine]),
-        .llr_engine_ready           (llr_engine_ready[engine]),
+        .engine_llr_age             (engine_llr_age[engine]),
+        .llr_engine_grant           (llr_engine_grant[engine]),
         .engine_llr_done            (engine_llr_done[engine])
     );
   end
@@ -302,6 +304,7 @@ module hsd_top
     assign engine_dispatch_topup_req[engine] = 1'b0;
     assign engine_dispatch_topup_need[engine] = '0;
     assign engine_llr_valid[engine] = 1'b0;
+    assign engine_llr_age[engine] = '0;
     assign engine_llr_done[engine] = '0;
   end
 
@@ -310,7 +313,8 @@ module hsd_top
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .engine_llr_valid         (engine_llr_valid),
-      .llr_engine_ready         (llr_engine_ready),
+      .engine_llr_age           (engine_llr_age),
+      .llr_engine_grant         (llr_engine_grant),
       .engine_llr_done          (engine_llr_done),
       .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready (llr_dispatch_erase_ready),

@@ -8,7 +8,8 @@ module hsd_engine_chk
     input logic dispatch_engine_load_valid,
     input logic engine_dispatch_ready,
     input logic engine_llr_valid,
-    input logic llr_engine_ready,
+    input age_t engine_llr_age,
+    input logic llr_engine_grant,
     input logic [NUM_CTX-1:0] record_held,
     input logic record_write,
     input logic [1:0] record_ctx,
@@ -72,18 +73,34 @@ module hsd_engine_chk
   load_only_while_ready :
   assert property (dispatch_engine_load_valid |-> engine_dispatch_ready);
 
-  completion_held :
-  assert property (engine_llr_valid && !llr_engine_ready |=> engine_llr_valid && $stable(
-      engine_llr_done
-  ));
+  // The offer stays until it is granted, and its age only moves to an older record's
+  offer_held :
+  assert property (engine_llr_valid && !llr_engine_grant |=> engine_llr_valid);
+
+  offer_moves_older :
+  assert property (engine_llr_valid && !llr_engine_grant |=>
+      engine_llr_age == $past(engine_llr_age) || age_older(engine_llr_age, $past(engine_llr_age)));
+
+  grant_to_offer :
+  assert property (llr_engine_grant |-> engine_llr_valid);
+
+  // The record of the cycle after a grant is the offered one or an older one
+  completion_offered_age :
+  assert property (llr_engine_grant |=> engine_llr_done.tag.seq[AGE_W-1:0] == $past(engine_llr_age)
+      || age_older(engine_llr_done.tag.seq[AGE_W-1:0], $past(engine_llr_age)));
 
   completion_within_grant :
-  assert property (engine_llr_valid |-> engine_llr_done.nodes <= engine_llr_done.grant);
+  assert property (llr_engine_grant |=> engine_llr_done.nodes <= engine_llr_done.grant);
 
   completion_one_ending :
-  assert property (engine_llr_valid |-> $onehot0(
+  assert property (llr_engine_grant |=> $onehot0(
       {engine_llr_done.done, engine_llr_done.exh, engine_llr_done.cut, engine_llr_done.nlim}
   ));
+
+  // An offer that moves to an older record before its grant
+  older_offer_cover :
+  cover property (engine_llr_valid && !llr_engine_grant ##1
+      engine_llr_age != $past(engine_llr_age));
 
   // NODE COUNT
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
@@ -199,13 +216,13 @@ module hsd_engine_chk
   cover property (radius4 && !radius_first4 && !radius_new_ml4 && |tie_keeps4);
 
   // OCCUPANCY
-  // Every accepted RE is in a context, in a held completion record or on the
-  // completion port until the LLR unit takes it.
+  // Every accepted RE is in a context or in a held completion record until
+  // its grant.
   logic [3:0] held_q;
   logic [3:0] busy;
 
   always_comb begin
-    busy = 4'(engine_llr_valid);
+    busy = '0;
     for (int c = 0; c < int'(NUM_CTX); c++) begin
       busy = busy + 4'(mode_q[c] != MODE_FREE) + 4'(record_held[c]);
     end
@@ -215,7 +232,7 @@ module hsd_engine_chk
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + 4'(dispatch_engine_load_valid) - 4'(engine_llr_valid && llr_engine_ready);
+      held_q <= held_q + 4'(dispatch_engine_load_valid) - 4'(llr_engine_grant);
     end
   end
 
@@ -234,7 +251,8 @@ bind hsd_engine hsd_engine_chk u_chk (
     .dispatch_engine_load_valid(dispatch_engine_load_valid),
     .engine_dispatch_ready(engine_dispatch_ready),
     .engine_llr_valid(engine_llr_valid),
-    .llr_engine_ready(llr_engine_ready),
+    .engine_llr_age(engine_llr_age),
+    .llr_engine_grant(llr_engine_grant),
     .engine_llr_done(engine_llr_done),
     .record_held(u_done.held_q),
     .record_write(u_done.u_records.we),

@@ -5,7 +5,7 @@ module hsd_engine_tail_chk
 (
     input logic clk,
     input logic rst_n,
-    input logic engine_llr_valid,
+    input logic llr_engine_grant,
     input eng_done_t engine_llr_done,
     input logic [CTX_W-1:0] ctx1,
     input nodes_t [NUM_CTX-1:0] nodes_q,
@@ -157,14 +157,15 @@ module hsd_engine_tail_chk
                    engine_dispatch_topup_need == need_q[topup_ctx_q]);
 
   // CAP AND FLAG
+  // The record is on the port in the cycle after its grant
   completion_within_cap :
-  assert property (engine_llr_valid && !engine_llr_done.tag.cfg.unlimited |->
+  assert property (llr_engine_grant ##1 !engine_llr_done.tag.cfg.unlimited |->
                    engine_llr_done.nodes <= engine_llr_done.grant
                    && engine_llr_done.grant <= engine_llr_done.held
                    && engine_llr_done.held <= nodes_t'(engine_llr_done.tag.cfg.cap));
 
   completion_tail_flag :
-  assert property (engine_llr_valid |-> engine_llr_done.tail == (!engine_llr_done.tag.cfg.unlimited
+  assert property (llr_engine_grant |=> engine_llr_done.tail == (!engine_llr_done.tag.cfg.unlimited
                    && engine_llr_done.nodes > nodes_t'(engine_llr_done.tag.cfg.avg)));
 
   // COVER
@@ -187,7 +188,7 @@ endmodule
 bind hsd_engine hsd_engine_tail_chk u_tail_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .engine_llr_valid(engine_llr_valid),
+    .llr_engine_grant(llr_engine_grant),
     .engine_llr_done(engine_llr_done),
     .ctx1(ctx1),
     .nodes_q(nodes_q),

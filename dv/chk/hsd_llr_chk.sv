@@ -5,15 +5,15 @@ module hsd_llr_chk
     input logic                        clk,
     input logic                        rst_n,
     input logic      [NUM_ENGINES-1:0] engine_llr_valid,
-    input logic      [NUM_ENGINES-1:0] llr_engine_ready,
+    input age_t      [NUM_ENGINES-1:0] engine_llr_age,
+    input logic      [NUM_ENGINES-1:0] llr_engine_grant,
     input eng_done_t [NUM_ENGINES-1:0] engine_llr_done,
     input logic                        dispatch_llr_erase_valid,
     input logic                        llr_dispatch_erase_ready,
     input re_tag_t                     dispatch_llr_erase_tag,
     input logic                        llr_rob_valid,
     input rob_rec_t                    llr_rob_rec,
-    input logic                        llr_dispatch_credit_valid,
-    input logic                        arb_take
+    input logic                        llr_dispatch_credit_valid
 );
 
   // Failed assertions, read by the unit testbench
@@ -26,14 +26,34 @@ module hsd_llr_chk
     $error("%m: %s failed", name);
   endfunction
 
-  // A requester is served within two cycles per requester ahead of it
-  localparam int unsigned MAX_WAIT = 2 * (NUM_ENGINES + 1) + 1;
+  // Every offer ahead of a waiting one is older, and every RE in flight holds
+  // a reorder slot, so fewer than ROB_SLOTS grants go before it.
+  localparam int unsigned MAX_WAIT = 2 * ROB_SLOTS;
+  localparam int unsigned WAIT_W = $clog2(MAX_WAIT + 2);
 
   logic [NUM_ENGINES:0] request;
   logic [NUM_ENGINES:0] grant;
+  logic [NUM_ENGINES:0] taken_q;  // granted in the cycle before
+  logic [NUM_ENGINES:0][WAIT_W-1:0] wait_q;
 
   assign request = {dispatch_llr_erase_valid, engine_llr_valid};
-  assign grant   = {llr_dispatch_erase_ready, llr_engine_ready};
+  assign grant   = {llr_dispatch_erase_ready, llr_engine_grant};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+      wait_q  <= '0;
+    end else begin
+      taken_q <= grant;
+      for (int req = 0; req <= int'(NUM_ENGINES); req++) begin
+        if (request[req] && !grant[req]) begin
+          if (wait_q[req] <= WAIT_W'(MAX_WAIT)) wait_q[req] <= wait_q[req] + WAIT_W'(1);
+        end else begin
+          wait_q[req] <= '0;
+        end
+      end
+    end
+  end
 
   // ARBITER
   a_one_grant :
@@ -44,9 +64,9 @@ module hsd_llr_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) (grant & ~request) == '0)
   else fail("a_grant_requested");
 
-  a_take_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) arb_take |=> !arb_take)
-  else fail("a_take_spacing");
+  a_grant_spacing :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) grant != '0 |=> grant == '0)
+  else fail("a_grant_spacing");
 
   for (genvar req = 0; req <= NUM_ENGINES; req++) begin : g_req
     a_request_held :
@@ -55,18 +75,9 @@ module hsd_llr_chk
     else fail("a_request_held");
 
     a_request_served :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) request[req] |-> ##[0:MAX_WAIT] grant[req])
-    else fail("a_request_served");
-  end
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
-    a_done_stable :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-        engine_llr_valid[engine] && !llr_engine_ready[engine]
-        |=> $stable(
-        engine_llr_done[engine]
-    ))
-    else fail("a_done_stable");
+        wait_q[req] <= WAIT_W'(MAX_WAIT))
+    else fail("a_request_served");
   end
 
   a_erase_stable :
@@ -93,10 +104,16 @@ module hsd_llr_chk
     else fail("a_no_minus_128");
   end
 
+  // The credit of a completion follows the cycle in which its record arrives
   a_erased_no_credit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
-      llr_dispatch_erase_ready |=> !llr_dispatch_credit_valid)
+      taken_q[NUM_ENGINES] |=> !llr_dispatch_credit_valid)
   else fail("a_erased_no_credit");
+
+  a_completion_credit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      taken_q[NUM_ENGINES-1:0] != '0 |=> llr_dispatch_credit_valid)
+  else fail("a_completion_credit");
 
   // COVER POINTS
   // A completion taken with a bit whose counter-hypothesis was never reached
@@ -120,12 +137,35 @@ module hsd_llr_chk
   logic [NUM_ENGINES-1:0] taken_unreached;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_unreached
-    assign taken_unreached[engine] = engine_llr_valid[engine] && llr_engine_ready[engine]
-        && unreached(engine_llr_done[engine]);
+    assign taken_unreached[engine] = taken_q[engine] && unreached(engine_llr_done[engine]);
   end
 
   c_completions_meet :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) $countones(engine_llr_valid) > 1);
+
+  // A grant that goes past a lower requester with a younger offer
+  logic [NUM_ENGINES:0] request_q;
+  age_t [NUM_ENGINES:0] age_q;
+  logic age_over_index;
+
+  always_ff @(posedge clk) begin
+    request_q <= request;
+    age_q <= {dispatch_llr_erase_tag.seq[AGE_W-1:0], engine_llr_age};
+  end
+
+  always_comb begin
+    age_over_index = 1'b0;
+    for (int req = 0; req <= int'(NUM_ENGINES); req++) begin
+      for (int lower = 0; lower < req; lower++) begin
+        if (grant[req] && request_q[lower] && age_older(age_q[req], age_q[lower])) begin
+          age_over_index = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_age_over_index :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) age_over_index);
 
   c_erase_meets_completion :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -147,13 +187,13 @@ bind hsd_llr hsd_llr_chk u_hsd_llr_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .engine_llr_valid         (engine_llr_valid),
-    .llr_engine_ready         (llr_engine_ready),
+    .engine_llr_age           (engine_llr_age),
+    .llr_engine_grant         (llr_engine_grant),
     .engine_llr_done          (engine_llr_done),
     .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
     .llr_dispatch_erase_ready (llr_dispatch_erase_ready),
     .dispatch_llr_erase_tag   (dispatch_llr_erase_tag),
     .llr_rob_valid            (llr_rob_valid),
     .llr_rob_rec              (llr_rob_rec),
-    .llr_dispatch_credit_valid(llr_dispatch_credit_valid),
-    .arb_take                 (arb_take)
+    .llr_dispatch_credit_valid(llr_dispatch_credit_valid)
 );

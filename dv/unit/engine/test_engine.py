@@ -11,6 +11,7 @@ import engine_stim as stim
 import hsd_model as hm
 from engine_stim import TIME_MASK, completion_lam, expected, load_bits, make_case
 from hsd_channel import random_channel
+import hsd_pack as hp
 from hsd_pack import unpack
 
 PERIOD_NS = 2.604
@@ -19,6 +20,8 @@ FLAGS = ("done", "exh", "capl", "cut", "nlim", "tail")
 TURN_CYCLES = 4  # one turn of a context every four cycles
 FINISH_MARGIN = 128  # K of the finish-by time
 TOPUP_LIMIT = 32  # nodes of one top-up at most
+AGE_MOD = 1 << hp.param("AGE_W")
+SEQ_HALF = 1 << 15
 
 
 class Bench:
@@ -30,7 +33,10 @@ class Bench:
         self.sent = {}
         self.done = []
         self.done_time = {}
-        self.ready_prob = 1.0
+        self.ready_prob = 1.0  # chance of a grant to a valid offer
+        self.held = set()  # seq of every completion record written and not yet granted
+        self.granted = None  # seq expected on the port in this cycle
+        self.order_errors = []
         self.cap_events = []
         self.ctx_seq = {}
         self.load_time = {}
@@ -49,7 +55,7 @@ class Bench:
         dut.ingest_cap_valid.value = 0
         dut.ingest_cap.value = 0
         dut.ingest_now.value = 0
-        dut.llr_engine_ready.value = 0
+        dut.llr_engine_grant.value = 0
         dut.dispatch_engine_topup_valid.value = 0
         dut.dispatch_engine_topup_nodes.value = 0
         await ClockCycles(dut.clk, 3)
@@ -65,15 +71,41 @@ class Bench:
             self.dut.ingest_now.value = self.now
 
     async def _monitor(self):
+        """Grants the engine's offer at random, never in two cycles in a row, and checks that each
+        grant reads the oldest record written before its cycle."""
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            ready = self.rnd.random() < self.ready_prob
-            dut.llr_engine_ready.value = int(ready)
-            if ready and int(dut.engine_llr_valid.value):
+            if not int(dut.rst_n.value):
+                self.held.clear()
+                self.granted = None
+                dut.llr_engine_grant.value = 0
+                continue
+            granted_before = self.granted is not None
+            if granted_before:
                 rec = unpack("eng_done_t", int(dut.engine_llr_done.value))
+                seq = rec["tag"]["seq"]
+                if seq != self.granted:
+                    self.order_errors.append(f"seq {seq} read out where the oldest held was seq {self.granted}")
                 self.done.append(rec)
-                self.done_time[rec["tag"]["seq"]] = self.now
+                self.done_time[seq] = self.now
+                self.granted = None
+            grant = (not granted_before and int(dut.engine_llr_valid.value)
+                     and self.rnd.random() < self.ready_prob)
+            dut.llr_engine_grant.value = int(grant)
+            if grant:
+                age = int(dut.engine_llr_age.value)
+                if not self.held:
+                    self.order_errors.append("an offer with no record held")
+                else:
+                    center = next(iter(self.held))
+                    self.granted = min(self.held, key=lambda seq: (seq - center + SEQ_HALF) % (2 * SEQ_HALF))
+                    self.held.discard(self.granted)
+                    if age != self.granted % AGE_MOD:
+                        self.order_errors.append(f"offered age {age} for seq {self.granted}")
+            # A record written in this cycle is held from the next one on
+            if int(dut.u_done.write.value):
+                self.held.add(unpack("eng_done_t", int(dut.u_done.engine_done_record.value))["tag"]["seq"])
 
     async def drive(self, cases, max_gap=6):
         dut = self.dut
@@ -271,6 +303,7 @@ def score(bench, allow_cut=False):
             failures.append(describe(case, topup, diffs))
     for seq in sorted(set(bench.sent) - seen):
         failures.append(f"seq {seq} never completed")
+    failures += bench.order_errors
     for line in failures:
         bench.dut._log.error(line)
     assert not failures, f"{len(failures)} of {len(bench.sent)} REs differ, first: {failures[0]}"

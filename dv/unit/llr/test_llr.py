@@ -150,25 +150,53 @@ def signed8(value):
 
 # TESTBENCH
 
+AGE_W = hp.param("AGE_W")
+AGE_MOD = 1 << AGE_W
+HELD_MAX = 4  # completion entries of one engine
+
+
+def age_of(done):
+    return done["tag"]["seq"] % AGE_MOD
+
+
+def older(a, b):
+    return (a - b) % AGE_MOD >= AGE_MOD // 2
+
+
+def oldest(offers):
+    """Index of the oldest offer, the lowest index on equal ages, or None; offers maps index to age."""
+    for index, age in sorted(offers.items()):
+        if all(other == index or older(age, offers[other]) or (age == offers[other] and index < other)
+               for other in offers):
+            return index
+    if offers:
+        raise AssertionError(f"no oldest among the offered ages {offers}")
+    return None
+
 
 class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.queues = [[] for _ in range(NUM_ENGINES + 1)]  # last one is the erasure path
+        self.queues = [[] for _ in range(NUM_ENGINES + 1)]  # written later; the last one is the erasure path
+        self.held = [[] for _ in range(NUM_ENGINES)]  # records an engine offers from, oldest first
         self.expected = {}
         self.credits = []
         self.records = 0
         self.credit_seen = 0
         self.accepts = []
+        self.record_slots = []
         self.wait = [0] * (NUM_ENGINES + 1)
         self.max_wait = 0
         self.errors = []
         self.valid_prob = 1.0
+        # A stale record on the port of every engine that was not granted
+        self.stale = hp.pack("eng_done_t", random_done(self.rng, AGE_MOD + 1))
 
     async def reset(self):
         dut = self.dut
         dut.engine_llr_valid.value = 0
+        dut.engine_llr_age.value = 0
         dut.engine_llr_done.value = 0
         dut.dispatch_llr_erase_valid.value = 0
         dut.dispatch_llr_erase_tag.value = 0
@@ -179,49 +207,87 @@ class Bench:
 
     def add(self, requester, done):
         self.queues[requester].append(done)
-        self.expected[done["tag"]["seq"] % 512] = done
+        self.expected.setdefault(done["tag"]["seq"] % 512, []).append(done)
 
     def pending(self):
-        return any(self.queues)
+        return any(self.queues) or any(self.held)
+
+    def write(self, requester):
+        """Moves the requester's next record into its offer, as an engine writes a finished RE."""
+        if requester < NUM_ENGINES and len(self.held[requester]) < HELD_MAX:
+            done = self.queues[requester].pop(0)
+            self.held[requester].append(done)
+
+    def offers(self, erase_offered):
+        offers = {}
+        for req in range(NUM_ENGINES):
+            if self.held[req]:
+                offers[req] = age_of(self.engine_head(req))
+        if erase_offered:
+            offers[NUM_ENGINES] = age_of(self.queues[NUM_ENGINES][0])
+        return offers
+
+    def engine_head(self, req):
+        ages = {n: age_of(rec) for n, rec in enumerate(self.held[req])}
+        return self.held[req][oldest(ages)]
 
     async def drive(self):
         dut = self.dut
-        offered = [False] * (NUM_ENGINES + 1)
+        erase_offered = False
+        last_offers = {}
+        last_grant = 0
         while True:
-            valid = 0
+            # The record of last cycle's grant arrives now, and an offer
+            # no longer shows it.
             word = 0
             for req in range(NUM_ENGINES):
-                if self.queues[req] and (offered[req] or self.rng.random() < self.valid_prob):
-                    offered[req] = True
-                    valid |= 1 << req
-                    word |= hp.pack("eng_done_t", self.queues[req][0]) << (req * DONE_W)
-            erase = 0
-            if self.queues[NUM_ENGINES] and (offered[NUM_ENGINES] or self.rng.random() < self.valid_prob):
-                offered[NUM_ENGINES] = True
-                erase = 1
+                record = self.stale
+                if (last_grant >> req) & 1:
+                    done = self.engine_head(req)
+                    self.held[req].remove(done)
+                    self.accepts.append(done)
+                    self.credits.append(done)
+                    record = hp.pack("eng_done_t", done)
+                word |= record << (req * DONE_W)
+            if (last_grant >> NUM_ENGINES) & 1:
+                self.accepts.append(self.queues[NUM_ENGINES].pop(0))
+                erase_offered = False
+
+            for req in range(NUM_ENGINES):
+                if self.queues[req] and self.rng.random() < self.valid_prob:
+                    self.write(req)
+            if self.queues[NUM_ENGINES] and (erase_offered or self.rng.random() < self.valid_prob):
+                erase_offered = True
                 dut.dispatch_llr_erase_tag.value = hp.pack("re_tag_t", self.queues[NUM_ENGINES][0]["tag"])
+            offers = self.offers(erase_offered)
+            valid = sum(1 << req for req in offers if req < NUM_ENGINES)
+            ages = sum(age << (req * AGE_W) for req, age in offers.items() if req < NUM_ENGINES)
             dut.engine_llr_valid.value = valid
+            dut.engine_llr_age.value = ages
             dut.engine_llr_done.value = word
-            dut.dispatch_llr_erase_valid.value = erase
+            dut.dispatch_llr_erase_valid.value = int(erase_offered)
+
             await ReadOnly()
-            ready = int(dut.llr_engine_ready.value) | (int(dut.llr_dispatch_erase_ready.value) << NUM_ENGINES)
-            request = valid | (erase << NUM_ENGINES)
-            if ready & ~request:
-                self.errors.append("ready without a request")
-            if ready & (ready - 1):
-                self.errors.append("more than one completion taken")
+            grant = int(dut.llr_engine_grant.value) | (int(dut.llr_dispatch_erase_ready.value) << NUM_ENGINES)
+            request = sum(1 << req for req in offers)
+            # Reference: the oldest offer of the cycle before, unless that cycle granted
+            want = 0
+            if not last_grant:
+                winner = oldest(last_offers)
+                want = 0 if winner is None else 1 << winner
+            if grant != want:
+                self.errors.append(f"grant {grant:#x} expected {want:#x} from the offers {last_offers}")
+            if grant & ~request:
+                self.errors.append("grant without an offer")
             for req in range(NUM_ENGINES + 1):
                 if (request >> req) & 1:
-                    if (ready >> req) & 1:
-                        done = self.queues[req].pop(0)
-                        offered[req] = False
-                        self.accepts.append(done)
-                        if req < NUM_ENGINES:
-                            self.credits.append(done)
+                    if (grant >> req) & 1:
                         self.wait[req] = 0
                     else:
                         self.wait[req] += 1
                         self.max_wait = max(self.max_wait, self.wait[req])
+            last_offers = offers
+            last_grant = grant
             await RisingEdge(dut.clk)
 
     async def monitor(self):
@@ -236,10 +302,13 @@ class Bench:
 
     def check_record(self, rec):
         slot = rec["slot"]
+        self.record_slots.append(slot)
         if slot not in self.expected:
             self.errors.append(f"record for unknown slot {slot}")
             return
-        done = self.expected.pop(slot)
+        done = self.expected[slot].pop(0)
+        if not self.expected[slot]:
+            del self.expected[slot]
         exp = expected_record(done)
         got_bytes = [signed8(b) for b in record_bytes(rec)][: exp["nbytes"]]
         if got_bytes != exp["llr"]:
@@ -307,7 +376,7 @@ async def random_completions(dut):
 
 @cocotb.test()
 async def full_rate(dut):
-    """Every requester always valid: one completion every two cycles, round robin."""
+    """Every requester always valid: one completion every two cycles, oldest first."""
     bench = await start(dut, 23)
     seq = 0
     per_requester = 20
@@ -388,3 +457,88 @@ async def radius_codes(dut):
         bench.add(index % NUM_ENGINES, done)
     await bench.drain()
     assert bench.records == len(cases)
+
+
+def spread_ages(bench, base, count, erase_share, per_engine=None):
+    """Records of distinct sequence numbers within a window that every RE in flight fits, dealt out
+    to random engines in a random order, erased REs in order as the dispatcher hands them over."""
+    rng = bench.rng
+    seqs = [(base + offset) % (1 << 16) for offset in sorted(rng.sample(range(ROB_WINDOW), count))]
+    erased = [seq for seq in seqs if rng.random() < erase_share]
+    searched = [seq for seq in seqs if seq not in erased]
+    rng.shuffle(searched)
+    for seq in erased:
+        bench.add(NUM_ENGINES, random_done(rng, seq, erased=True))
+    for seq in searched:
+        room = [req for req in range(NUM_ENGINES) if per_engine is None or len(bench.queues[req]) < per_engine]
+        bench.add(rng.choice(room), random_done(rng, seq))
+    return seqs
+
+
+ROB_WINDOW = 500  # below the 512 reorder slots
+
+
+@cocotb.test()
+async def oldest_first_order(dut):
+    """Completions held in every engine at once, across the wrap of the age, leave in age order."""
+    bench = Bench(dut, 53)
+    cocotb.start_soon(Clock(dut.clk, 2.604, unit="ns").start())
+    await bench.reset()
+    bench.failures_before = int(dut.u_hsd_llr_chk.failures.value)
+    for base in (3 * AGE_MOD - 250, (1 << 16) - 200):
+        seqs = spread_ages(bench, base, 60, 0.15, per_engine=HELD_MAX)
+        assert bench.queues[NUM_ENGINES] and any(bench.queues[:NUM_ENGINES])
+        # Every engine holds its records before the first offer
+        for req in range(NUM_ENGINES):
+            while bench.queues[req]:
+                bench.write(req)
+        bench.record_slots = []
+        drive = cocotb.start_soon(bench.drive())
+        monitor = cocotb.start_soon(bench.monitor())
+        await bench.drain()
+        drive.cancel()
+        monitor.cancel()
+        want = [seq % 512 for seq in seqs]
+        assert bench.record_slots == want, f"records left as {bench.record_slots}, oldest first is {want}"
+    assert bench.records == 120
+
+
+@cocotb.test()
+async def oldest_first_random(dut):
+    """Engines write completions out of age order at random times, and each grant goes to the
+    oldest offer of the cycle before."""
+    bench = await start(dut, 59)
+    bench.valid_prob = 0.3
+    total = 0
+    for batch, base in enumerate((900, 1900, (1 << 16) - 300, 5000)):
+        total += len(spread_ages(bench, base, 300, 0.08 * batch))
+        await bench.drain()
+    dut._log.info(f"{bench.records} records, {bench.credit_seen} credits, longest wait {bench.max_wait} cycles")
+    assert bench.records == total
+
+
+@cocotb.test()
+async def equal_ages(dut):
+    """Offers of one age from several requesters go out lowest requester first."""
+    bench = Bench(dut, 61)
+    cocotb.start_soon(Clock(dut.clk, 2.604, unit="ns").start())
+    await bench.reset()
+    bench.failures_before = int(dut.u_hsd_llr_chk.failures.value)
+    rng = bench.rng
+    ages = sorted(rng.sample(range(ROB_WINDOW), 12))
+    order = []
+    for age in ages:
+        requesters = sorted(rng.sample(range(NUM_ENGINES + 1), rng.randint(2, 4)))
+        for req in requesters:
+            order.append((age, req))
+    # Records of one slot are checked in the order they were added, which is
+    # the expected order of their grants.
+    for age, req in order:
+        bench.add(req, random_done(rng, age + AGE_MOD * rng.randint(0, 63), erased=req == NUM_ENGINES))
+    for req in range(NUM_ENGINES):
+        bench.held[req] = bench.queues[req][:HELD_MAX]
+        bench.queues[req] = bench.queues[req][HELD_MAX:]
+    cocotb.start_soon(bench.drive())
+    cocotb.start_soon(bench.monitor())
+    await bench.drain()
+    assert bench.records == len(order)
