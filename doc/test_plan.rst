@@ -624,6 +624,8 @@ cover property                   event                                        to
 ``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_budget``, ``test_modes``,
                                                                               ``test_targets``
 ``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     ``test_budget``
+``older_offer_cover``            the completion offer moves to an older       not measured
+                                 record before its grant
 ================================ ============================================ ================================
 
 Cover properties
@@ -696,6 +698,10 @@ all of them but ``reset_x``, which only resets the block.
    * - llr ``c_completions_meet``
      - two or more engines offer a completion in one cycle
      - every top-level module, unit ``llr``
+   * - llr ``c_age_over_index``
+     - a grant passes over a lower requester whose offer in the cycle before
+       was younger
+     - unit ``llr`` (the top-level modules were not measured)
    * - llr ``c_erase_meets_completion``
      - an erasure and a completion are offered in one cycle
      - ``counters``, ``review``, unit ``llr``

@@ -67,8 +67,30 @@ REs after a reset in mid-search. The QR testbench fails a group that leaves
 earlier or later than the later of its pilot beat plus its mode's latency and
 two cycles after the group ahead.
 
+The LLR testbench stands in for the engines and the dispatcher on the
+request and grant interface. Each engine offers the oldest of up to four held
+records, takes new records at random times and out of age order, and drives
+its granted record in the next cycle, with a stale record on every other
+engine's port. Every grant is checked against the testbench's own choice,
+which is nothing in the cycle after a grant and otherwise the oldest offer of
+the cycle before, the lowest requester on equal ages. Directed tests hold
+records in every engine at once across the wrap of the age, where the records
+must leave in age order, and offer equal ages from several requesters. The
+engine testbench grants the engine's offer at random, never in two cycles in
+a row, and checks that each grant reads the oldest record written before its
+cycle and that the offer showed that record's age.
+
 Deliberate test bugs were planted on copies of the RTL to show these
 checks, never in the product.
+
+* An arbiter that ranks by requester number alone fails five of the seven LLR
+  tests, and one that gives equal ages to the higher requester fails
+  ``equal_ages``. Equal ages never meet in the block, because every RE in
+  flight holds its own reorder slot.
+* An engine that offers its youngest held record, or its highest held
+  context, fails five engine tests on the order check. One that registers
+  its offer from the held state before the cycle's grant fails the engine
+  checker's ``offer_held`` and ``offer_moves_older``.
 
 * A cut one turn early: the engine's lateness test compares the time with the
   finish-by time less four cycles, so every cut RE ends one node short. The
