@@ -331,6 +331,7 @@ class View:
     notlast: int = 0
     closed: int = 0  # allocations ended by a flagged beat
     closed_running: int = 0  # of those, closed while taking beats in order, each a MISORDER event
+    positions: list = None  # per descriptor, per RE the position of the beat that ingest took, or None
 
     @property
     def misorder_events(self):
@@ -339,7 +340,8 @@ class View:
 
 def ingest_view(descs, beats):
     """Replays the ingest rules on a beat sequence, with every descriptor pending from the start."""
-    view = View([[None] * d.num_re for d in descs], [False] * len(descs), [False] * len(descs))
+    view = View([[None] * d.num_re for d in descs], [False] * len(descs), [False] * len(descs),
+                positions=[[None] * d.num_re for d in descs])
     nxt = 0
     cur = None
     state = "seek"
@@ -365,7 +367,7 @@ def ingest_view(descs, beats):
         return (sym, group, step)
 
     columns = {}
-    for beat in beats:
+    for position, beat in enumerate(beats):
         kind = beat.user & 7
         sym = (beat.user >> 3) & 15
         flag = (beat.user >> 7) & 1
@@ -420,6 +422,7 @@ def ingest_view(descs, beats):
             index = s * desc.re_per_sym + g * desc.group + step - desc.layers
             H = tuple(tuple(columns[l][a] for l in range(desc.layers)) for a in range(4))
             view.used[cur][index] = (H, unpack_ants(beat.data), (beat.user >> 8) & 0xFFFF)
+            view.positions[cur][index] = position
 
         # tlast checks
         if beat.last and not symbol_end(desc, pos):
@@ -663,6 +666,9 @@ class Scoreboard:
         self.check_pool_rules = False  # GRANT against the top-up rules of the tail
         self.unlimited_left = 0  # last cycle at which an unlimited RE left; no latency is promised behind one
         self.latency_exempt = 0
+        self.ready_since = 0  # sinks ready from this cycle on; REs that arrived earlier saw a stall
+        self.latency_stalled = 0
+        self.latency_unknown = 0  # budgeted REs searched with no arrival cycle, so no latency could be taken
         self.cache = {}
         # Sums over the status stream, plus the model's node counts of unlimited REs without status
         self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "tail": 0, "allocs": 0, "unknown": 0,
@@ -850,7 +856,11 @@ class Scoreboard:
         elif index in alloc.rx_cycle and alloc.rx_cycle[index] < self.unlimited_left:
             self.latency_exempt += 1
             latency = None
-        elif self.check_latency and latency is not None:
+        elif latency is None:
+            self.latency_unknown += 1
+        elif self.check_latency and alloc.rx_cycle[index] < self.ready_since:
+            self.latency_stalled += 1
+        elif self.check_latency:
             self.latency_max = max(self.latency_max, latency)
             self.latency_checked += 1
             if latency > 4 * desc.cap + 200:
@@ -1169,7 +1179,8 @@ class Env:
         self.sb.check_all()
         errors = self.reset_violations + self.llr.errors + self.stat.errors + self.sb.errors
         self.log.info(f"{self.sb.checked_res} REs checked against the model, worst latency "
-                      f"{self.sb.latency_max} cycles over {self.sb.latency_checked} REs")
+                      f"{self.sb.latency_max} cycles over {self.sb.latency_checked} REs, "
+                      f"{self.sb.latency_unknown} budgeted REs without an arrival cycle")
         assert not errors, f"{len(errors)} errors, first: " + "; ".join(errors[:5])
 
 
@@ -1180,6 +1191,14 @@ def apply_view(allocs, beats):
         alloc.used = used
         alloc.erased = {index for index, item in enumerate(used) if item is None}
     return view
+
+
+def set_arrivals(allocs, view, cycles):
+    """Sets each RE's arrival to the cycle of the beat that ingest took for it, from the cycles of a beat
+    sequence sent as one, so that REs behind a lost or repeated beat are timed from their own beat."""
+    for alloc, positions in zip(allocs, view.positions):
+        alloc.rx_cycle = {index: cycles[position] for index, position in enumerate(positions)
+                          if position is not None and position < len(cycles)}
 
 
 def hard_bits(llr):
