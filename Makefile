@@ -9,7 +9,7 @@ SIM_F := dv/sim.f
 KNOWN := dv/known_failures.txt
 
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
-TOP_TESTS := smoke mixed flow reset regs control review modes counters budget targets soak
+TOP_TESTS := smoke mixed flow reset regs control review modes counters budget targets soak latency
 
 .PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 

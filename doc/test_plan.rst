@@ -79,7 +79,14 @@ The scoreboard also checks these invariants on every RE:
 * when the sink has been ready throughout, a budgeted RE leaves within
   4 x cap + 200 cycles of its received-vector beat. REs whose input
   arrived while an unlimited RE ahead of them was still in flight are
-  exempt, because no latency is promised behind an unlimited RE.
+  exempt, because no latency is promised behind an unlimited RE. A test
+  that holds the sinks and releases them again gives the cycle of the
+  release, and only the REs whose received vector came at or after it
+  are timed. Where beats are lost, repeated or swapped, an RE is timed
+  from the beat that the ingest view says ingest took for it. The
+  scoreboard counts the REs it timed, those left out for a stall and the
+  budgeted REs it could not time, so a test can require that the check
+  ran.
 
 The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
@@ -490,6 +497,45 @@ Tests
        4-layer allocation with twin columns, cap 424, whose REs the cap
        broadcast cuts
      - latency, a case found by ``test_soak_idle_restart``
+   * - ``latency.test_latency_cut_burst_rank1``
+     - 72 4-layer 256-QAM REs at 0 dB without a radius, AVG = CAP = 512,
+       fill all 64 contexts. The flagged beat of a rank-1 QPSK allocation
+       at group 12 with cap 4 comes 48 cycles before the oldest one's own
+       finish-by time, so its broadcast cuts all 64 at once. At least 64
+       REs must end CUT with 8 or more nodes of their grant left, and at
+       least 16 rank-1 REs must arrive one cycle apart. Sinks ready, every
+       RE timed.
+     - latency, 64 completions at once, REs arriving faster than the LLR
+       unit takes them
+   * - ``latency.test_latency_cut_burst_sink_stall``
+     - both sinks held while a cap-16 broadcast cuts 64 such contexts,
+       until the LLR output offers a beat and 1,500 cycles more, with no
+       received vector taken meanwhile. After the release a second cap-512
+       allocation follows, and a cap-8 broadcast cuts all its REs. The REs
+       that arrived before the release are not timed, and every RE that
+       arrived after it is.
+     - latency around a sink stall, promised only while the sink is ready
+   * - ``latency.test_latency_erasures_among_cuts``
+     - the same cut of 64 contexts on a four-symbol allocation whose third
+       symbol ends with ``tlast`` after its first group and whose fourth
+       has a misordered beat after six received vectors. 30 erased REs lie
+       among the cut ones, and those of the last symbol reach the LLR unit
+       with the cut completions, because the broadcasting beat also closes
+       the allocation.
+     - latency with erasures among cut REs, SHORT, MISORDER
+   * - ``latency.test_latency_cap4_behind_cap512``
+     - a cap-4 allocation right behind a cap-512 one, both 4-layer 256-QAM
+       at 30 dB with the recommended settings. Some cap-512 REs must still
+       be inside and some cut when the cap-4 REs arrive.
+     - latency across caps at high SNR
+   * - ``latency.test_latency_reset_with_completions_pending``
+     - reset 8 cycles after the first RE of such a cut burst leaves, with
+       fewer than 16 of its REs out. A read of STATUS and a flagged beat
+       are presented in the first cycle after ``rst_n`` rises, no beat may
+       leave before the new traffic, and the cut burst run again must keep
+       every RE within its bound and the counters right.
+     - reset with completions pending, access in the first cycle after
+       reset, latency after reset
 
 Measurements
 ------------
