@@ -11,7 +11,13 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs control review modes counters budget targets soak latency
 
-.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
+# The soak module runs in make test on fixed seeds of its own, whatever SEED
+# is. The first seed runs the whole module, the others its random tests.
+SOAK_SEEDS := 1 2 3
+SOAK_RANDOM := test_soak_(random_mix|sink_stalls|idle_restart|reset_mid_traffic|stream_errors)$$
+TEST_TOP := $(filter-out soak,$(TOP_TESTS))
+
+.PHONY: all lint test soak-seeds elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
 all: lint test elab
 
@@ -43,6 +49,14 @@ run-unit-%:
 run-top-%:
 	$(call sim_cocotb,$(SIM_F),hsd_top,test_$*,$(BUILD)/top-$*,$(SEED),$(call SIM_RANDOM_STATE,$(SEED),hsd_top),dv/top)
 
+run-soak-seed-%:
+	$(call sim_cocotb,$(SIM_F),hsd_top,test_soak,$(BUILD)/soak-seed$*,$*,$(call SIM_RANDOM_STATE,$*,hsd_top),dv/top)
+
+$(addprefix run-soak-seed-,$(wordlist 2,$(words $(SOAK_SEEDS)),$(SOAK_SEEDS))): export COCOTB_TEST_FILTER := $(SOAK_RANDOM)
+
+soak-seeds: $(addprefix run-soak-seed-,$(SOAK_SEEDS))
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(foreach s,$(SOAK_SEEDS),$(BUILD)/soak-seed$(s)/results.xml)
+
 unit-%: run-unit-%
 	$(PYTHON) dv/check_results.py $(BUILD)/unit-$*/results.xml
 
@@ -55,10 +69,12 @@ model-test:
 	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
 
-test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TOP_TESTS)) run-rtl-reset_x model-test
+test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TEST_TOP)) \
+  $(addprefix run-soak-seed-,$(SOAK_SEEDS)) run-rtl-reset_x model-test
 	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/model/results.xml \
 	  $(foreach t,$(UNIT_TESTS),$(BUILD)/unit-$(t)/results.xml) \
-	  $(foreach t,$(TOP_TESTS),$(BUILD)/top-$(t)/results.xml) $(BUILD)/rtl-reset_x/results.xml
+	  $(foreach t,$(TEST_TOP),$(BUILD)/top-$(t)/results.xml) \
+	  $(foreach s,$(SOAK_SEEDS),$(BUILD)/soak-seed$(s)/results.xml) $(BUILD)/rtl-reset_x/results.xml
 
 measure: run-top-measure
 	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/top-measure/results.xml

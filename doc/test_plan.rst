@@ -107,7 +107,12 @@ Sizes are reduced by default so that each module runs in a few minutes.
 the test modules set single sizes. The soak tests of ``test_soak.py`` draw
 about 1,000 REs each by default, 10,000 with ``HSD_FULL=1``, and
 ``HSD_SOAK_RES`` sets the number. Their traffic follows the simulation
-seed (``SEED=N``), so each seed is a different run.
+seed (``SEED=N``), so each seed is a different run. ``make test`` runs the
+soak module on seeds 1, 2 and 3 whatever ``SEED`` is, each in a folder of
+its own: the whole module on seed 1 and its random tests on the other two,
+because the cases found by the soak keep their own seeds. ``make
+soak-seeds`` runs these three alone, and ``make top-soak`` runs the whole
+module on ``SEED``.
 
 Tests
 -----
