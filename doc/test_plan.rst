@@ -495,7 +495,8 @@ Tests
        random stream error (lost, repeated or swapped beat, early or
        missing ``tlast``, wrong kind, symbol or number, cut stream) in
        random allocations, a clean allocation last. ERR_COUNT and ERR
-       follow the ingest view after every batch.
+       follow the ingest view after every batch. Sinks ready, and every
+       searched RE is timed from the beat that ingest took for it.
      - stream errors followed by good traffic
    * - ``soak.test_soak_latency_cap_drop``
      - a cap-11 allocation that starts right behind the last group of a

@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles
 
 from hsd_env import (ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, POOL_MAX_RESET, QUEUE_DEPTH,
                      REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_POOL,
-                     REG_POOL_MAX, REG_PUSH, REG_RE_COUNT, REG_STATUS, Desc, Env, apply_view, bounded, env_int,
-                     twin_columns, zero_y)
+                     REG_POOL_MAX, REG_PUSH, REG_RE_COUNT, REG_STATUS, Alloc, Desc, Env, apply_view, bounded,
+                     env_int, set_arrivals, twin_columns, zero_y)
 
 MODULATIONS = (2, 4, 6, 8)
 GROUPS = (4, 6, 12)
@@ -425,12 +425,12 @@ def corrupt(rng, alloc, later_numbers, batch_numbers):
 async def test_soak_stream_errors(dut):
     """Batches of up to 16 random allocations, all pushed before their beats, in which random allocations carry a
     random stream error, each batch ending with a clean allocation and the run with a clean batch. Every RE leaves
-    once, searched or erased, and ERR_COUNT and ERR follow the ingest rules."""
+    once, searched or erased, and ERR_COUNT and ERR follow the ingest rules. The sinks are always ready, so every
+    searched RE must leave within 4 C + 200 cycles of the beat that ingest took for it."""
     async def body():
         env = Env(dut)
         await env.start()
         rng = random.Random(env.seed + 505)
-        env.sb.check_latency = False
         events = 0
         err_bits = 0
         number = 0
@@ -457,7 +457,9 @@ async def test_soak_stream_errors(dut):
 
             for alloc in allocs:
                 await env.submit(alloc)
-            await env.driver.send(beats)
+            record = Alloc(desc=Desc(), res=[])
+            await env.driver.send(beats, record)
+            set_arrivals(allocs, view, record.beat_cycles)
             await env.drain()
             erased = sum(len(alloc.erased) for alloc in allocs)
             dut._log.info(f"batch {batch}: errors {applied}, {erased} REs erased, {view.dropped} beats dropped, "
@@ -466,6 +468,8 @@ async def test_soak_stream_errors(dut):
             await check_idle(env, events, err_bits, f"batch {batch}")
         env.finish()
         dut._log.info(f"endings {endings(env)}")
+        assert env.sb.latency_checked > 0 and env.sb.latency_unknown == 0, \
+            f"{env.sb.latency_checked} REs timed, {env.sb.latency_unknown} without an arrival cycle"
     await bounded(dut, body(), 3_000_000)
 
 
