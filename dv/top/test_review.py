@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles
 
 import hsd_model as model
 from hsd_env import (ERR_MISORDER, ERR_SHORT, REG_ERR, REG_POOL_MAX, Beat, Desc, Env, Source, apply_view, bounded,
-                     detect, env_int, hard_bits, partial_flush, zero_diagonal_case)
+                     detect, env_int, hard_bits, partial_flush, set_arrivals, zero_diagonal_case)
 
 
 def scrambled(env, indices):
@@ -236,6 +236,7 @@ async def test_lost_and_surplus_beat(dut):
             dut._log.info(f"allocation {alloc.desc.alloc_num}: REs {sorted(alloc.erased)} expected erased")
         assert lost.erased and surplus.erased and not clean.erased
         await env.run(allocs)
+        set_arrivals(allocs, view, [cycle for alloc in allocs for cycle in alloc.beat_cycles])
         env.finish()
         assert await env.apb.read(REG_ERR) & ERR_MISORDER
         assert int(dut.irq.value) == 1
