@@ -14,7 +14,7 @@ module hsd_llr_arb #(
   logic [NUM_REQ-1:0] win;
   logic [NUM_REQ-1:0] win_q;
   logic win_valid_q;
-  logic grant_q;  // a grant went out in this cycle
+  logic grant_q;  // a grant went out in the cycle before
 
   // ALL AGAINST ALL
   // Offers half the age range apart are older than each other, so that case
