@@ -152,9 +152,10 @@ def apriori_moments(la, frac_a, qm):
 VARIANCE_FLOOR = 1e-3  # lattice units, keeps the prior rows finite for a near-certain symbol
 
 
-def lookahead_path(qr, rot, qm, la_level, frac_a, tables, per_re_variance=True):
+def lookahead_path(qr, rot, qm, la_level, frac_a, tables, estimator="variance"):
     # Greedy descent on the metric plus the residual of the linear MMSE estimate of the undecided levels,
-    # taken as one triangular system: R with a prior row per level, reduced by QR.
+    # taken as one triangular system: R with a prior row per level, reduced by QR. The estimator uses the
+    # a priori variances ("variance"), the symbol energy in their place ("mean"), or is left out ("greedy").
     size = qr.layers
     amps = np.array(amplitudes(qm), dtype=float)
     sigma2 = float(rot.nv_m << rot.nv_e) * float(1 << (2 * qr.sh))
@@ -165,15 +166,19 @@ def lookahead_path(qr, rot, qm, la_level, frac_a, tables, per_re_variance=True):
     for k in range(size):
         mean, variance = apriori_moments(la_level[k * qm:(k + 1) * qm], frac_a, qm)
         means[k] = mean
-        if per_re_variance:
+        if estimator == "variance":
             variances[k] = max(VARIANCE_FLOOR, variance)
-    weight = sigma2 / variances
-    stacked = np.vstack([R, np.diag(np.sqrt(weight))])
-    target = np.concatenate([yh, np.sqrt(weight) * means])
-    q_mat, r_mat = np.linalg.qr(stacked)
-    phase = np.diag(r_mat) / np.abs(np.diag(r_mat))
-    r_mat = np.conj(phase)[:, None] * r_mat
-    yt = np.conj(phase) * (q_mat.conj().T @ target)
+    if estimator == "greedy":
+        weight = np.zeros(size)
+        r_mat, yt = R, yh
+    else:
+        weight = sigma2 / variances
+        stacked = np.vstack([R, np.diag(np.sqrt(weight))])
+        target = np.concatenate([yh, np.sqrt(weight) * means])
+        q_mat, r_mat = np.linalg.qr(stacked)
+        phase = np.diag(r_mat) / np.abs(np.diag(r_mat))
+        r_mat = np.conj(phase)[:, None] * r_mat
+        yt = np.conj(phase) * (q_mat.conj().T @ target)
 
     # Per dimension the prior row of the decided level is taken out and its exact cost put in
     syms = [None] * size
@@ -642,14 +647,3 @@ def maxlog_apriori_float(H, y, sigma2, qm, layers, la_nat):
         split = metric.reshape(1 << b, 2, -1).min(axis=2).min(axis=0)
         out[b] = split[1] - split[0]
     return out
-
-
-def map_point_float(H, y, sigma2, qm, layers, la_nat):
-    metric = _metrics(H, y, qm, layers) / sigma2
-    nbits = qm * layers
-    labels = np.arange(len(metric))
-    bits = (labels[:, None] >> np.arange(nbits - 1, -1, -1)[None, :]) & 1
-    la_nat = np.asarray(la_nat, dtype=float)
-    metric = metric + (bits != (la_nat < 0).astype(int)[None, :]) @ np.abs(la_nat)
-    return [int(v) for v in bits[int(np.argmin(metric))]]
-

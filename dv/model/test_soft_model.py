@@ -263,7 +263,8 @@ def test_seed_and_first_path_keep_the_answer(layers, qm, radius):
     for i in range(20):
         case = _draw(rng, layers, qm, 20)
         tables = s.cost_tables(case.costs, case.prefer, qm, layers)
-        path = s.lookahead_path(case.qr, case.rot, qm, case.la_level, FRAC, tables, i % 2 == 0)
+        path = s.lookahead_path(case.qr, case.rot, qm, case.la_level, FRAC, tables,
+                                ("variance", "mean", "greedy")[i % 3])
         plain = s.soft_search(case.qr, case.rot, qm, radius, case.costs, case.prefer)
         seeded = s.soft_search(case.qr, case.rot, qm, radius, case.costs, case.prefer, seed=path)
         first = s.soft_search(case.qr, case.rot, qm, radius, case.costs, case.prefer, first_path=path)
@@ -292,8 +293,9 @@ def test_lookahead_follows_a_certain_prior():
         la_level = [s.LA_MAX * (1 - 2 * b) for b in sent]
         costs = [s.apriori_cost(v, case.qr, case.rot, FRAC) for v in la_level]
         tables = s.cost_tables(costs, [s.preferred_bit(v) for v in la_level], 6, 4)
-        path = s.lookahead_path(case.qr, case.rot, 6, la_level, FRAC, tables)
-        assert [b for sym in path for b in m.symbol_bits(6, *sym)] == sent
+        for estimator in ("variance", "mean", "greedy"):
+            path = s.lookahead_path(case.qr, case.rot, 6, la_level, FRAC, tables, estimator)
+            assert [b for sym in path for b in m.symbol_bits(6, *sym)] == sent
 
 
 def test_posterior_sign_and_extrinsic_difference():
