@@ -27,9 +27,9 @@ VARIANTS = {
 }
 
 
-def apriori(seed, res):
+def apriori(seed, res, mi):
     rng = np.random.default_rng(seed + 7919)
-    return [s.apriori_llrs(rng, r[3], MI_A, FRAC_A) for r in res]
+    return [s.apriori_llrs(rng, r[3], mi, FRAC_A) for r in res]
 
 
 def setup(H, y, nv, pilot, qm, la):
@@ -97,10 +97,10 @@ def information(llrs, res):
     return s.mutual_information(natural, bits), s.mutual_information_histogram(natural, bits)
 
 
-def accuracy(workers, variants, seed, nprb):
+def accuracy(workers, variants, seed, nprb, mi):
     qm = 6
     res = draw(seed, LAYERS, qm, 20, nprb)
-    la = apriori(seed, res)
+    la = apriori(seed, res, mi)
     jobs = [(H, y, nv, pilot, qm, prior, variants, True) for (H, y, nv, _, pilot), prior in zip(res, la)]
     first = workers.map(first_pass, jobs, chunksize=8)
     nbits = len(res) * LAYERS * qm
@@ -133,12 +133,12 @@ def accuracy(workers, variants, seed, nprb):
     return rows
 
 
-def throughput(workers, variants, seed, nprb):
+def throughput(workers, variants, seed, nprb, mi):
     qm = 8
     rows = {}
     for snr in (10, 20, 30):
         res = draw(seed + snr, LAYERS, qm, snr, nprb)
-        la = apriori(seed + snr, res)
+        la = apriori(seed + snr, res, mi)
         jobs = [(H, y, nv, pilot, qm, prior, variants, False) for (H, y, nv, _, pilot), prior in zip(res, la)]
         first = workers.map(first_pass, jobs, chunksize=8)
         for variant in variants:
@@ -160,15 +160,16 @@ def main():
     parser.add_argument("--nprb", type=int, default=84, help="PRBs of the two-symbol accuracy allocation")
     parser.add_argument("--throughput-nprb", type=int, default=52)
     parser.add_argument("--skip-throughput", action="store_true")
+    parser.add_argument("--mi", type=float, default=MI_A, help="a priori mutual information per bit")
     parser.add_argument("--reduced", action="store_true", help="4 and 2 PRBs, for a quick check")
     args = parser.parse_args()
     if args.reduced:
         args.nprb, args.throughput_nprb = 4, 2
     start = time.time()
     with Workers(args.jobs) as workers:
-        accuracy(workers, args.variants, args.seed, args.nprb)
+        accuracy(workers, args.variants, args.seed, args.nprb, args.mi)
         if not args.skip_throughput:
-            throughput(workers, args.variants, args.seed, args.throughput_nprb)
+            throughput(workers, args.variants, args.seed, args.throughput_nprb, args.mi)
     print(f"{time.time() - start:.0f} s")
     return 0
 
