@@ -113,7 +113,8 @@ def symbol_cost(sym, level, tables, qm):
 
 
 def soft_clipped_lam(lam, d_ml, ml, rclip, radius_mode, rho, spheres, costs, prefer):
-    # The clip acts on the extrinsic LLR, so every bound moves up by a_b where the ML bit agrees with L_A
+    # The clip acts on the extrinsic LLR, so a bound moves up by a_b where the ML bit agrees with L_A and down
+    # where it does not
     if radius_mode == RADIUS_NONE:
         return list(lam)
     out = []
