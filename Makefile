@@ -66,7 +66,7 @@ top-%: run-top-%
 model-test:
 	mkdir -p $(BUILD)/model
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider \
-	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
+	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py test_soft_model.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
 
 test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TEST_TOP)) \
