@@ -100,10 +100,12 @@ of a group frees the group's R store entry whether it was searched or erased.
 
 Each engine runs four contexts in strict rotation on a four-stage node
 pipeline, so a context gets one turn every four cycles and a turn visits one
-node. The slow parts stay out of the loop: the first child of a level is a
-threshold slice, the pruning test compares the pending node with every
-relevant counter distance in parallel, and R times each odd amplitude is
-formed at load.
+node. The rotation starts again at every reset of the engine. Counting the
+first cycle with the engine's reset released as cycle 0, stage 1 holds
+context c in the cycles whose number is c modulo 4. The slow parts stay out
+of the loop: the first child of a level is a threshold slice, the pruning
+test compares the pending node with every relevant counter distance in
+parallel, and R times each odd amplitude is formed at load.
 
 Every turn at a level above the leaves also runs that level's selection with
 the thresholds as they stand. The level's distance lists in zigzag order
@@ -151,8 +153,10 @@ order and the oldest RE is the one that every later RE waits for. The age of
 an RE is its sequence number. Ingest numbers REs in the order of their
 received-vector beats, so the sequence number also orders arrival times,
 and it orders the finish-by times of budgeted REs as well, because every
-cap broadcast that reaches a younger RE reaches the older ones too. Every RE
-in flight holds one of the 512 reorder slots, so the low ten bits of the
+cap broadcast that reaches a younger RE reaches the older ones too. No two REs
+share a time stamp, because the time base counts every cycle that takes a
+received vector (Budget and time). Every
+RE in flight holds one of the 512 reorder slots, so the low ten bits of the
 sequence number (``AGE_W``) order any two of them: ``a`` is older than ``b``
 when ``(a - b) mod 1024`` is 512 or more.
 
@@ -182,8 +186,9 @@ Three rules follow and are checked by assertions:
   the cycle before.
 * A grant in cycle ``t`` goes to the oldest of the offers valid in cycle
   ``t - 1``, by their ages in that cycle.
-* An offer that is the oldest valid offer in cycle ``t`` is granted by cycle
-  ``t + 2``.
+* An offer that is the oldest valid offer in cycles ``t`` and ``t + 1`` is
+  granted by cycle ``t + 2``. An older offer that appears in ``t + 1`` goes
+  first.
 
 Completions of different REs never meet on one entry, because a context
 writes its entry only after the LLR unit has taken its last record. A record
@@ -241,11 +246,32 @@ drops in stage 4 of the turn that ends its search, and in stage 3 of a turn
 that reaches its grant, so no top-up is served to it from the cycle after
 its last turn on.
 
-Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 128``. Ingest
+Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 120``. Ingest
 broadcasts the cap of every budgeted allocation that starts, and every RE
 already accepted takes the smaller cap, so an RE ahead ends in time for the
 REs behind it. The time base stops while an output is stalled, so a sink
-stall does not eat the search time of REs that wait behind it.
+stall does not eat the search time of REs that wait behind it, but a
+stalled cycle that takes a received vector, and the cycle after it, still
+count, and ingest takes at most one received vector every second cycle
+during a stall. REs accepted in a stall are then stamped at least two
+counts apart, and their finish-by times never come faster than the LLR
+unit takes completions.
+
+A budgeted RE is not admitted while an unlimited allocation ahead of it is
+still in the block. An unlimited RE can search up to the node limit, about
+a million cycles, and every RE behind it waits for it in order, so its
+latency bound would otherwise be lost. Such an RE's latency then starts
+once the unlimited allocation has left.
+
+Allocation control marks a queue entry when ingest takes an unlimited
+allocation and clears the mark when egress reports that allocation done. The
+OR of the marks goes to ingest from a flop (``ctrl_ingest_budget_hold``), so
+the hold rises two cycles after the take pulse and falls two cycles after the
+done pulse. Ingest forms its admission a cycle ahead from the hold of that
+cycle, and the first budgeted received vector can be taken three cycles after
+the done pulse. The hold never stops the REs of an unlimited allocation, and
+ingest takes all of them before it starts the next allocation, so the hold
+always falls once they have left.
 
 Errors on the input stream
 --------------------------
@@ -288,8 +314,8 @@ of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
-the wait before dispatch and the search both come out of ``4 C' + 128``, and
-when C' = C the finish-by time leaves 72 cycles for the path behind the
+the wait before dispatch and the search both come out of ``4 C' + 120``, and
+when C' = C the finish-by time leaves 80 cycles for the path behind the
 engine (cut, completion arbiter, LLR unit, reorder and egress, the RE's own
 beats). Unloaded, that path takes about 25 cycles, or 41 when the RE's last
 beat waits for the next RE to fill it. Completions reach the LLR unit oldest
@@ -327,7 +353,7 @@ behind it in the reorder buffer. The worst RE at group 4 and 30 dB is such
 an RE itself, and at group 12 it is one that waited 1,418 cycles behind
 another. Ingest, QR, rotation and dispatch take the same time at every SNR
 and no admission limit binds, so there is no stall to remove. The finish-by
-time ends the search of every RE by ``arrival + 4 C' + 128``, which keeps
+time ends the search of every RE by ``arrival + 4 C' + 120``, which keeps
 these REs within the bound.
 The wait shrinks only where the pool lends less to a single RE, which is a
 question for the budget rule.
@@ -374,6 +400,15 @@ SYNTH_AIM=1``), the engine kept +58 ps, from the context count to the
 position that stage 4 writes back, on the RTL before the leaf's unread
 forcing of counter distances was dropped.
 
+Each engine registers the time base where it enters, together with the step
+that ingest takes at the same edge, because the time base stops while an
+output stalls. The copy is reset with the time base and equals it in every
+cycle, so the lateness test and the top-up need are unchanged, and the wire
+from ingest into the sixteen engines ends at a flop. The lists of a new
+level are written into their register file in stage 4 from registers, so
+the squares of stage 3 end at flops rather than at the macro pins. The
+context's next turn reads them a cycle after the write.
+
 In QR the stall that holds every register comes from a flop, and a wide sum
 is not left in one step with a product where the schedule has room. The
 Cholesky rows take their updates off in two halves over two steps, the order
@@ -388,10 +423,10 @@ chain.
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine, aim 0.95          +149 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
+one engine, aim 0.95          +141 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
 QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
                                         ``u_select.u_wchain.y_re_q``
-whole block, aim 0.95         +65 ps    ``u_ingest.now_q`` to an engine's                ``make synth``
+whole block, aim 0.95         +68 ps    an engine's ``now_q`` to its                     ``make synth``
                                         ``u_topup.topup_need_q``
 ============================= ========= ================================================ ==================================
 
@@ -401,8 +436,10 @@ Every synthesis target therefore builds for 95% of the period and reports its
 slack against the full period, so a unit that meets keeps about 130 ps for
 the wires of its layout. Every unit keeps at least +133 ps in its own run, and
 the README lists the figures of each. The whole block keeps less, because it
-builds the engine once for its sixteen places and times the paths that cross
-into it with longer wires. Its worst path runs from the time base in ingest to
-the top-up need of an engine, and its slack swings by tens of picoseconds
-between nearby versions of the RTL (-3 ps one change before the +65 ps
-above).
+builds the engine once for its sixteen places and times it with the longer
+wires of the whole die. Its worst path runs inside an engine, from the
+registered time base through the top-up rule to the need of a request, and
+its slack swings by tens of picoseconds between nearby versions of the RTL.
+With the time base registered but the lists still written in stage 3, the
+path from the squares of stage 3 to the register file's pins missed the
+clock by 79 ps, where the engine's own run kept +146 ps.

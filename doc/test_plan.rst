@@ -77,9 +77,14 @@ The scoreboard also checks these invariants on every RE:
 * TAIL is set exactly when a budgeted RE that was searched has NODES
   above AVG;
 * when the sink has been ready throughout, a budgeted RE leaves within
-  4 x cap + 200 cycles of its received-vector beat. REs whose input
-  arrived while an unlimited RE ahead of them was still in flight are
-  exempt, because no latency is promised behind an unlimited RE.
+  4 x cap + 200 cycles of its received-vector beat, also when an unlimited
+  allocation is ahead of it. A test that holds the sinks and releases them
+  again gives the cycle of the release, and only the REs whose received
+  vector came at or after it are timed. Where beats are lost, repeated or
+  swapped, an RE is timed from the beat that the ingest view says ingest
+  took for it. The scoreboard counts the REs it timed, those left out for
+  a stall and the budgeted REs it could not time, so a test can require
+  that the check ran.
 
 The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
@@ -100,7 +105,12 @@ Sizes are reduced by default so that each module runs in a few minutes.
 the test modules set single sizes. The soak tests of ``test_soak.py`` draw
 about 1,000 REs each by default, 10,000 with ``HSD_FULL=1``, and
 ``HSD_SOAK_RES`` sets the number. Their traffic follows the simulation
-seed (``SEED=N``), so each seed is a different run.
+seed (``SEED=N``), so each seed is a different run. ``make test`` runs the
+soak module on seeds 1, 2 and 3 whatever ``SEED`` is, each in a folder of
+its own: the whole module on seed 1 and its random tests on the other two,
+because the cases found by the soak keep their own seeds. ``make
+soak-seeds`` runs these three alone, and ``make top-soak`` runs the whole
+module on ``SEED``.
 
 Tests
 -----
@@ -132,6 +142,11 @@ Tests
    * - ``mixed.test_zero_diagonal``, ``test_zero_diagonal_sorted``
      - two identical columns in natural and sorted order
      - zero R diagonal, ZDIAG, layer still searched
+   * - ``mixed.test_budgeted_behind_unlimited``
+     - two unlimited allocations, each followed by a budgeted one, pushed
+       back to back. The first received vector of each budgeted allocation
+       must be taken after the last LLR beat of the unlimited one.
+     - budgeted REs held behind an unlimited allocation, latency
    * - ``flow.test_reorder_full``
      - 600 one-layer QPSK REs against a held sink until the input
        stalls with at least 512 REs taken, then release
@@ -483,13 +498,53 @@ Tests
        random stream error (lost, repeated or swapped beat, early or
        missing ``tlast``, wrong kind, symbol or number, cut stream) in
        random allocations, a clean allocation last. ERR_COUNT and ERR
-       follow the ingest view after every batch.
+       follow the ingest view after every batch. Sinks ready, and every
+       searched RE is timed from the beat that ingest took for it.
      - stream errors followed by good traffic
    * - ``soak.test_soak_latency_cap_drop``
      - a cap-11 allocation that starts right behind the last group of a
        4-layer allocation with twin columns, cap 424, whose REs the cap
        broadcast cuts
      - latency, a case found by ``test_soak_idle_restart``
+   * - ``latency.test_latency_cut_burst_rank1``
+     - 72 4-layer 256-QAM REs at 0 dB without a radius, AVG = CAP = 512,
+       fill all 64 contexts. The flagged beat of a rank-1 QPSK allocation
+       at group 12 with cap 4 comes 48 cycles before the oldest one's own
+       finish-by time, so its broadcast cuts all 64 at once. At least 64
+       REs must end CUT with 8 or more nodes of their grant left, and at
+       least 16 rank-1 REs must arrive one cycle apart. Sinks ready, every
+       RE timed.
+     - latency, 64 completions at once, REs arriving faster than the LLR
+       unit takes them
+   * - ``latency.test_latency_cut_burst_sink_stall``
+     - both sinks held while a cap-16 broadcast cuts 64 such contexts,
+       until the LLR output offers a beat and 1,500 cycles more, with no
+       received vector taken meanwhile. After the release a second cap-512
+       allocation follows, and a cap-8 broadcast cuts all its REs. The REs
+       that arrived before the release are not timed, and every RE that
+       arrived after it is.
+     - latency around a sink stall, promised only while the sink is ready
+   * - ``latency.test_latency_erasures_among_cuts``
+     - the same cut of 64 contexts on a four-symbol allocation whose third
+       symbol ends with ``tlast`` after its first group and whose fourth
+       has a misordered beat after six received vectors. 30 erased REs lie
+       among the cut ones, and those of the last symbol reach the LLR unit
+       with the cut completions, because the broadcasting beat also closes
+       the allocation.
+     - latency with erasures among cut REs, SHORT, MISORDER
+   * - ``latency.test_latency_cap4_behind_cap512``
+     - a cap-4 allocation right behind a cap-512 one, both 4-layer 256-QAM
+       at 30 dB with the recommended settings. Some cap-512 REs must still
+       be inside and some cut when the cap-4 REs arrive.
+     - latency across caps at high SNR
+   * - ``latency.test_latency_reset_with_completions_pending``
+     - reset 8 cycles after the first RE of such a cut burst leaves, with
+       fewer than 16 of its REs out. A read of STATUS and a flagged beat
+       are presented in the first cycle after ``rst_n`` rises, no beat may
+       leave before the new traffic, and the cut burst run again must keep
+       every RE within its bound and the counters right.
+     - reset with completions pending, access in the first cycle after
+       reset, latency after reset
 
 Measurements
 ------------
@@ -624,6 +679,8 @@ cover property                   event                                        to
 ``counter_babai_sets_cover``     a counter-Babai point sets a sphere          ``test_budget``, ``test_modes``,
                                                                               ``test_targets``
 ``tie_leaf_stays_armed_cover``   a bound equal to D leaves a sphere armed     ``test_budget``
+``older_offer_cover``            the completion offer moves to an older       not measured
+                                 record before its grant
 ================================ ============================================ ================================
 
 Cover properties
@@ -696,6 +753,10 @@ all of them but ``reset_x``, which only resets the block.
    * - llr ``c_completions_meet``
      - two or more engines offer a completion in one cycle
      - every top-level module, unit ``llr``
+   * - llr ``c_age_over_index``
+     - a grant passes over a lower requester whose offer in the cycle before
+       was younger
+     - unit ``llr`` (the top-level modules were not measured)
    * - llr ``c_erase_meets_completion``
      - an erasure and a completion are offered in one cycle
      - ``counters``, ``review``, unit ``llr``
@@ -775,6 +836,16 @@ all of them but ``reset_x``, which only resets the block.
    * - ingest ``columns_full_cover``
      - four channel columns are staged
      - every top-level module
+   * - ingest ``stalled_take_cover``
+     - received vectors are taken in two stalled cycles two apart
+     - unit ``ingest`` (the top-level modules were not measured)
+   * - ingest ``budget_hold_release_cover``
+     - a budgeted received vector is taken in the first cycle that the
+       hold allows
+     - unit ``ingest`` (the top-level modules were not measured)
+   * - alloc_ctrl ``budget_hold_cover``
+     - the budget hold falls
+     - unit ``alloc_ctrl`` (the top-level modules were not measured)
    * - rotate ``queue_full_cover``
      - the W FIFO holds four groups
      - ``budget``, ``modes``, ``reset``, ``review``, ``targets``, unit

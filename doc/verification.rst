@@ -48,6 +48,14 @@ distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
 
+The ingest testbench follows the time base and ``s_axis_tready`` cycle by
+cycle while a received vector is due. The stall and the budget hold are driven
+by the test, as random runs or as fixed patterns, and the expected time
+stamps and admission cycles are computed from the stall and hold rules of the
+interface specification. The allocation control testbench checks the budget
+hold in every cycle against the unlimited allocations that it has taken and
+not yet completed.
+
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
 the grant held with every top-up and the grant of the last turn, which leaves
@@ -56,19 +64,42 @@ cover A = L, every radius code, and a switch while a top-up asked for before
 it is in flight.
 
 The engine testbench also checks the node count of every RE cut at its
-finish-by time against the turns that the time leaves, apart from the model's
-replay. The contexts take turns in a fixed rotation, context c in the cycles
-whose count since the end of reset is c modulo 4. The first turn after the
-load cycle starts the RE, its L - 1 set-up turns count no nodes while the
-count starts at L - 1, and the first turn that starts at or after the
-finish-by time is the cut. The architecture note fixes the rotation but not
-its phase after reset, so the phase is our reading, and the tests also cut
-REs after a reset in mid-search. The QR testbench fails a group that leaves
-earlier or later than the later of its pilot beat plus its mode's latency and
-two cycles after the group ahead.
+finish-by time against the turns that the time leaves, apart from the
+model's replay. The contexts take turns in the rotation and phase that the
+architecture note gives (Data path). The first turn after the load cycle
+starts the RE, its L - 1 set-up turns count no nodes while the count starts
+at L - 1, and the first turn that starts at or after the finish-by time is
+the cut. The tests also cut REs after a reset in mid-search, where the
+rotation and the time base start again. The engine's checker holds its
+registered copy of the time base equal to the time base in every cycle out
+of reset. The QR testbench fails a group that leaves earlier or later than
+the later of its pilot beat plus its mode's latency and two cycles after the
+group ahead.
+
+The LLR testbench stands in for the engines and the dispatcher on the
+request and grant interface. Each engine offers the oldest of up to four held
+records, takes new records at random times and out of age order, and drives
+its granted record in the next cycle, with a stale record on every other
+engine's port. Every grant is checked against the testbench's own choice,
+which is nothing in the cycle after a grant and otherwise the oldest offer of
+the cycle before, the lowest requester on equal ages. Directed tests hold
+records in every engine at once across the wrap of the age, where the records
+must leave in age order, and offer equal ages from several requesters. The
+engine testbench grants the engine's offer at random, never in two cycles in
+a row, and checks that each grant reads the oldest record written before its
+cycle and that the offer showed that record's age.
 
 Deliberate test bugs were planted on copies of the RTL to show these
 checks, never in the product.
+
+* An arbiter that ranks by requester number alone fails five of the seven LLR
+  tests, and one that gives equal ages to the higher requester fails
+  ``equal_ages``. Equal ages never meet in the block, because every RE in
+  flight holds its own reorder slot.
+* An engine that offers its youngest held record, or its highest held
+  context, fails five engine tests on the order check. One that registers
+  its offer from the held state before the cycle's grant fails the engine
+  checker's ``offer_held`` and ``offer_moves_older``.
 
 * A cut one turn early: the engine's lateness test compares the time with the
   finish-by time less four cycles, so every cut RE ends one node short. The
@@ -85,6 +116,14 @@ checks, never in the product.
   cycles from its pilot, rule allows 97"). The early branch of the timing
   check was therefore not shown on an RTL fault. It was seen to fail when its
   expected time was moved by one.
+
+* The stall rule left out of ingest's admission. The ingest testbench fails
+  seven tests on ``s_axis_tready``, among them ``stall_spaces_time_stamps``,
+  ``stall_alternating`` and ``random_stall_and_hold``.
+* The time base without the stalled cycle after a take. The same testbench
+  fails seven tests on the time base.
+* The budget hold ignored by ingest. ``budget_hold_admission`` and
+  ``random_stall_and_hold`` fail on ``s_axis_tready``.
 
 Each check was also seen to fail on its own when its expected value was
 moved by one (every cut RE of ``finish_by_cut`` and ``cap_broadcast``, and

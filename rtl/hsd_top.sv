@@ -57,6 +57,7 @@ module hsd_top
   logic         [      TAG_W-1:0] ctrl_ingest_pend_tag;
   numbers_t                       ctrl_ingest_pend_numbers;
   logic         [QUEUE_DEPTH-1:0] ctrl_ingest_pend_mask;
+  logic                           ctrl_ingest_budget_hold;
   logic                           ingest_ctrl_take;
   logic                           ingest_ctrl_err_misorder;
   logic                           ingest_ctrl_err_short;
@@ -80,6 +81,7 @@ module hsd_top
   logic         [            4:0] egress_ingest_bytes;
   logic                           egress_ingest_stall;
   time_t                          ingest_now;
+  logic                           ingest_now_step;
   logic                           ingest_cap_valid;
   budget_t                        ingest_cap;
 
@@ -108,7 +110,8 @@ module hsd_top
   logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid;
   topup_t                         dispatch_engine_topup_nodes;
   logic         [NUM_ENGINES-1:0] engine_llr_valid;
-  logic         [NUM_ENGINES-1:0] llr_engine_ready;
+  age_t         [NUM_ENGINES-1:0] engine_llr_age;
+  logic         [NUM_ENGINES-1:0] llr_engine_grant;
   eng_done_t    [NUM_ENGINES-1:0] engine_llr_done;
 
   logic                           dispatch_llr_erase_valid;
@@ -149,6 +152,7 @@ module hsd_top
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
       .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
       .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+      .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
       .ingest_ctrl_err_short   (ingest_ctrl_err_short),
@@ -178,6 +182,7 @@ module hsd_top
       .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
       .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
       .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
+      .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
       .ingest_ctrl_take        (ingest_ctrl_take),
       .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
       .ingest_ctrl_err_short   (ingest_ctrl_err_short),
@@ -192,6 +197,7 @@ module hsd_top
       .egress_ingest_bytes     (egress_ingest_bytes),
       .egress_ingest_stall     (egress_ingest_stall),
       .ingest_now              (ingest_now),
+      .ingest_now_step         (ingest_now_step),
       .ingest_cap_valid        (ingest_cap_valid),
       .ingest_cap              (ingest_cap)
   );
@@ -290,8 +296,10 @@ module hsd_top
         .ingest_cap_valid           (ingest_cap_valid),
         .ingest_cap                 (ingest_cap),
         .ingest_now                 (ingest_now),
+        .ingest_now_step            (ingest_now_step),
         .engine_llr_valid           (engine_llr_valid[engine]),
-        .llr_engine_ready           (llr_engine_ready[engine]),
+        .engine_llr_age             (engine_llr_age[engine]),
+        .llr_engine_grant           (llr_engine_grant[engine]),
         .engine_llr_done            (engine_llr_done[engine])
     );
   end
@@ -302,6 +310,7 @@ module hsd_top
     assign engine_dispatch_topup_req[engine] = 1'b0;
     assign engine_dispatch_topup_need[engine] = '0;
     assign engine_llr_valid[engine] = 1'b0;
+    assign engine_llr_age[engine] = '0;
     assign engine_llr_done[engine] = '0;
   end
 
@@ -310,7 +319,8 @@ module hsd_top
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .engine_llr_valid         (engine_llr_valid),
-      .llr_engine_ready         (llr_engine_ready),
+      .engine_llr_age           (engine_llr_age),
+      .llr_engine_grant         (llr_engine_grant),
       .engine_llr_done          (engine_llr_done),
       .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready (llr_dispatch_erase_ready),
