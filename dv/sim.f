@@ -9,5 +9,6 @@ dv/chk/hsd_engine_chk.sv
 dv/chk/hsd_engine_tail_chk.sv
 dv/chk/hsd_engine_bound_chk.sv
 dv/chk/hsd_llr_chk.sv
+dv/chk/hsd_llr_arb_chk.sv
 dv/chk/hsd_rob_chk.sv
 dv/chk/hsd_egress_chk.sv

@@ -340,10 +340,14 @@ class Bench:
             await RisingEdge(self.dut.clk)
         await ClockCycles(self.dut.clk, 12)
         assert not self.errors, "\n".join(self.errors[:20])
-        failures = int(self.dut.u_hsd_llr_chk.failures.value) - self.failures_before
+        failures = checker_failures(self.dut) - self.failures_before
         assert failures == 0, f"{failures} assertion failures"
         assert not self.expected, f"{len(self.expected)} records never came"
         assert not self.credits, f"{len(self.credits)} credits never came"
+
+
+def checker_failures(dut):
+    return int(dut.u_hsd_llr_chk.failures.value) + int(dut.u_arb.u_hsd_llr_arb_chk.failures.value)
 
 
 async def start(dut, seed):
@@ -352,7 +356,7 @@ async def start(dut, seed):
     await bench.reset()
     cocotb.start_soon(bench.drive())
     cocotb.start_soon(bench.monitor())
-    bench.failures_before = int(dut.u_hsd_llr_chk.failures.value)
+    bench.failures_before = checker_failures(dut)
     return bench
 
 
@@ -484,7 +488,7 @@ async def oldest_first_order(dut):
     bench = Bench(dut, 53)
     cocotb.start_soon(Clock(dut.clk, 2.604, unit="ns").start())
     await bench.reset()
-    bench.failures_before = int(dut.u_hsd_llr_chk.failures.value)
+    bench.failures_before = checker_failures(dut)
     for base in (3 * AGE_MOD - 250, (1 << 16) - 200):
         seqs = spread_ages(bench, base, 60, 0.15, per_engine=HELD_MAX)
         assert bench.queues[NUM_ENGINES] and any(bench.queues[:NUM_ENGINES])
@@ -523,7 +527,7 @@ async def equal_ages(dut):
     bench = Bench(dut, 61)
     cocotb.start_soon(Clock(dut.clk, 2.604, unit="ns").start())
     await bench.reset()
-    bench.failures_before = int(dut.u_hsd_llr_chk.failures.value)
+    bench.failures_before = checker_failures(dut)
     rng = bench.rng
     ages = sorted(rng.sample(range(ROB_WINDOW), 12))
     order = []
