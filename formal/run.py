@@ -12,6 +12,7 @@ JOBS = {
     "rob": ["prove", "cover"],
     "dispatch": ["prove", "total", "cover"],
     "bound": ["prove", "cover"],
+    "arb": ["prove", "cover"],
 }
 MUTANT_TASK = "catch"
 
@@ -70,6 +71,21 @@ MUTANTS = [
     ("bound", "rtl/hsd_engine_bound.sv",
      "assign tail_s1 = !engine_bound_unlimited_s1 && !at_level_s1[0]",
      "assign tail_s1 = !engine_bound_unlimited_s1"),
+    ("arb", "rtl/hsd_llr_arb.sv",
+     "assign arb_req_grant = win_q & {NUM_REQ{!grant_q}};",
+     "assign arb_req_grant = win_q;"),
+    ("arb", "rtl/hsd_llr_arb.sv",
+     "beats[i][j] = ahead[AGE_W-1] || !behind[AGE_W-1];",
+     "beats[i][j] = behind[AGE_W-1] || !ahead[AGE_W-1];"),
+    ("arb", "rtl/hsd_llr_arb.sv",
+     "beats[i][j] = ahead[AGE_W-1] || !behind[AGE_W-1];",
+     "beats[i][j] = ahead[AGE_W-1];"),
+    ("arb", "rtl/hsd_llr_arb.sv",
+     "beats[i][j] = ahead[AGE_W-1] || !behind[AGE_W-1];",
+     "beats[i][j] = req_arb_age[i] <= req_arb_age[j];"),
+    ("arb", "rtl/hsd_llr_arb.sv",
+     "grant_q <= win_valid_q && !grant_q;",
+     "grant_q <= win_valid_q;"),
 ]
 
 
