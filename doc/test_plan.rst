@@ -687,10 +687,10 @@ Cover properties
 ----------------
 
 The bound checkers carry cover properties, and ``make coverage`` fails on
-any that is never hit. Those of the dispatcher, the LLR unit, egress, the
-reorder buffer and the error kinds of allocation control are written on the
-unit's port signals, and a count that they need is rebuilt from the ports in
-the checker. Those of ingest, rotation and the R store and the queue cover of
+any that is never hit. Those of the dispatcher, the LLR unit and its
+arbiter, egress, the reorder buffer and the error kinds of allocation
+control are written on the unit's port signals, and a count that they need
+is rebuilt from the ports in the checker. Those of ingest, rotation and the R store and the queue cover of
 allocation control read internal state. The column on the right names the
 test modules whose runs hit each point in ``make coverage``, top-level
 modules by name and unit testbenches as units. Every top-level module means
@@ -769,6 +769,18 @@ all of them but ``reset_x``, which only resets the block.
    * - llr ``c_erased_record``
      - an erased RE's record is written
      - ``counters``, ``review``, unit ``llr``
+   * - llr_arb ``c_wrap_granted``
+     - a grant goes to an offer that is older than a valid offer of a lower
+       age value, across the wrap of the age
+     - unit ``llr`` (the top-level modules were not measured)
+   * - llr_arb ``c_oldest_overtaken``
+     - the oldest offer not granted in the cycle of a grant is overtaken in
+       the next cycle by an older offer
+     - unit ``llr`` (the top-level modules were not measured)
+   * - llr_arb ``c_full_wait``
+     - an offer that is the oldest in the cycle of another offer's grant and
+       in the next cycle is granted two cycles later
+     - unit ``llr`` (the top-level modules were not measured)
    * - egress ``c_partial_flush``
      - a partial LLR beat leaves before the end of its allocation
      - every top-level module but ``regs``, unit ``egress``
@@ -923,6 +935,11 @@ below.
   counted as for the trim at dispatch, and neither count is exact. A cut
   RE may therefore leave a few nodes of its grant unused, and a top-up
   may leave no more than a trim does.
+* An offer that is the oldest valid offer in cycle t is granted by cycle
+  t + 2 when it is still the oldest in cycle t + 1. When another offer is
+  granted in cycle t and an older offer is raised in cycle t + 1, the second
+  rule of the completion order gives the grant of cycle t + 2 to the offer
+  raised in cycle t + 1, and the first one waits for the grant after it.
 
 Not covered
 -----------

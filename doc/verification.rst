@@ -26,8 +26,8 @@ target       what it runs                                          how it fails
                                                                    net
 ``test``     model self-tests, unit testbenches, top-level tests   any failure not listed as known
 ``measure``  the requirements' figures (``HSD_FULL=1`` full size)  any target missed
-``formal``   SymbiYosys proofs of the reorder buffer, the pool and  a proof that does not pass
-             the tail rule's tests
+``formal``   SymbiYosys proofs of the reorder buffer, the pool,    a proof that does not pass
+             the tail rule's tests and the completion arbiter
 ``coverage`` the same cocotb tests on Verilator with coverage      below 90% lines or branches
 ``mutants``  planted faults on copies of the RTL                   a mutant that survives
 ``pnr``      layout of every unit at both corners, and its proof   a missed figure or proof, an
@@ -214,20 +214,24 @@ dispatch total k-induction 1     POOL_MAX 512 to 4,095    pass
 dispatch cover bmc         30    POOL_MAX 512 to 4,095    17 of 17 reached
 bound    prove k-induction 4     full                     pass
 bound    cover bmc         6     full                     4 of 4 reached
+arb      prove k-induction 4     4 requesters, 4-bit ages pass
+arb      cover bmc         8     4 requesters, 4-bit ages 5 of 5 reached
 ======== ===== =========== ===== ======================== ================
 
 Every formal property is listed below with its proof and its concurrent twin
 in the bound checker. A k-induction proof holds at every depth, and the depth
 given is the induction length. A cover is reached by bounded model checking
-within the depth given, at the step shown. ``make formal`` ran the seven
+within the depth given, at the step shown. ``make formal`` ran the nine
 tasks on the RTL of these notes, all passing, together with the planted
-faults below, all caught, in 13 minutes with two solvers at once (the make
+faults below, all caught, in 18 minutes with two solvers at once (the make
 variable ``FORMAL_SOLVERS``, 2 unless set) on a machine shared with other
-jobs. The run of ``total`` took 775 s of that, and ``prove`` 170 s. An assumption is a property of the unit's
-environment, and its twin checks that environment in simulation. The twins of
+jobs. The run of ``total`` took 1,016 s of that, the dispatcher's ``prove``
+282 s and each task of the arbiter about 1 s. An assumption is a property of
+the unit's environment, and its twin checks that environment in simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
-``make unit-dispatch``, those of the bound unit in ``make unit-engine``, and
-all of them in every top-level test and in ``make coverage``.
+``make unit-dispatch``, those of the bound unit in ``make unit-engine``,
+those of the arbiter in ``make unit-llr``, and all of them in every
+top-level test and in ``make coverage``.
 
 =========================== ================= ============================ ==========================================
 property                    proof             checker twin                 notes
@@ -314,6 +318,24 @@ pending level
 ``c_tail_turned_away``      bmc 6, step 3     none
 ``c_plain_pass_at_ml``      bmc 6, step 3     none
 ``c_tail_leaf_at_ml``       bmc 6, step 3     none
+arb: no offer in reset      assumption        ``a_no_offer_in_reset``
+arb: offer held until       assumption        ``a_offer_held``
+granted
+arb: held offer only ages   assumption        ``a_offer_ages``
+arb: valid ages span less   assumption        ``a_offer_span``
+than half the range
+``a_grant_one_hot``         k-induction 4     ``a_grant_one_hot``
+``a_grant_valid``           k-induction 4     ``a_grant_valid``
+``a_grant_spacing``         k-induction 4     ``a_grant_spacing``
+``a_grant_oldest``          k-induction 4     ``a_grant_oldest``
+``a_grant_after_idle``      k-induction 4     ``a_grant_after_idle``
+``a_oldest_served``         k-induction 4     ``a_oldest_served``          for an offer that is the oldest in two
+                                                                           cycles in a row
+``c_tie_granted``           bmc 8, step 2     none                         REs in flight never share an age
+``c_wrap_granted``          bmc 8, step 2     ``c_wrap_granted``
+``c_oldest_overtaken``      bmc 8, step 3     ``c_oldest_overtaken``
+``c_full_wait``             bmc 8, step 4     ``c_full_wait``
+``c_all_offers``            bmc 8, step 2     none
 =========================== ================= ============================ ==========================================
 
 The tail rule is proved on the bound unit alone. Every input is free in
@@ -338,7 +360,30 @@ itself runs. The same
 checker holds the top-up rule (``a_topup_ask_rule``, ``a_topup_need_rule``)
 in simulation only, because the bound unit's harness has no contexts.
 
-``make formal`` also plants sixteen faults in copies of the RTL, and each
+The completion arbiter is proved at four requesters and 4-bit ages, so the
+valid ages of the proof span fewer than 8. The harness finds the oldest valid
+offer itself, all against all with the lowest requester number on equal
+ages, and keeps the offers, grants and oldest offers of the two cycles
+before. Its assumptions are what the requesters promise:
+
+* no offer is valid in reset, because the requesters share the arbiter's
+  reset;
+* an offer stays valid until it is granted, and until then its age changes
+  only to an older one;
+* some valid offer has no valid offer older than it, which holds exactly
+  when the valid ages span less than half the age range.
+
+A grant must be one-hot, go to a valid offer and never follow a grant
+(``a_grant_one_hot``, ``a_grant_valid``, ``a_grant_spacing``). It must go to
+the oldest valid offer of the cycle before (``a_grant_oldest``), and a grant
+must follow every cycle in which an offer was valid and none was granted
+(``a_grant_after_idle``). ``a_oldest_served`` holds the bound of two cycles
+for an offer that is the oldest valid offer in cycles t and t + 1, as the
+test plan reads the third rule of the completion order. The checker
+``hsd_llr_arb_chk`` carries every property and assumption as a concurrent
+twin.
+
+``make formal`` also plants twenty-one faults in copies of the RTL, and each
 must fail: a read clash compared with ``!=``, a free that clears every slot,
 a top-up that leaves P unchanged, a top-up sized before the completion and
 the dispatch, a top-up from an empty pool, two engines served at once, a
@@ -346,7 +391,10 @@ dispatch that grants the cap, a completion that keeps B, a credit clamp that
 ignores B, a trimmed dispatch that gives nothing to P, a top-up of 32
 whatever the need, a tail base that keeps the counter distances, a tail
 radius that keeps the clip radius, a switch one node late, a pending test
-that ignores the radius and a switch of the leaf level. Each fault runs as a
+that ignores the radius, a switch of the leaf level, and in the arbiter a
+grant in two cycles in a row, a grant to the youngest offer, equal ages won
+by the higher requester, ages compared without the wrap and no further
+grant while offers wait. Each fault runs as a
 bounded check from reset (task ``catch``) to the depth of its proof, so it
 counts as caught only with a trace from reset, never by a failed induction
 step alone, which may start from an unreachable state. Two faults, the
@@ -355,15 +403,21 @@ empty pool, show only when the pool is empty or nearly so, which a pool of
 512 nodes reaches after 16 top-ups. A bounded check of every step did not
 pass step 10 in four minutes, so their task ``catch_empty`` checks the
 assertions at step 23 alone, and finds each fault there in about 90 s. The
-other faults fail within ten steps. The trim limit beyond L and C, the cap
+other faults fail within ten steps. The arbiter's task ``catch`` runs to
+depth 6, past its proof's 4, because the fault that stops further grants
+shows only at step 4. The trim limit beyond L and C, the cap
 table and the order in which engines are served are left to simulation.
 
-Two deliberate test bugs were planted in copies to show new twins, never in
+Four deliberate test bugs were planted in copies to show new twins, never in
 the product. With a shortfall that ignores the clamp at the ceiling, in a
 copy of the dispatcher checker, ``make unit-dispatch`` failed
 ``a_pool_total`` and ``a_pool_idle`` in five of its seven tests. With the
 tail switch also on at the leaf level, in a copy of the bound unit,
 ``make unit-engine`` failed ``a_plain_unchanged`` in eight of its tests.
+With ages compared without the wrap, in a copy of the arbiter,
+``make unit-llr`` failed ``a_grant_oldest`` and ``a_oldest_served`` in
+``oldest_first_order`` and ``oldest_first_random``. With a grant in two
+cycles in a row it failed ``a_grant_spacing`` in all seven tests.
 
 Coverage
 --------
