@@ -332,12 +332,30 @@ module hsd_qr
     end
   end
 
+  // SLOT RECORDS
+  // The records are padded to every slot number with zeros, so that a slot
+  // counter past the last context reads zeros rather than x. The counters
+  // stay below CTX from reset, but an equivalence proof starts from any state.
+  localparam int unsigned SLOT_N = 2 ** CTX_W;
+
+  logic [SLOT_N-1:0][GRP_W-1:0] slot_grp;
+  logic [SLOT_N-1:0][2:0] slot_layers;
+  logic [SLOT_N-1:0][3:0] slot_sh;
+  logic [SLOT_N-1:0] slot_mr;
+  logic [SLOT_N-1:0][DUE_W-1:0] slot_due;
+
+  assign slot_grp = (SLOT_N * GRP_W)'(meta_grp_q);
+  assign slot_layers = (SLOT_N * 3)'(meta_layers_q);
+  assign slot_sh = (SLOT_N * 4)'(meta_sh_q);
+  assign slot_mr = SLOT_N'(meta_mr_q);
+  assign slot_due = (SLOT_N * DUE_W)'(meta_due_q);
+
   // A group accepted into the next output slot is due far later than the
   // next cycle, so its own write is not looked through.
   assign out_slot_next = out_load ? next_slot(out_slot_q) : out_slot_q;
   assign flight_next = flight_q + (CTX_W + 1)'(accept) - (CTX_W + 1)'(out_load);
   assign out_due_next = flight_next != '0 && !(accept && meta_slot_q == out_slot_next)
-      && meta_due_q[out_slot_next] == time_q + DUE_W'(adv);
+      && slot_due[out_slot_next] == time_q + DUE_W'(adv);
   assign stall_next = out_due_next && (out_load || (rstore_pend_q && !rstore_qr_ready)
       || (rotate_pend_q && !rotate_qr_ready));
 
@@ -511,10 +529,10 @@ module hsd_qr
 
   always_comb begin
     out_next = '0;
-    out_next.rent.grp = meta_grp_q[out_slot_q];
-    out_next.rent.layers = meta_layers_q[out_slot_q];
-    out_next.rent.sh = meta_sh_q[out_slot_q];
-    if (meta_mr_q[out_slot_q]) begin
+    out_next.rent.grp = slot_grp[out_slot_q];
+    out_next.rent.layers = slot_layers[out_slot_q];
+    out_next.rent.sh = slot_sh[out_slot_q];
+    if (slot_mr[out_slot_q]) begin
       out_next.rent.order = mr_order;
       out_next.rent.zdiag = mr_zdiag;
       out_next.rent.r = mr_r;
@@ -525,7 +543,7 @@ module hsd_qr
         out_next.rent.zdiag[k]   = ctx_zd[k];
         out_next.rent.r[k][k].re = r_part_t'(ctx_rdiag[k]);
         for (int unsigned j = k + 1; j < MAX_LAYERS; j++) begin
-          if (3'(j) < meta_layers_q[out_slot_q]) begin
+          if (3'(j) < slot_layers[out_slot_q]) begin
             out_next.rent.r[k][j] = ctx_row[k][ctx_order[j]];
           end
         end
