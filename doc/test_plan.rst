@@ -545,6 +545,30 @@ Tests
        every RE within its bound and the counters right.
      - reset with completions pending, access in the first cycle after
        reset, latency after reset
+   * - ``latency.test_latency_stall_stamps``
+     - 12 rank-1 REs hold the egress head while the LLR sink is held for
+       400 cycles. Meanwhile 84 4-layer 16-QAM REs at 0 dB without a
+       radius, AVG = CAP = 512, drawn so that the model's search of each
+       runs past 512 nodes, start and fill the 64 contexts with 20 waiting.
+       A rank-1 allocation with cap 64 follows the release. No received
+       vector may be taken in the cycle after one taken in a stalled
+       cycle, and at least 42 offered ones must be held back so. Every held
+       RE must end CUT or trimmed and none DONE. Only the REs that arrived
+       after the release are timed, and all of them are. No context frees
+       before the cap-64 broadcast, so at most 64 held REs may show an
+       untrimmed grant.
+     - stall stamps, finish-by times of REs taken during a stall
+   * - ``latency.test_latency_densest_burst``
+     - 31 rank-2 64-QAM REs at group 12, AVG = CAP = 96, whose trees run
+       past 96 nodes in the model, arrive within 40 cycles while 64
+       searched cap-512 REs of a 4-layer 16-QAM allocation, its last group
+       cut short by ``tlast``, hold every context. Every cap-512 RE must end
+       CUT, which puts the earliest free context at least 129 cycles after
+       the last burst RE, and every burst RE must end trimmed or CUT. No
+       output may stall, every RE is timed, and the worst burst latency is
+       logged with its margin.
+     - densest burst without a stall, completions faster than the LLR
+       unit takes them
 
 Measurements
 ------------

@@ -1,12 +1,22 @@
-import cocotb
-from cocotb.triggers import ClockCycles
+from collections import namedtuple
+from dataclasses import replace
 
-from hsd_env import (REG_CTRL, REG_STATUS, Beat, Desc, Env, apply_view, bounded, decode_status, env_int, now)
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from hsd_env import (KIND_RX, REG_CTRL, REG_STATUS, Alloc, Beat, Desc, Env, apply_view, bounded, decode_status, detect,
+                     env_int, now, stream_beats)
 
 ENGINE_CONTEXTS = 64
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 EARLY_CUT = 8  # nodes left of the grant that show a cut by a broadcast, not by the RE's own time
 LEAD = 48  # cycles between a broadcast and the own finish-by time of the oldest RE it cuts
+STALL_CYCLES = 400
+DRAWS = 8  # draws of 12 REs on one channel before it is given up
+WAITING = 31  # REs that may wait between ingest and dispatch
+LINE_RATE_WAIT = 129  # 31 waiting REs at 4.186 cycles each
+
+Sample = namedtuple("Sample", "offered taken stalled llr_stalled")
 
 
 def bound(desc):
@@ -30,6 +40,59 @@ def rank1(env, number, cap=4, nprb=2, nsym=2):
     desc = Desc(nprb=nprb, nsym=nsym, layers=1, qm=2, group=12, order=2, radius=4, frac=3, clip=127,
                 avg=max(1, cap // 2), cap=cap, alloc_num=number)
     return env.make(desc, snr_db=20)
+
+
+def stubborn(env, number, layers, qm, cap, nprb, snr_db=0):
+    """REs without a radius and with AVG = CAP whose search the model does not finish within the cap, so every one
+    searches until its grant or its finish-by time ends it. Each RE is drawn again on its group's channel until it
+    qualifies, because at 0 dB about half of the 4-layer 16-QAM REs at cap 512 and most 2-layer 64-QAM REs at
+    cap 96 exhaust their tree in time."""
+    desc = Desc(nprb=nprb, nsym=1, layers=layers, qm=qm, group=12, order=2, radius=0, frac=3, clip=127, avg=cap,
+                cap=cap, alloc_num=number)
+    source = env.source
+    scale, _ = source.scale(desc, snr_db)
+    one = replace(desc, nprb=1)
+    res = []
+    while len(res) < desc.num_re:
+        channel = source.channel(desc, scale)
+        group = []
+        for _ in range(DRAWS):
+            for re_rec in source.make(one, snr_db, channel_fn=lambda sym, index, drawn: channel).res:
+                pilot = group[0].y if group else re_rec.y
+                if detect(desc, (channel, re_rec.y, re_rec.nv), pilot, node_limit=cap).res.ending != "done":
+                    group.append(re_rec)
+            if len(group) >= desc.group:
+                res.extend(group[:desc.group])
+                break
+
+    for index, re_rec in enumerate(res):
+        re_rec.sym = index // desc.re_per_sym
+        re_rec.group = index % desc.re_per_sym // desc.group
+    alloc = Alloc(desc=desc, res=res, snr_db=snr_db)
+    alloc.beats = stream_beats(desc, res)
+    alloc.used = [(re_rec.H, re_rec.y, re_rec.nv) for re_rec in res]
+    return alloc
+
+
+def cut_last_group(alloc, received):
+    """Sets tlast on the given received vector of the last group and drops the beats after it, so the rest of the
+    group is erased (SHORT)."""
+    end = len(alloc.beats) - alloc.desc.group + received - 1
+    alloc.beats = alloc.beats[:end + 1]
+    alloc.beats[end].last = 1
+
+
+async def watch_ports(env, samples):
+    """Records at every rising edge whether a received vector was offered and taken and whether an output was
+    stalled (tvalid high, tready low)."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        offered = int(dut.s_axis_tvalid.value) and (int(dut.s_axis_tuser.value) & 7) == KIND_RX
+        taken = bool(offered and int(dut.s_axis_tready.value))
+        stalls = [bool(int(getattr(dut, f"{port}_tvalid").value) and not int(getattr(dut, f"{port}_tready").value))
+                  for port in ("m_axis_llr", "m_axis_stat")]
+        samples[now()] = Sample(bool(offered), taken, any(stalls), stalls[0])
 
 
 async def send_broadcast(env, first, second, offset):
@@ -90,10 +153,34 @@ def check_timed(env, allocs, stalled=()):
     assert sb.latency_stalled == held, f"{sb.latency_stalled} REs left out for the stall, {held} expected"
 
 
-def log_latency(env, alloc, name):
+def log_latency(env, alloc, name, indices=None):
     latencies = [record.latency for record in env.sb.records
-                 if record.alloc is alloc and record.latency is not None]
-    env.log.info(f"{name}: {len(latencies)} REs, worst latency {max(latencies)} cycles, bound {bound(alloc.desc)}")
+                 if record.alloc is alloc and record.latency is not None
+                 and (indices is None or record.index in indices)]
+    worst = max(latencies)
+    env.log.info(f"{name}: {len(latencies)} REs, worst latency {worst} cycles, bound {bound(alloc.desc)}, margin "
+                 f"{bound(alloc.desc) - worst}")
+
+
+def stall_spacing(samples):
+    """Cycles that took a received vector right after a cycle that took one while an output was stalled, and the
+    number of cycles that held back an offered received vector after such a take."""
+    doubled = []
+    held_back = 0
+    for cycle, sample in samples.items():
+        before = samples.get(cycle - 1)
+        if before is None or not (before.taken and before.stalled):
+            continue
+        if sample.taken:
+            doubled.append(cycle)
+        elif sample.offered:
+            held_back += 1
+    return doubled, held_back
+
+
+def trimmed_or_cut(alloc, indices):
+    return [index for index in indices
+            if alloc.stat[index]["cut"] or alloc.stat[index]["grant"] < alloc.desc.avg]
 
 
 # TESTS
@@ -324,4 +411,140 @@ async def test_latency_reset_with_completions_pending(dut):
         log_latency(env, again, "cap-512 allocation after reset")
         log_latency(env, behind, "cap-4 allocation after reset")
         check_timed(env, [again, behind])
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_stall_stamps(dut):
+    """Stall stamps: REs accepted while an output is stalled must get time stamps at least two counts apart, so
+    their finish-by times do not all come at once after the stall. A few rank-1 REs hold the egress head with the
+    LLR sink stalled for 400 cycles. Meanwhile a 4-layer 16-QAM allocation at 0 dB without a radius and with
+    AVG = CAP = 512, whose REs never exhaust their tree in 512 nodes, starts and fills the 64 contexts with 20 REs
+    waiting behind them. Right after the release a rank-1 allocation with cap 64 follows, whose broadcast moves the
+    finish-by times of the held REs to within the next 400 cycles. Only the REs that arrived after the release are
+    held to 4 C + 200 cycles."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        samples = {}
+        env.spawn(watch_ports(env, samples))
+        head = rank1(env, 1, nprb=1, nsym=1)
+        held = stubborn(env, 2, layers=4, qm=4, cap=512, nprb=7)
+        after = rank1(env, 3, cap=64, nprb=2, nsym=1)
+        for alloc in (head, held, after):
+            await env.submit(alloc)
+
+        # Stall at the egress head
+        # Hold the LLR sink alone. With the status sink held too, no LLR beat of these 2-byte REs is offered,
+        # which the interface allows because a held sink can hold the other port.
+        env.llr.set_ready(hold=True)
+        await env.send(head)
+        waited = 0
+        while env.llr.pending is None:
+            await ClockCycles(dut.clk, 1)
+            waited += 1
+            assert waited < 2000, "the rank-1 REs never reached the LLR output"
+        stall_start = min(cycle for cycle, sample in samples.items() if sample.llr_stalled)
+
+        # Held allocation during the stall
+        await env.send(held)
+        await ClockCycles(dut.clk, max(1, stall_start + STALL_CYCLES - now()))
+        release = now()
+        assert not env.llr.beats, "an LLR beat left during the stall"
+        assert all(sample.llr_stalled for cycle, sample in samples.items() if stall_start <= cycle < release), \
+            "the LLR output was not stalled throughout"
+
+        # Release, then the next allocation
+        env.sb.ready_since = release
+        env.llr.set_ready()
+        await env.send(after)
+        await env.drain()
+        env.finish()
+
+        arrivals = sorted(held.rx_cycle.values())
+        in_stall = [cycle for cycle in arrivals
+                    if stall_start < cycle < release and cycle in samples and samples[cycle].stalled]
+        doubled, held_back = stall_spacing(samples)
+        dut._log.info(f"LLR output stalled for {release - stall_start} cycles from cycle {stall_start}; "
+                      f"{len(in_stall)} of {held.desc.num_re} held REs taken in stalled cycles between "
+                      f"{arrivals[0] - stall_start} and {arrivals[-1] - stall_start} cycles into the stall, "
+                      f"{held_back} offered received vectors held back after a stalled take")
+        assert held.first_cycle > stall_start, "the held allocation started before the stall"
+        assert len(in_stall) == held.desc.num_re, \
+            f"{held.desc.num_re - len(in_stall)} held REs were taken outside the stall"
+        assert not doubled, f"received vectors taken in back-to-back cycles during a stall at {doubled[:8]}"
+        assert held_back >= held.desc.num_re // 2, \
+            f"only {held_back} received vectors were held back after a stalled take"
+
+        searched_held = searched(held)
+        ended = trimmed_or_cut(held, searched_held)
+        done = [index for index in searched_held if held.stat[index]["done"]]
+        untrimmed = [index for index in searched_held if held.stat[index]["grant"] >= held.desc.avg]
+        dut._log.info(f"held REs: {len(ended)} of {len(searched_held)} cut or trimmed, "
+                      f"{len(searched_held) - len(untrimmed)} trimmed at dispatch, {len(done)} exhausted their tree")
+        assert not done, "held REs exhausted their tree: " + describe(held, done[:8])
+        assert len(ended) == len(searched_held), "held REs neither cut nor trimmed: " + \
+            describe(held, [index for index in searched_held if index not in ended][:8])
+        assert all(cycle >= release for cycle in after.rx_cycle.values())
+        log_latency(env, after, "cap-64 allocation after the release")
+        check_timed(env, [after], stalled=[head, held])
+
+        # No context frees before the cap-64 broadcast, so every RE past the first 64 is dispatched after it, with
+        # its finish-by time fewer than 4 x 512 counts ahead.
+        assert len(untrimmed) <= ENGINE_CONTEXTS, "REs past the 64 contexts dispatched with an untrimmed grant: " + \
+            describe(held, untrimmed[ENGINE_CONTEXTS:])
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_densest_burst(dut):
+    """Densest burst without a stall: 31 rank-2 64-QAM REs at group 12 with AVG = CAP = 96 arrive within about
+    34 cycles while all 64 contexts hold cap-512 REs of an earlier 4-layer 16-QAM allocation, whose last group is
+    cut short to leave exactly 64 searched REs. The burst REs wait at least 129 cycles for a context, are trimmed
+    or cut, and their trees are larger than their grants, so they end together near their finish-by times, faster
+    than the LLR unit takes them. Sinks are always ready, so every RE is held to 4 C + 200 cycles."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        samples = {}
+        env.spawn(watch_ports(env, samples))
+        early = stubborn(env, 1, layers=4, qm=4, cap=512, nprb=6)
+        cut_last_group(early, ENGINE_CONTEXTS % early.desc.group)
+        burst = stubborn(env, 2, layers=2, qm=6, cap=96, nprb=3)
+        view = apply_view([early, burst], early.beats + burst.beats)
+        assert view.short == 1 and not burst.erased, "the stream errors are not as planned"
+        assert len(searched(early)) == ENGINE_CONTEXTS, f"{len(searched(early))} searched REs ahead of the burst"
+
+        await env.submit(early)
+        await env.submit(burst)
+        await env.send(early)
+
+        # Burst once the early REs have all been dispatched
+        await ClockCycles(dut.clk, 128)
+        await env.send(burst)
+        await env.drain()
+        env.finish()
+
+        dense = list(range(WAITING))
+        arrivals = [burst.rx_cycle[index] for index in dense]
+        span = arrivals[-1] - arrivals[0]
+        earliest_cut = min(early.rx_cycle.values()) + finish_by(burst.desc)
+        wait = earliest_cut - arrivals[-1]
+        stalled = sum(sample.stalled for sample in samples.values())
+        ended = trimmed_or_cut(burst, dense)
+        early_ends = [index for index in searched(early) if not early.stat[index]["cut"]]
+        grants = sorted(burst.stat[index]["grant"] for index in dense)
+        dut._log.info(f"{len(dense)} burst REs arrived within {span} cycles, each waiting at least {wait} cycles "
+                      f"for a context; {len(ended)} trimmed or cut with grants {grants[0]} to {grants[-1]}; "
+                      f"{stalled} stalled output cycles")
+        assert span <= 40, f"the burst took {span} cycles to arrive"
+        assert not early_ends, "early REs ended before their finish-by time: " + describe(early, early_ends[:8])
+        assert wait >= LINE_RATE_WAIT, f"the burst REs waited only {wait} cycles"
+        assert len(ended) == len(dense), "burst REs neither trimmed nor cut: " + \
+            describe(burst, [index for index in dense if index not in ended][:8])
+        assert stalled == 0, f"an output stalled in {stalled} cycles"
+        log_latency(env, early, "cap-512 allocation")
+        log_latency(env, burst, "dense burst", dense)
+        log_latency(env, burst, "cap-96 allocation")
+        check_timed(env, [early, burst])
     await bounded(dut, body(), 60_000)
