@@ -316,12 +316,35 @@ The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
 the wait before dispatch and the search both come out of ``4 C' + 120``, and
 when C' = C the finish-by time leaves 80 cycles for the path behind the
-engine (cut, completion arbiter, LLR unit, reorder and egress, the RE's own
-beats). Unloaded, that path takes about 25 cycles, or 41 when the RE's last
-beat waits for the next RE to fill it. Completions reach the LLR unit oldest
-first, one every 2 cycles, so an RE cut at its finish-by time waits in the
-arbiter only for older REs that finished before it and have not yet been
-taken.
+engine. The table gives each step of that path at most, as the RTL is
+pipelined, for an RE cut at its finish-by time F.
+
+========================================== ==========
+step                                       cycles
+========================================== ==========
+cut turn starts at or after F (turn grid)  3
+completion turn writes the record          4
+offer register                             1
+arbiter decision and grant                 2
+record read from the register file         1
+LLR unit, both halves                      8
+reorder write to the RE's last beat        6
+partial last beat waiting for the next RE  16
+wait behind older completions              29
+total                                      70
+========================================== ==========
+
+Unloaded the path takes 25 cycles, or 41 when the RE's last beat waits for
+the next RE to fill it. Completions reach the LLR unit oldest first, one
+every 2 cycles, so an RE cut at F waits in the arbiter only for older REs
+that ended near F and have not yet been taken. Their finish-by times are at
+least one count apart, and two during a stall, and the admission limit of
+32 REs before dispatch bounds how many of them end together. The densest
+case we know without a stall is 31 rank-2 REs at group 12 that arrive in 34
+cycles and are all trimmed behind 64 busy contexts. The last of them waits
+2 x 30 - 34 + 3 = 29 cycles, where the 3 is the turn grid, so 70 of the 80
+cycles are used. The directed tests of ``dv/top/test_latency.py`` run this
+case and the others of the review.
 
 Latency at high SNR
 -------------------

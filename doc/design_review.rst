@@ -261,3 +261,92 @@ and each is covered by the tests named in the table.
        carry, and count every RE with or without status.
      - Top level: ``test_tail_count_without_status`` in
        ``dv/top/test_budget.py``
+
+Review of the completion order
+------------------------------
+
+Handing finished REs to the LLR unit oldest first (architecture note,
+Completion order) changes a rule between the engines and the LLR unit, so it
+got the same review. The reviewer read the requirements and the
+specification, worked the cases by hand and ran no simulation. Four faults
+were found, and the fixes below are in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CO1
+     - The time base stops while an output is stalled, so every RE accepted
+       during a stall got one time stamp and one finish-by time. With the
+       LLR sink held for 400 cycles, a 3-layer, 16-QAM, cap-512 allocation
+       at 0 dB filled the 64 contexts and put 31 more REs before dispatch,
+       all stamped alike. After the stall they were trimmed, ended together
+       and reached the LLR unit in one burst, so the last left about 85
+       cycles after its finish-by time, or 101 with a partial last beat,
+       against 72.
+     - high
+     - A stalled cycle counts when it or the cycle before takes a received
+       vector, and ingest takes at most one received vector every second
+       cycle during a stall. REs accepted in a stall are stamped at least
+       two counts apart, the LLR unit's rate. The finish-by margin K
+       becomes 120, which leaves 80 cycles behind the engine, because the
+       densest burst without a stall (31 rank-2 REs that arrive in 34
+       cycles) used 70 of the 72 cycles that K = 128 left.
+     - ``test_latency_stall_stamps`` (a known failure for its grant
+       check, README), ``test_latency_densest_burst`` and
+       ``test_latency_cut_burst_sink_stall`` in ``dv/top/test_latency.py``;
+       ingest unit tests ``stall_spaces_time_stamps``,
+       ``stall_alternating`` and ``random_stall_and_hold``
+   * - CO2
+     - The third arbiter rule read "an offer that is the oldest valid offer
+       in cycle t is granted by t + 2". An older record written in t and
+       offered in t + 1 is granted first, so the rule fired on legal
+       traffic.
+     - medium
+     - The rule holds for an offer that is the oldest in cycles t and t + 1.
+     - arbiter checker and formal task ``arb`` (verification note), LLR unit
+       tests ``oldest_first_order`` and ``oldest_first_random``
+   * - CO3
+     - A budgeted RE behind an unlimited one had no latency bound. A cap-4
+       RE admitted right after an unlimited 4-layer, 256-QAM allocation at
+       0 dB waits for up to 2^18 - 1 nodes, about a million cycles, against
+       216.
+     - medium
+     - A budgeted RE is not admitted while an unlimited allocation that
+       ingest has started is still held, so its latency starts when the
+       unlimited allocation has left.
+     - ``test_budgeted_behind_unlimited`` in ``dv/top/test_mixed.py``;
+       ingest unit test ``budget_hold_admission``, allocation control unit
+       test ``budget_hold``
+   * - CO4
+     - The budget behind the engine gave the path only as "about 25
+       cycles", with no bound on the wait in the arbiter, so the margin
+       could not be checked. The interface's "oldest first, by arrival"
+       was loose where time stamps tied.
+     - low
+     - The architecture note gives a maximum for each step and the
+       arbiter's wait (Rate and latency budget), and the interface says
+       "by sequence number".
+     - every directed test of ``dv/top/test_latency.py`` and the soak test
+       on three seeds
+
+The cases that the reviewer worked without finding a fault each have a
+directed test: 64 contexts cut by one broadcast at rank 1, QPSK and group
+12 (``test_latency_cut_burst_rank1``), cut REs queued when the sink stalls
+(``test_latency_cut_burst_sink_stall``), an erased group behind a cut burst
+(``test_latency_erasures_among_cuts``), cap 4 right behind cap 512 at 30 dB
+(``test_latency_cap4_behind_cap512``), a reset with completions pending
+(``test_latency_reset_with_completions_pending``), the age compare across
+the wrap of the sequence number (LLR unit test ``oldest_first_order``) and
+one engine granted in two grants running (engine unit tests).
+
+The reviewer also noted that while the time base is stopped a context's
+reach grows by one every turn, so a top-up served during a stall can run
+past the reach after it, and the RE then ends cut with lent nodes unused.
+This is the waste that TR3 removed, limited to stalls, and it is listed in
+the README.
