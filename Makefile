@@ -91,6 +91,10 @@ formal:
 include tools/synth.mk
 UNIT ?= hsd_engine
 
+# The whole block is built with high effort, because at the default effort
+# it missed the clock by 26 ps on a squaring path inside an engine that its
+# own run meets with 166 ps to spare.
+synth: SYNTH_EFFORT = high
 synth:
 	$(call synth_run,$(RTL_F),hsd_top,$(BUILD)/synth/hsd_top,syn/hsd.sdc,hsd_engine)
 	$(call synth_check,$(BUILD)/synth/hsd_top)
