@@ -446,11 +446,11 @@ chain.
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine, aim 0.95          +141 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
-QR, aim 0.95                  +178 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
-                                        ``u_select.u_wchain.y_re_q``
-whole block, aim 0.95         +68 ps    an engine's ``now_q`` to its                     ``make synth``
-                                        ``u_topup.topup_need_q``
+one engine, aim 0.95          +166 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
+QR, aim 0.95                  +153 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
+                                        ``u_select.u_wchain.hm_re_q``
+whole block, aim 0.95, high   +78 ps    ``u_qr.stall_q`` to                              ``make synth``
+effort                                  ``u_qr.u_select.u_wchain.z_im_q``
 ============================= ========= ================================================ ==================================
 
 Synthesis spends any spare time on area, so a run built for the full period
@@ -460,9 +460,12 @@ slack against the full period, so a unit that meets keeps about 130 ps for
 the wires of its layout. Every unit keeps at least +133 ps in its own run, and
 the README lists the figures of each. The whole block keeps less, because it
 builds the engine once for its sixteen places and times it with the longer
-wires of the whole die. Its worst path runs inside an engine, from the
-registered time base through the top-up rule to the need of a request, and
-its slack swings by tens of picoseconds between nearby versions of the RTL.
-With the time base registered but the lists still written in stage 3, the
-path from the squares of stage 3 to the register file's pins missed the
-clock by 79 ps, where the engine's own run kept +146 ps.
+wires of the whole die, and its slack swings by tens of picoseconds between
+nearby versions of the RTL. With the time base registered but the lists
+still written in stage 3, the path from the squares of stage 3 to the
+register file's pins missed the clock by 79 ps, where the engine's own run
+kept +146 ps. With the lists written in stage 4 the block kept +68 ps, and
+after the completion order and ingest's stall rule it missed by 26 ps on the
+same squares, now ending at the stage-4 list register. Built with high
+effort, which ``make synth`` now uses, the block keeps +78 ps and its worst
+path moves into QR, from the stall register to the W chain.

@@ -57,10 +57,15 @@ on the channel.
   turns, and adaptive radius scaling with one, L or 2L spheres under either
   schedule of the first reference document.
 - Budget pool with P + B <= POOL_MAX, finish-by times with cap broadcast,
-  output-paced admission, and a 512-slot reorder buffer. An RE that has spent
+  output-paced admission, and a 512-slot reorder buffer. REs taken during an
+  output stall are stamped two counts apart, and a budgeted RE waits at
+  ingest while an unlimited allocation is still in the block, so every
+  budgeted RE keeps its latency bound. An RE that has spent
   its own average budget goes on in its tail, where only nodes that can still
   improve its ML point pass, so the pool's top-ups go to REs whose hard
   decision can still change (status bit TAIL, counter TAIL_COUNT).
+- Finished REs reach the LLR unit oldest first, by sequence number, from an
+  all-against-all arbiter over the sixteen engines and the erasure path.
 - LLR formation with rounding, one-step minimum and clip level, layer
   de-permutation and NR bit order, dense packing with a partial-beat flush,
   and an optional per-RE status stream.
@@ -68,7 +73,8 @@ on the channel.
 The interface is specified in `doc/interface.rst`, the arithmetic in
 `doc/algorithm.rst`, the units in `doc/architecture.rst`, the review of the
 plan in `doc/design_review.rst` and the verification in
-`doc/verification.rst` and `doc/test_plan.rst`.
+`doc/verification.rst` and `doc/test_plan.rst`. `doc/soft_input_study.rst`
+is a model study for soft input, which the block does not have.
 
 ## Release
 
@@ -92,9 +98,10 @@ and CI (`.ci/run`) runs it, then `make formal`, `make mutants` and
 
 `make lint` runs Verilator and slang on both builds of the RTL and checks
 that every RTL file is in Verible's format. `make test` runs the reference
-model's self-tests, every unit testbench, the top-level tests and the reset
-test from unknown values (`make rtl-reset_x`) on the simulator and fails on
-any failure not listed in `dv/known_failures.txt`. Other targets: `make
+model's self-tests, every unit testbench, the top-level tests with the soak
+test on three fixed seeds (`make soak-seeds`) and the reset test from
+unknown values (`make rtl-reset_x`) on the simulator and fails on any
+failure not listed in `dv/known_failures.txt`. Other targets: `make
 measure` (the requirements' figures, reduced sizes, or `HSD_FULL=1` for the
 full sizes), `make formal`, `make coverage`, `make mutants`, `make synth`,
 `make synth-unit UNIT=name`, `make unit-NAME`, `make top-NAME`, `make pnr`
@@ -123,14 +130,12 @@ full size, and the block as a whole is not laid out.
   once for its sixteen copies, with its 40 register-file macros.
 - QR is laid out as its four Cholesky rows, its order tree and its
   selection, each with the parameters it has inside QR, and these six parts
-  stand for QR in the table. QR was also laid out whole once, by `make
-  pnr-hsd_qr` on the same RTL: 812,449 cells with 25 macros, 117,147 um2 at
-  47.9%, WC setup +307.9 ps and hold +60.2 ps, BC setup +1,299.8 ps and hold
-  +15.3 ps, no DRC violation and every net routed. Its proof with the key
-  of `make pnr` had no answer after 3,720 s and was stopped. With the
-  RTL's unknown values taken as any value, in a copy of the proof's job
-  with only that setting changed, the routed netlist was proved equal to the
-  RTL in 802 s.
+  stand for QR in the table. QR was also laid out whole, by `make
+  pnr-hsd_qr` on the final RTL: 817,251 cells with 25 macros, 117,181 um2 at
+  47.8%, WC setup +230.2 ps and hold +55.7 ps, BC setup +1,376.9 ps and hold
+  +12.5 ps, no DRC violation and every net routed, and its routed netlist
+  was proved equal to the RTL under the key of `make pnr` in 1,508 s (peak
+  about 16 GB in the equivalence checker).
 - The memories map to the platform's fake macros and are placed with a 5 um
   halo.
 - Both corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), are timed
