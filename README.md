@@ -79,11 +79,13 @@ is a model study for soft input, which the block does not have.
 ## Release
 
 This is release 1.0. Every feature of the specification is in, no known
-issue is data corruption or a hang, and every check of the requirements ran
-on the final RTL: lint, elaboration, the tests, formal proofs, coverage,
-mutants, the measured figures, synthesis of the full block, layout unit by
-unit with the proofs of the routed netlists, and the gate-level tests. The
-known issues below remain, among them three cases past the latency bound.
+issue is data corruption or a hang, and every check of the requirements ran:
+lint, elaboration, the tests, formal proofs, coverage, mutants, the measured
+figures, synthesis of the full block, layout unit by unit with the proofs of
+the routed netlists, and the gate-level tests. Since the release was first
+named, finished REs reach the LLR unit oldest first and the latency target
+holds in every test. The runs that were not repeated on the final RTL are
+named under Measured results and Layout. The known issues below remain.
 
 ## Use
 
@@ -152,28 +154,31 @@ full size, and the block as a whole is not laid out.
   end of an array is unknown in the RTL and no netlist can equal every
   value of it.
 
-The table is `pnr/report.py`'s from `make pnr PNR_JOBS=3 PNR_CORES=3` on
-the final RTL. That call laid out thirteen units and kept the engine and
-rotation from an earlier call on the same RTL files. Cells leave out taps
+The table is `pnr/report.py`'s. The rows of the engine, the LLR unit,
+ingest, the dispatcher and allocation control are from `make pnr-NAME
+PNR_CORES=2` on the final RTL, with up to three units at once beside other
+work on 8 cores. The other rows are from an earlier `make pnr PNR_JOBS=3
+PNR_CORES=3` on RTL whose files are the same but for the package, whose
+changed constants and function (the age width and compare of the completion
+order, the finish-by margin) these units do not use. Cells leave out taps
 and fillers and count the macros, slack is the worst of every path group at
-2.604 ns, and times are wall seconds with up to three units at once on 8
-cores.
+2.604 ns, and times are wall seconds.
 
 | unit | cells | macros | area um2 | utilization | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | equivalent | synthesis / layout / proof s | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | hsd_qr_tree | 274,714 | 0 | 36,777 | 49.5% | +228.2 | +60.2 | +1226.4 | +22.0 | 0 | 0 | yes | 83 / 1135 / 506 | met |
 | hsd_qr_select | 271,246 | 25 | 41,330 | 51.6% | +127.5 | +24.6 | +1189.5 | +27.0 | 0 | 0 | yes | 77 / 1384 / 781 | met |
-| hsd_engine | 192,101 | 40 | 33,984 | 49.4% | +154.6 | +62.9 | +1189.2 | +17.2 | 0 | 0 | yes | 62 / 562 / 210 | met |
+| hsd_engine | 200,295 | 40 | 35,056 | 50.3% | +201.8 | +55.5 | +1225.7 | +13.8 | 0 | 0 | yes | 67 / 1839 / 213 | met |
 | hsd_rotate | 123,213 | 0 | 16,974 | 50.3% | +244.4 | +62.6 | +1258.6 | +21.5 | 0 | 0 | yes | 17 / 274 / 84 | met |
 | hsd_qr_row.1 | 81,821 | 0 | 10,754 | 50.5% | +75.9 | +64.9 | +1140.2 | +32.7 | 0 | 0 | yes | 22 / 501 / 89 | met |
 | hsd_qr_row.2 | 83,068 | 0 | 10,878 | 50.7% | +104.2 | +65.7 | +1152.1 | +28.2 | 0 | 0 | yes | 33 / 387 / 132 | met |
 | hsd_qr_row.3 | 82,934 | 0 | 10,835 | 50.5% | +115.8 | +72.7 | +1150.4 | +32.3 | 0 | 0 | yes | 45 / 408 / 168 | met |
 | hsd_qr_row.0 | 69,047 | 0 | 8,491 | 56.7% | +359.1 | +50.3 | +1248.4 | +26.5 | 0 | 0 | yes | 25 / 319 / 102 | met |
-| hsd_llr | 84,742 | 0 | 9,869 | 28.3% | +369.2 | +75.8 | +1021.4 | +35.6 | 0 | 0 | yes | 22 / 440 / 30 | met |
-| hsd_ingest | 17,589 | 4 | 3,323 | 51.2% | +893.4 | +52.1 | +1501.2 | +8.2 | 0 | 0 | yes | 10 / 103 / 7 | met |
-| hsd_dispatch | 18,305 | 0 | 2,169 | 66.1% | +285.1 | +26.6 | +959.9 | +23.5 | 0 | 0 | yes | 4 / 85 / 7 | met |
+| hsd_llr | 87,884 | 0 | 10,148 | 27.4% | +417.9 | +72.1 | +1531.1 | +30.3 | 0 | 0 | yes | 60 / 460 / 59 | met |
+| hsd_ingest | 19,724 | 4 | 3,488 | 53.5% | +904.0 | +61.9 | +1261.9 | +26.1 | 0 | 0 | yes | 8 / 143 / 7 | met |
+| hsd_dispatch | 18,550 | 0 | 2,198 | 66.9% | +299.7 | +25.2 | +961.6 | +21.8 | 0 | 0 | yes | 4 / 88 / 7 | met |
 | hsd_egress | 17,553 | 0 | 2,386 | 52.2% | +1156.7 | +28.6 | +1369.5 | +26.3 | 0 | 0 | yes | 4 / 103 / 12 | met |
-| hsd_alloc_ctrl | 7,571 | 0 | 1,089 | 49.7% | +746.8 | +26.5 | +1240.0 | +21.9 | 0 | 0 | yes | 1 / 78 / 4 | met |
+| hsd_alloc_ctrl | 7,731 | 0 | 1,105 | 49.7% | +858.8 | +32.0 | +1251.4 | +30.6 | 0 | 0 | yes | 12 / 195 / 8 | met |
 | hsd_rob | 5,118 | 6 | 9,112 | 46.7% | +1197.1 | +62.3 | +1644.2 | +19.3 | 0 | 0 | yes | 2 / 75 / 2 | met |
 | hsd_rstore | 2,751 | 6 | 1,654 | 51.8% | +1055.8 | +35.0 | +1318.8 | +12.7 | 0 | 0 | yes | 0 / 59 / 1 | met |
 
@@ -194,29 +199,32 @@ scheme 1, clip level 127 with 3 fraction bits, average budget 64, cap 512,
 POOL_MAX at its reset value of 1,024). Throughput and latency use four
 back-to-back copies of a 52-PRB, two-symbol allocation at 4 layers and
 256-QAM with the sink always ready. Every run of the table was made on the
-final RTL, but for the unit synthesis runs that the note under their own
-table names, and the coverage and mutant figures come from the `.ci/run` on
-it.
+final RTL, with three exceptions: the unit synthesis runs that the note under
+their own table names, the layout rows that the Layout section names, and
+`make measure HSD_FULL=1` and `make top-soak HSD_FULL=1 SEED=7`, which ran
+on RTL that differs from the final one only in QR's padding of the slot
+numbers that QR never reaches from reset. The coverage and mutant figures
+come from the `.ci/run` on the final RTL.
 
 | figure | target | measured | run |
 | --- | --- | --- | --- |
-| sustained cycles per RE, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.129 / 4.161 / 4.000 | `make measure HSD_FULL=1` |
-| sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.106 / 4.135 / 3.698 | `make measure HSD_FULL=1` |
-| single-copy cycles per RE, group 4, 10 / 20 / 30 dB | reported | 4.639 / 4.588 / 4.783 | `make measure HSD_FULL=1` |
-| single-copy cycles per RE, group 12, 10 / 20 / 30 dB | reported | 4.533 / 4.595 / 3.855 | `make measure HSD_FULL=1` |
-| worst RE latency from its last input beat, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 848 / 924 / 1,974 cycles | `make measure HSD_FULL=1` |
-| worst RE latency from its last input beat, cap 512, group 12, 10 / 20 / 30 dB | at most 2,248 cycles | 1,014 / 1,194 / 2,187 cycles | `make measure HSD_FULL=1` |
-| every RE within 4 C + 200 cycles of its last input beat, random and directed traffic | no RE later | REs up to 23 cycles late in three cases (Known issues) | `make top-soak` |
+| sustained cycles per RE, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.143 / 4.161 / 4.000 | `make measure HSD_FULL=1` |
+| sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.100 / 4.154 / 3.699 | `make measure HSD_FULL=1` |
+| single-copy cycles per RE, group 4, 10 / 20 / 30 dB | reported | 4.591 / 4.591 / 4.784 | `make measure HSD_FULL=1` |
+| single-copy cycles per RE, group 12, 10 / 20 / 30 dB | reported | 4.542 / 4.551 / 3.854 | `make measure HSD_FULL=1` |
+| worst RE latency from its last input beat, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 850 / 987 / 1,937 cycles | `make measure HSD_FULL=1` |
+| worst RE latency from its last input beat, cap 512, group 12, 10 / 20 / 30 dB | at most 2,248 cycles | 804 / 1,192 / 2,188 cycles | `make measure HSD_FULL=1` |
+| every RE within 4 C + 200 cycles of its last input beat, random and directed traffic | no RE later | no RE later, soak on seeds 1 to 3, 7 directed cases, and the full-size soak at seed 7 (worst 2,155 cycles against 2,248) | `make test`, `make top-latency`, `make top-soak HSD_FULL=1 SEED=7` |
 | hard decisions off the exhaustive ML point, unlimited, radius none (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | LLRs within one LSB of floating-point max-log, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
-| raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 9.011e-3 against 7.957e-3 (1.13 x), 8 REs differ | `make measure HSD_FULL=1` |
+| raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 9.094e-3 against 7.957e-3 (1.14 x), 8 REs differ | `make measure HSD_FULL=1` |
 | QR rate, 4 layers, every order mode | one group per 16 cycles | one group per 16 cycles | `make unit-qr` |
 | QR latency from the pilot beat, natural and sorted / minimum residual | as stated in `doc/architecture.rst` | 64 / 97 cycles | `make unit-qr` |
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
-| every unit alone at the slow corner, 2.604 ns (table below) | slack at least 130 ps | +133 to +1,152 ps | `make synth-unit UNIT=name` |
-| whole block at the slow corner, 2.604 ns | slack at least 0 | +29 ps, 3,457,679 cells, 420,122 flops, 639,654 um2 | `make synth` |
-| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | the nine units other than QR and QR's six parts met, worst setup +75.9 ps, worst hold +8.2 ps (Layout); QR whole met too | `make pnr`, `make pnr-hsd_qr` |
-| routed units proved equal to their RTL | every unit | all 15 proved; QR whole only with the RTL's unknown values as any value (Layout) | `make pnr` |
+| every unit alone at the slow corner, 2.604 ns (table below) | slack at least 130 ps | +137 to +1,152 ps | `make synth-unit UNIT=name` |
+| whole block at the slow corner, 2.604 ns | slack at least 0 | +78 ps at high effort, 3,415,481 cells, 440,177 flops, 643,543 um2 | `make synth` |
+| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | the nine units other than QR and QR's six parts met, worst setup +75.9 ps, worst hold +12.7 ps (Layout); QR whole met too | `make pnr`, `make pnr-NAME`, `make pnr-hsd_qr` |
+| routed units proved equal to their RTL | every unit | all 15 proved, and QR whole under the same key (Layout) | `make pnr`, `make pnr-NAME`, `make pnr-hsd_qr` |
 | synthesized block passes a top-level test | passes | both smoke tests pass on a build with two engines | `make gate` |
 | control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL | `make gate`, `make rtl-reset_x` |
 | line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.6% branches, every cover point hit | `make coverage` |
@@ -234,21 +242,23 @@ memory macros).
 
 | unit | cells | flops | area um2 | slack | worst path |
 | --- | --- | --- | --- | --- | --- |
-| `hsd_alloc_ctrl` | 6,643 | 1,653 | 993 | +311 ps | `re_valid_q1` to `nodes_total_q` |
-| `hsd_ingest` | 13,605 | 3,771 | 2,915 | +223 ps | `held_valid_q` to `held_user_q` |
-| `hsd_qr` | 737,291 | 92,117 | 110,839 | +172 ps | `step_q` to `u_tree.u_level1.s_out` |
+| `hsd_alloc_ctrl` | 6,754 | 1,674 | 1,010 | +443 ps | `re_valid_q1` to `nodes_total_q` |
+| `hsd_ingest` | 13,713 | 3,773 | 2,927 | +219 ps | `held_valid_q` to `held_user_q` |
+| `hsd_qr` | 736,618 | 92,117 | 110,890 | +153 ps | `u_select.best_rec_q` to `u_select.u_wchain.hm_re_q` |
 | `hsd_rotate` | 103,124 | 16,245 | 15,232 | +167 ps | `prod_q1` to `half_q2` |
 | `hsd_rstore` | 423 | 17 | 1,414 | +1,073 ps | `qr_rstore_entry` to `rstore_qr_ready` (ports) |
-| `hsd_dispatch` | 10,168 | 2,703 | 1,485 | +133 ps | `credit_borrowed_q` to `dispatch_engine_topup_nodes` |
-| `hsd_engine` | 160,373 | 18,565 | 30,830 | +186 ps | `u_leaf.at_s3_q` to `u_leaf.gain_s4` |
-| `hsd_llr` | 49,254 | 5,140 | 6,977 | +135 ps | `hold_phase_q0` to `lane_delta_q1` |
+| `hsd_dispatch` | 10,183 | 2,711 | 1,488 | +146 ps | `credit_borrowed_q` to `dispatch_engine_topup_valid` |
+| `hsd_engine` | 161,598 | 19,812 | 31,186 | +166 ps | `u_leaf.at_s3_q` to `u_leaf.gain_s4` |
+| `hsd_llr` | 52,456 | 5,220 | 7,430 | +137 ps | `half_ctl_q1` to `lane_prod_lo_q2` |
 | `hsd_rob` | 2,453 | 523 | 8,656 | +1,152 ps | `read_slot_q` to `rob_egress_rd_data` (port) |
 | `hsd_egress` | 14,239 | 3,552 | 2,070 | +174 ps | `stage_count_q` to `rec_mem_q` |
-| whole block | 3,457,679 | 420,122 | 639,654 | +29 ps | `u_ingest.now_q` to an engine's `u_topup.topup_need_q` |
+| whole block, high effort | 3,415,481 | 440,177 | 643,543 | +78 ps | `u_qr.stall_q` to `u_qr.u_select.u_wchain.z_im_q` |
 
-The whole block, QR, ingest, the engine and egress are from the final RTL,
-and the other units from earlier RTL that differs from the final one only in
-its format. Built for the full period, where synthesis spends spare slack
+Every row is from the final RTL but rotation, the R store, the reorder
+buffer and egress, whose rows are from earlier RTL that differs from the
+final one only in its format and in package constants that these units do
+not use. The whole block is built with high effort (`make synth`), the units
+with the default effort. Built for the full period, where synthesis spends spare slack
 on area, and before the leaf state was held in place and QR's delay lines
 moved into register files, one engine took 137,738 cells, 15,669 flops and
 +37 ps, and QR took 823,256 cells, 118,466 flops and +24 ps.
@@ -258,20 +268,16 @@ moved into register files, one engine took 137,738 cells, 15,669 flops and
 Each line is a missed target, a feature not built yet or a weakness found by
 a probe, with its reason.
 
-- The latency target is missed in three cases found by the soak test (`make
-  top-soak`). REs leave up to 13 cycles past 4 C + 200 in
-  `test_soak_latency_cap_drop`, up to 4 cycles past it in
-  `test_soak_latency_cap_broadcast_burst` (both listed in
-  `dv/known_failures.txt`) and up to 23 cycles past it in
-  `test_soak_random_mix` with `HSD_FULL=1 SEED=7`. In each case REs cut at
-  their finish-by time need more than the 72 cycles that it leaves them to
-  reach the output. Completions reach the LLR unit in an order that ignores
-  their age (lowest context first in each engine, round robin over the
-  engines), so the oldest cut RE can wait behind younger ones (architecture
-  note, Rate and latency budget). Handing completions over oldest first, in
-  the engines and in the LLR unit, met all three cases when tried on a copy
-  of the RTL. It changes the completion handshake and is not built. The runs
-  of `make measure` meet the target.
+- `test_latency_stall_stamps` (`make top-latency`, listed in
+  `dv/known_failures.txt`) fails its grant check. An RE that waits at the
+  dispatcher for a context while a cap broadcast lowers its finish-by time
+  keeps the grant formed before the broadcast (GRANT 512 in the test, where
+  the engine cut it at 30 nodes). The engine still ends it at the lowered
+  finish-by time, so its latency holds, but the rest of its average budget
+  does not go back to the pool at dispatch and its status shows the untrimmed
+  grant (algorithm note, Budget pool). The grant is formed when the RE
+  enters the dispatcher's load register, and only its finish-by time
+  follows a later broadcast.
 - The budgeted-accuracy target is met on its measurement (1.13 x, `make
   measure HSD_FULL=1`) with little room, and it depends on the stimulus. The
   model's approximate schedule of the engines and the pool
@@ -287,14 +293,17 @@ a probe, with its reason.
   block takes 3.855 to 4.783 cycles per RE, above 4.19 in five of the six
   runs (`make measure HSD_FULL=1`), because the pipeline's fill and drain
   count in full.
-- The whole block meets 384 MHz in synthesis with +29 ps (`make synth`),
-  less than the 130 ps each unit keeps, on a path from the time base in
-  ingest into an engine's top-up unit that crosses the border of the engine,
-  which synthesis builds once for its sixteen places. The figure swings by
-  tens of picoseconds between nearby versions: the RTL before the last
-  changes to ingest and QR gave +65 ps, and one change before that missed
-  by 3 ps.
-- One engine holds 18,565 flops, above the 16,000 it was sized for. Holding
+- The whole block meets 384 MHz in synthesis with +78 ps (`make synth`, at
+  high effort), less than the 130 ps each unit keeps. At the default effort
+  it missed by 26 ps on a squaring path inside an engine, which the engine's
+  own run meets with +166 ps, because the block builds the engine once for
+  its sixteen places and times it with the wires of the whole die. The
+  attempts, registering the time base where it enters each engine and
+  writing the level lists from registers in stage 4, moved the worst path
+  but did not reach 130 ps (architecture note, Timing).
+- One engine holds 19,812 flops, above the 16,000 it was sized for. The
+  level lists are written from 1,170 stage-4 registers, for the timing of
+  the whole block. Holding
   each context's leaf state in place needs two views of the next context's
   state (stages 1 and 2) so that the bound unit reads it without a context
   select, 2,720 flops that load every cycle where 5,568 did before. The
@@ -328,24 +337,23 @@ a probe, with its reason.
 - Layout covers each unit, not the block, and the logic of `hsd_top`
   between the units is not laid out. QR's own logic around its six parts
   (input, Gram products, delay lines and output) is laid out only in the
-  whole-unit run, whose routed netlist is proved equal to the RTL only with
-  the RTL's unknown values taken as any value (Layout). Five reads in that
-  logic (`rtl/hsd_qr.sv`) index QR's 6-entry slot records with 3-bit
-  counters. The counters never pass 5 from reset, but the proof starts from
-  any register state, where the RTL reads an unknown value that no netlist
-  can equal under the key of `make pnr`. QR's parts had the same reads
-  before they were given defined values. The flow stops before the
-  GDS merge.
+  whole-unit run of `make pnr-hsd_qr`, which is not part of `make pnr`. The
+  flow stops before the GDS merge.
 - The gate-level runs use a build with two engines, because the full netlist
   took more than 16 GB in the simulator.
 - The QR testbench's check of a group that leaves early was not shown on an
   RTL fault. Each fault that moved a group earlier also broke its data or
   delayed later groups, which other checks caught first (verification note,
   Unit testbenches).
-- The engine testbench's expected count of a cut RE assumes that context c
-  turns in the cycles whose count since reset is c modulo 4. The architecture
-  note fixes the rotation but not its phase after reset.
 - Coverage counts the second copy of the engine's bound unit, which its
   checker runs with the tail switch held off, together with the real one.
 - Mutants M31 and M60 are waived, the most the table allows
   (`dv/mutants/waived.txt`).
+- While the time base is stopped by an output stall, a searching context's
+  reach grows by one every turn, so a top-up served during a stall can run
+  past the reach after it, and the RE then ends cut with lent nodes unused
+  (design review, Review of the completion order).
+- Soft input, the first item of the requirements' later work, is not built.
+  Its model and study are in `dv/model/soft_model.py` and
+  `dv/model/soft_study.py` (`doc/soft_input_study.rst`). No variant of the
+  study meets the soft budgeted-accuracy target on every draw.
