@@ -11,23 +11,34 @@ KNOWN := dv/known_failures.txt
 UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
 TOP_TESTS := smoke mixed flow reset regs control review modes counters budget targets soak
 
-.PHONY: all lint test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
+.PHONY: all lint lint-verilator lint-verilator-macros lint-slang lint-format test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
 all: lint test elab
 
 # LINT
-lint:
+# Four independent checks, so make -j runs them at once
+lint: lint-verilator lint-verilator-macros lint-slang lint-format
+
+lint-verilator:
 	mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_F) --top-module hsd_top \
 	  > $(BUILD)/lint/verilator.log 2>&1 || (cat $(BUILD)/lint/verilator.log; exit 1)
+
+lint-verilator-macros:
+	mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall -DHSD_ASAP7_MACROS lint/verilator.vlt syn/asap7_macros.sv \
 	  -F $(RTL_F) --top-module hsd_top > $(BUILD)/lint/verilator_macros.log 2>&1 \
 	  || (cat $(BUILD)/lint/verilator_macros.log; exit 1)
+
+lint-slang:
+	mkdir -p $(BUILD)/lint
 	slang -F $(RTL_F) --top hsd_top > $(BUILD)/lint/slang.log 2>&1 \
 	  || (cat $(BUILD)/lint/slang.log; exit 1)
 	slang -DHSD_ASAP7_MACROS syn/asap7_macros.sv -F $(RTL_F) --top hsd_top \
 	  > $(BUILD)/lint/slang_macros.log 2>&1 || (cat $(BUILD)/lint/slang_macros.log; exit 1)
 	! grep -E 'warning:|error:' $(BUILD)/lint/slang.log $(BUILD)/lint/slang_macros.log
+
+lint-format:
 	cd rtl && for file in $$(cat $(notdir $(RTL_F))); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "rtl/$$file: not in Verible's format"; exit 1; }; done
 
