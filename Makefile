@@ -8,8 +8,9 @@ RTL_F := rtl/hsd.f
 SIM_F := dv/sim.f
 KNOWN := dv/known_failures.txt
 
-UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
-TOP_TESTS := smoke mixed flow reset regs control review modes counters budget targets soak
+# Longest first in each list, because make -j starts the runs in this order
+UNIT_TESTS := engine qr llr dispatch ingest egress alloc_ctrl rotate rstore rob
+TOP_TESTS := targets soak review control counters flow modes budget reset regs mixed smoke
 
 .PHONY: all lint lint-verilator lint-verilator-macros lint-slang lint-format test elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
@@ -66,7 +67,7 @@ model-test:
 	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
 
-test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TOP_TESTS)) run-rtl-reset_x model-test
+test: $(addprefix run-top-,$(TOP_TESTS)) model-test $(addprefix run-unit-,$(UNIT_TESTS)) run-rtl-reset_x
 	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/model/results.xml \
 	  $(foreach t,$(UNIT_TESTS),$(BUILD)/unit-$(t)/results.xml) \
 	  $(foreach t,$(TOP_TESTS),$(BUILD)/top-$(t)/results.xml) $(BUILD)/rtl-reset_x/results.xml
@@ -78,9 +79,9 @@ clean:
 	rm -rf $(BUILD)
 
 # FORMAL
-FORMAL_SOLVERS ?= 2
+FORMAL_SOLVERS ?=
 formal:
-	$(PYTHON) formal/run.py --build $(BUILD)/formal --solvers $(FORMAL_SOLVERS)
+	$(PYTHON) formal/run.py --build $(BUILD)/formal $(if $(FORMAL_SOLVERS),--solvers $(FORMAL_SOLVERS))
 
 # SYNTHESIS
 include tools/synth.mk

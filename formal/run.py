@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import shutil
 import subprocess
 import sys
@@ -14,6 +15,10 @@ JOBS = {
     "bound": ["prove", "cover"],
 }
 MUTANT_TASK = "catch"
+
+# Start order of the tasks. The pool's total takes about half of all the
+# solver time, so it starts first.
+TASK_ORDER = {"total": 0, "prove": 1, "catch_empty": 2}
 
 # Planted faults, each applied to a copy of the RTL, that must make the proof
 # fail, with the bounded task that shows it when that is not catch. A fault
@@ -108,7 +113,8 @@ def make_mutant(build, label, job, rtl, old, new):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--solvers", type=int, default=2, help="solver processes at once")
+    parser.add_argument("--solvers", type=int, default=len(os.sched_getaffinity(0)),
+                        help="solver processes at once, by default one per core this process may use")
     args = parser.parse_args()
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
@@ -135,9 +141,11 @@ def main():
             return "NO TRACE"
         return got
 
+    order = sorted(range(len(runs)),
+                   key=lambda index: TASK_ORDER.get(runs[index][2][2], 3) if runs[index][2] else 3)
     with ThreadPoolExecutor(max_workers=max(1, args.solvers)) as pool:
-        statuses = list(pool.map(status, [run for _, _, run in runs]))
-    results = [(name, want, got) for (name, want, _), got in zip(runs, statuses)]
+        started = dict(zip(order, pool.map(status, [runs[index][2] for index in order])))
+    results = [(name, want, started[index]) for index, (name, want, _) in enumerate(runs)]
 
     failed = 0
     lines = []

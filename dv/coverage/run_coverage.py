@@ -19,6 +19,11 @@ THRESHOLD = 90.0
 # Line points whose comment names a decision arm count as branches too
 ARM_COMMENTS = {"if", "else", "elsif", "case"}
 
+# Longest runs first, so that the last to start is short. Modules not named
+# here follow in name order.
+LONGEST_FIRST = ["test_targets", "test_soak", "test_review", "test_control", "test_counters",
+                 "test_flow", "test_engine", "test_qr"]
+
 
 @dataclass
 class Build:
@@ -60,16 +65,21 @@ class Exclusion:
 
 
 # DISCOVERY
+def start_order(module):
+    return (LONGEST_FIRST.index(module) if module in LONGEST_FIRST else len(LONGEST_FIRST), module)
+
+
 def find_builds():
     builds = []
     top_modules = sorted(
-        name[:-3] for name in os.listdir(os.path.join(ROOT, "dv", "top"))
-        if name.startswith("test_") and name.endswith(".py") and name != "test_measure.py")
+        (name[:-3] for name in os.listdir(os.path.join(ROOT, "dv", "top"))
+         if name.startswith("test_") and name.endswith(".py") and name != "test_measure.py"),
+        key=start_order)
     if top_modules:
         builds.append(Build("top", TOP_FILES, "hsd_top", "dv/top", top_modules, TOP_EXTRA))
 
     unit_root = os.path.join(ROOT, "dv", "unit")
-    for unit in sorted(os.listdir(unit_root)):
+    for unit in sorted(os.listdir(unit_root), key=lambda unit: start_order(f"test_{unit}")):
         folder = os.path.join(unit_root, unit)
         if os.path.exists(os.path.join(folder, "files.f")) and \
                 os.path.exists(os.path.join(folder, f"test_{unit}.py")):
@@ -391,7 +401,8 @@ def main():
         description="Runs the cocotb tests on Verilator with line coverage and checks the figures.")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="builds and runs at once, by default one per core this process may use")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     parser.add_argument("--exclusions", default=EXCLUSIONS)
     parser.add_argument("--python", default=sys.executable)

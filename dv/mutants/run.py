@@ -98,7 +98,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma list of units whose share runs")
     parser.add_argument("--ids", default="", help="comma list of mutant ids")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants at once, by default one per core this process may use")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--python", default=sys.executable)
@@ -118,6 +119,9 @@ def main():
     waived = read_listed(WAIVED)
     equivalent = read_listed(EQUIVALENT)
     os.makedirs(args.work, exist_ok=True)
+
+    # Waived rows run their whole test, so they start first
+    rows.sort(key=lambda row: row["id"] not in waived)
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
