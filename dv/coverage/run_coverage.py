@@ -21,7 +21,7 @@ ARM_COMMENTS = {"if", "else", "elsif", "case"}
 
 # Longest runs first, so that the last to start is short. Modules not named
 # here follow in name order.
-LONGEST_FIRST = ["test_targets", "test_soak", "test_review", "test_control", "test_counters",
+LONGEST_FIRST = ["test_soak", "test_targets", "test_review", "test_control", "test_counters",
                  "test_flow", "test_engine", "test_qr"]
 
 
