@@ -38,6 +38,53 @@ target       what it runs                                          how it fails
 Tests listed in ``dv/known_failures.txt`` fail without failing ``make test``.
 Each of them is also in the README's known issues.
 
+CI
+--
+
+CI (``.ci/run``) installs its packages and runs ``elab``, ``test``,
+``mutants`` and ``coverage`` in turn, with ``lint`` and ``formal`` beside
+them, and every step gets one job per core that the run is given. Lint and
+the proofs run beside the others because their time goes to a few long
+serial processes, the two Verilator runs and the pool's ``total`` proof.
+Simulations, proofs, mutants and coverage runs start longest first. A failed
+step does not stop the others, and the run fails at the end if any step
+failed. Every step prints its wall time, and the run ends with the processor
+time of all steps.
+
+CI must finish within 30 minutes on eight cores and stay well clear of 120
+minutes on two. We ran it twice in a fresh clone, as root with an empty
+``HOME``, on an eight-core machine shared with other work.
+
+* Two cores, at commit 326cc64, pinned with ``taskset -c 0,1``. That commit
+  still ran the steps one after another, and its mutants and coverage ran
+  eight jobs at once, because the core count they read ignored the pinning.
+  Other work ran on every core of the machine throughout (load average 12 to
+  37), so the run had less than its two cores.
+* Eight cores, at commit 6764e1e, with the schedule above. Other work on the
+  machine was light, one to three running processes besides the run.
+
+=========== ============= ===============
+step        two cores (s) eight cores (s)
+=========== ============= ===============
+install     30            30
+lint        159           225, beside
+elab        2             5
+test        1,076         527
+formal      1,394         1,488, beside
+mutants     303           154
+coverage    2,097         1,004
+whole run   5,061         1,720
+=========== ============= ===============
+
+The two-core run took 84 minutes and the eight-core run 28 minutes 40 s. The
+steps of the eight-core run used 138 minutes of processor time, so two idle
+cores need at least 69 minutes for the same work. On eight cores the path
+that sets the time is the test step, which waits for ``test_reduced_throughput``
+(about 420 s on its own), then the mutants, about as long as the whole engine
+testbench that the waived M60 runs, then coverage, which waits for its top-level build
+(230 s) and the soak module on Verilator (769 s). The proofs took 25 minutes
+beside these, most of it in the ``total`` task.
+
 Unit testbenches
 ----------------
 
@@ -183,8 +230,8 @@ given is the induction length. A cover is reached by bounded model checking
 within the depth given, at the step shown. ``make formal`` ran the seven
 tasks on the RTL of these notes, all passing, together with the planted
 faults below, all caught, in 13 minutes with two solvers at once (the make
-variable ``FORMAL_SOLVERS``, 2 unless set) on a machine shared with other
-jobs. The run of ``total`` took 775 s of that, and ``prove`` 170 s. An assumption is a property of the unit's
+variable ``FORMAL_SOLVERS``, one per core unless set) on a machine shared
+with other jobs. The run of ``total`` took 775 s of that, and ``prove`` 170 s. An assumption is a property of the unit's
 environment, and its twin checks that environment in simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
 ``make unit-dispatch``, those of the bound unit in ``make unit-engine``, and

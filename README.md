@@ -87,8 +87,9 @@ The test command is
 make lint elab test
 ```
 
-and CI (`.ci/run`) runs it, then `make formal`, `make mutants` and
-`make coverage`.
+and CI (`.ci/run`) runs it with `make formal`, `make mutants` and
+`make coverage`, lint and the proofs beside the other steps. Its run times
+are in `doc/verification.rst`.
 
 `make lint` runs Verilator and slang on both builds of the RTL and checks
 that every RTL file is in Verible's format. `make test` runs the reference
