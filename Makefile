@@ -8,8 +8,9 @@ RTL_F := rtl/hsd.f
 SIM_F := dv/sim.f
 KNOWN := dv/known_failures.txt
 
-UNIT_TESTS := alloc_ctrl ingest qr rotate rstore engine dispatch llr rob egress
-TOP_TESTS := smoke mixed flow reset regs control review modes counters budget targets soak latency
+# Longest first in each list, because make -j starts the runs in this order
+UNIT_TESTS := engine qr llr dispatch ingest egress alloc_ctrl rotate rstore rob
+TOP_TESTS := targets latency soak review control counters flow modes budget reset regs mixed smoke
 
 # The soak module runs in make test on fixed seeds of its own, whatever SEED
 # is. The first seed runs the whole module, the others its random tests.
@@ -17,23 +18,34 @@ SOAK_SEEDS := 1 2 3
 SOAK_RANDOM := test_soak_(random_mix|sink_stalls|idle_restart|reset_mid_traffic|stream_errors)$$
 TEST_TOP := $(filter-out soak,$(TOP_TESTS))
 
-.PHONY: all lint test soak-seeds elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
+.PHONY: all lint lint-verilator lint-verilator-macros lint-slang lint-format test soak-seeds elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
 all: lint test elab
 
 # LINT
-lint:
+# Four independent checks, so make -j runs them at once
+lint: lint-verilator lint-verilator-macros lint-slang lint-format
+
+lint-verilator:
 	mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall lint/verilator.vlt -F $(RTL_F) --top-module hsd_top \
 	  > $(BUILD)/lint/verilator.log 2>&1 || (cat $(BUILD)/lint/verilator.log; exit 1)
+
+lint-verilator-macros:
+	mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall -DHSD_ASAP7_MACROS lint/verilator.vlt syn/asap7_macros.sv \
 	  -F $(RTL_F) --top-module hsd_top > $(BUILD)/lint/verilator_macros.log 2>&1 \
 	  || (cat $(BUILD)/lint/verilator_macros.log; exit 1)
+
+lint-slang:
+	mkdir -p $(BUILD)/lint
 	slang -F $(RTL_F) --top hsd_top > $(BUILD)/lint/slang.log 2>&1 \
 	  || (cat $(BUILD)/lint/slang.log; exit 1)
 	slang -DHSD_ASAP7_MACROS syn/asap7_macros.sv -F $(RTL_F) --top hsd_top \
 	  > $(BUILD)/lint/slang_macros.log 2>&1 || (cat $(BUILD)/lint/slang_macros.log; exit 1)
 	! grep -E 'warning:|error:' $(BUILD)/lint/slang.log $(BUILD)/lint/slang_macros.log
+
+lint-format:
 	cd rtl && for file in $$(cat $(notdir $(RTL_F))); do \
 	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "rtl/$$file: not in Verible's format"; exit 1; }; done
 
@@ -69,8 +81,8 @@ model-test:
 	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py test_soft_model.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
 
-test: $(addprefix run-unit-,$(UNIT_TESTS)) $(addprefix run-top-,$(TEST_TOP)) \
-  $(addprefix run-soak-seed-,$(SOAK_SEEDS)) run-rtl-reset_x model-test
+test: $(addprefix run-soak-seed-,$(SOAK_SEEDS)) $(addprefix run-top-,$(TEST_TOP)) model-test \
+  $(addprefix run-unit-,$(UNIT_TESTS)) run-rtl-reset_x
 	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/model/results.xml \
 	  $(foreach t,$(UNIT_TESTS),$(BUILD)/unit-$(t)/results.xml) \
 	  $(foreach t,$(TEST_TOP),$(BUILD)/top-$(t)/results.xml) \
@@ -83,9 +95,9 @@ clean:
 	rm -rf $(BUILD)
 
 # FORMAL
-FORMAL_SOLVERS ?= 2
+FORMAL_SOLVERS ?=
 formal:
-	$(PYTHON) formal/run.py --build $(BUILD)/formal --solvers $(FORMAL_SOLVERS)
+	$(PYTHON) formal/run.py --build $(BUILD)/formal $(if $(FORMAL_SOLVERS),--solvers $(FORMAL_SOLVERS))
 
 # SYNTHESIS
 include tools/synth.mk
