@@ -158,7 +158,9 @@ share a time stamp, because the time base counts every cycle that takes a
 received vector (Budget and time). Every
 RE in flight holds one of the 512 reorder slots, so the low ten bits of the
 sequence number (``AGE_W``) order any two of them: ``a`` is older than ``b``
-when ``(a - b) mod 1024`` is 512 or more.
+when ``(a - b) mod 1024`` is 512 or more. Ages exactly 512 apart would share
+a reorder slot, so they never meet, and the arbiter and the engines treat
+them as equal ages.
 
 Each engine keeps the age of every record in its completion register file
 beside its held bit and offers the LLR unit its oldest held record. The
