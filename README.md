@@ -187,9 +187,11 @@ and fillers and count the macros, slack is the worst of every path group at
 from unknown values (`doc/verification.rst`, Gate level). The full netlist
 (3,190,734 cells at the time) took more than 16 GB in the simulator and was
 stopped, so the run uses a build with two engines (`make gate-netlist`,
-1,222,746 cells, through the top's `ENGINES` parameter). On the final RTL,
-`test_reset_x` passed (28 s) and both tests of `test_smoke` passed (869 and
-538 s), with a peak of about 9 GB in the simulator.
+1,227,110 cells on the final RTL, through the top's `ENGINES` parameter).
+On the final RTL `test_reset_x` passed (94 s) and both tests of
+`test_smoke` passed (1,441 and 818 s, beside other work on the machine).
+The simulator's peak memory was not recorded in that run; earlier runs of
+the same build took about 9 GB.
 
 ## Measured results
 
