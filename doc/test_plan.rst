@@ -506,6 +506,12 @@ Tests
        4-layer allocation with twin columns, cap 424, whose REs the cap
        broadcast cuts
      - latency, a case found by ``test_soak_idle_restart``
+   * - ``soak.test_soak_latency_cap_broadcast_burst``
+     - a 3-layer 256-QAM allocation with twin columns, AVG = CAP = 512,
+       that holds every context, then a cap-100 allocation whose broadcast
+       cuts every searching RE at once
+     - latency of the oldest cut RE, a case found by
+       ``test_soak_idle_restart`` at full size
    * - ``latency.test_latency_cut_burst_rank1``
      - 72 4-layer 256-QAM REs at 0 dB without a radius, AVG = CAP = 512,
        fill all 64 contexts. The flagged beat of a rank-1 QPSK allocation
