@@ -60,8 +60,11 @@ module hsd_llr_arb_chk #(
   end
 
   // OFFERS
+  // From the second cycle of reset, because a flop starts from a random
+  // state and clears only at the first edge that samples the reset.
   a_no_offer_in_reset :
-  assert property (@(posedge clk) rst_n === 1'b0 |-> req_arb_valid == '0)
+  assert property (@(posedge clk) disable iff (1'b0)
+      rst_n === 1'b0 ##1 rst_n === 1'b0 |-> req_arb_valid == '0)
   else fail("a_no_offer_in_reset");
 
   a_offer_span :
