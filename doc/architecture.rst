@@ -336,7 +336,7 @@ wait behind older completions              29
 total                                      70
 ========================================== ==========
 
-Unloaded the path takes 25 cycles, or 41 when the RE's last beat waits for
+Unloaded the path takes at most 25 cycles, or 41 when the RE's last beat waits for
 the next RE to fill it. Completions reach the LLR unit oldest first, one
 every 2 cycles, so an RE cut at F waits in the arbiter only for older REs
 that ended near F and have not yet been taken. Their finish-by times are at
