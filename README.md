@@ -190,7 +190,7 @@ stopped, so the run uses a build with two engines (`make gate-netlist`,
 1,227,110 cells on the final RTL, through the top's `ENGINES` parameter).
 On the final RTL `test_reset_x` passed (94 s) and both tests of
 `test_smoke` passed (1,441 and 818 s, beside other work on the machine).
-The simulator's peak memory was not recorded in that run; earlier runs of
+The simulator's peak memory was not recorded in that run. Earlier runs of
 the same build took about 9 GB.
 
 ## Measured results
