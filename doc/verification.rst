@@ -533,9 +533,9 @@ leaf's forcing of counter distances past Qm did nothing, so the forcing was
 taken out of the RTL, the row left with its line, and M63 was drawn in its
 place. M60 is waived with M31.
 
-The last full run of ``make mutants`` on the final RTL, all 50 rows, killed 47,
-proved M53 equivalent and left M31 and M60, which are waived, in 78 s of wall
-time on eight cores. The rows that have survived a run are these.
+The last full run of ``make mutants`` on the final RTL, all 49 rows, killed
+46, proved M53 equivalent and left M31 and M60, which are waived, in 137 s of
+wall time on eight cores in CI. The rows that have survived a run are these.
 
 ===== ========== ===============================================================
 row   unit       outcome
