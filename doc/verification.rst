@@ -76,6 +76,12 @@ coverage    2,097         1,004
 whole run   5,061         1,720
 =========== ============= ===============
 
+On the final RTL, with the latency tests, the soak on three seeds and the
+arbiter's proof added, CI passed on eight cores in 1,732 s (28 minutes
+52 s), with test 635 s, mutants 137 s, coverage 921 s, lint 213 s and formal
+1,464 s beside, while the machine was otherwise nearly idle. The two-core
+run was not repeated on it.
+
 The two-core run took 84 minutes and the eight-core run 28 minutes 40 s. The
 steps of the eight-core run used 138 minutes of processor time, so two idle
 cores need at least 69 minutes for the same work. On eight cores the path
