@@ -477,6 +477,99 @@ zeros. A zero LLR of a searched RE is an exact tie.
 The bits leave in original layer order, layer ``l = pi[k]`` giving bits
 ``k Qm`` to ``k Qm + Qm - 1`` in the order b0 first.
 
+Soft input
+----------
+
+An allocation with SOFT searches the same tree with a metric that adds an a
+priori cost for every decided bit to the Euclidean partial distance. Every
+rule above holds unless this section changes it, and with every a priori
+LLR at zero the search is the hard search node for node.
+
+A priori costs
+   The RE's byte ``L_A`` of bit b (-128 read as -127) gives the preferred
+   bit ``p_b`` (1 when ``L_A < 0``, else 0) and the cost in metric units
+
+   ``a_b = min(2^24 - 1, (|L_A| nv_m 2^(nv_e + 2 sh) + 2^(15 + FA)) >> (16 + FA))``
+
+   with ``nv_m = 0`` taken as 1, as for the LLR scale. An RE with ZAPR and
+   an erased RE have ``L_A = 0`` on every bit, so ``a_b = 0`` and
+   ``p_b = 0``. Bits are indexed by level, as in the search state.
+
+Symbol cost
+   At level k the in-phase cost of amplitude t, ``cI_k(t)``, is the sum of
+   ``a_b`` over the in-phase bits b of level k where the bit of t differs
+   from ``p_b``, and ``cQ_k(u)`` is the same over the quadrature bits. A
+   symbol costs ``cI_k(t) + cQ_k(u)``, at most 26 bits, so this sum never
+   saturates.
+
+Metric
+   A node's partial distance is its parent's plus ``DI_k(s)`` plus the
+   symbol cost, saturating at DMAX. Every test on a node, the leaf update
+   and ``D`` use this metric. The zigzag order, the columns and rows, the
+   selection's choice by the smallest increment ``AZ[i] + BZ[j]`` and its
+   ties are those of the hard search, so the selection no longer sorts the
+   full metric.
+
+Bounds of the selection
+   A flag is kept on a lower bound of every symbol that its column or row
+   still holds, never on its minimum alone. With ``j0`` the first row that
+   column i has not given out (the excluded symbol below passed over):
+
+   * column i: ``PED_{k+1} + AZ[i] + BZ[j0] + cI(ZI[i]) + min_{j >= j0} cQ(ZQ[j])``;
+   * row j, whose minimum lies in column ``i0``: ``PED_{k+1} + AZ[i0] + BZ[j] + cQ(ZQ[j]) + min cI(ZI[i])``
+     over the columns i that still hold row j (``c_i <= j``, the excluded
+     symbol left out).
+
+   The bound takes the place of the minimum's partial distance in the test
+   against ``base_k`` and the column's or row's threshold. The ready
+   candidate ``N_k`` carries its full partial distance. A pending node is
+   tested on its full partial distance and, when it fails, is skipped
+   alone, as in the hard search.
+
+Leaf
+   The node at level 0 is not the slice. For each dimension the leaf takes
+   the amplitude of smallest ``A(t) + cI_0(t)`` (``B(u) + cQ_0(u)``), ties to
+   the earlier amplitude in zigzag order, so with zero costs it is the
+   slice. Its partial distance is ``PED_1`` plus the two minima. The
+   counter-symbol distance of an in-phase bit q is
+   ``dc[q] = PED_1 + min over t with bit q flipped of (A(t) + cI_0(t)) + B(u_x) + cQ_0(u_x)``,
+   and of a quadrature bit the same with the dimensions exchanged. The
+   leaf update is otherwise unchanged.
+
+Excluded symbol
+   At each level of rotation's first descent above the leaf, the soft
+   search takes the descent's own symbol out of the level at its start in
+   place of the slice: every ``c_i`` starts at 0, a column whose first row
+   not given out is the excluded symbol passes over it, and a row leaves
+   it out of its columns. Levels that the search starts itself take out
+   the slice, as in the hard search. The first descent of a soft RE is the
+   look-ahead descent of the next section.
+
+Radius in extrinsic mode
+   With POST at 0 the clip acts on the extrinsic LLR. A bit whose ML bit
+   equals ``p_b`` is clipped to ``D + RCLIP + a_b`` and any other bit to
+   ``D + max(0, RCLIP - a_b)``, and each adaptive sphere's ``D + rho`` moves
+   the same way. With POST at 1 the radius is the hard one. Sums saturate
+   at DMAX.
+
+LLRs of a soft RE
+   The a posteriori LLR ``L_D`` follows the rule of the section on LLRs
+   without the clip, with its magnitude saturated at 2,047: the magnitude
+   is ``min(2047, (delta * INVN + 2^(LSH-1)) >> LSH)`` for ``LSH >= 1`` and
+   2,047 for ``LSH < 1``, both when ``delta > 0``, and 1 when a nonzero
+   ``delta`` rounds to 0.
+
+   * POST at 1: the LLR is ``L_D`` clipped to the clip level.
+   * POST at 0: ``L_A`` is aligned to F, ``LA_F = L_A 2^(F - FA)`` when
+     ``F >= FA`` and ``(L_A + 2^(FA - F - 1)) >> (FA - F)`` otherwise, and
+     the LLR is ``L_D - LA_F`` clipped to the clip level.
+   * A bit whose counter-hypothesis was never reached leaves the clip level
+     with the ML sign in both modes.
+   * Zero-diagonal layers and erased REs leave zeros in both modes.
+
+   Because ``|LA_F| <= 1024``, the saturation of ``L_D`` at 2,047 never
+   changes an extrinsic LLR.
+
 Budget pool
 -----------
 
@@ -531,9 +624,17 @@ takes ``C' = min(C', cap)``. Unlimited REs have no finish-by time.
 
 Time is a count of cycles that stops while either output has ``tvalid``
 high and ``tready`` low, so a sink stall does not eat the search time of
-waiting REs. A stalled cycle still counts when a received vector is taken
-in it or in the cycle before. While an output is stalled ingest takes at
+waiting REs. It also stops while the oldest RE that ingest has not released
+has its received vector, or is erased on the input stream, and still lacks
+a priori bytes, so REs queued behind a late decoder are not cut for its
+delay. A stalled cycle still counts when a received vector is taken
+in it or in the cycle before. While time is stopped ingest takes at
 most one received vector every second cycle, so REs accepted during a
 stall are stamped at least two counts apart, the rate at which the LLR unit
 takes completions. Without this, every RE accepted in one stall would share
 one finish-by time and reach the LLR unit at once.
+
+A soft RE is accepted at the later of the cycle its received vector is
+taken and the cycle the a priori beat that completes its bytes is taken.
+One a priori beat can complete up to eight REs, which then share their
+time.

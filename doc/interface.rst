@@ -4,7 +4,9 @@ Interface
 Himalaya-SD has one clock, ``clk``, and one active-low asynchronous reset,
 ``rst_n``, released inside the block through a reset synchronizer. Data
 enters on one AXI4-Stream port, leaves on two, and software configures the
-block over APB4. The arithmetic behind the LLRs is fixed in the detection
+block over APB4. An allocation can also take a priori LLRs from the channel
+decoder on a second input port and return extrinsic or a posteriori LLRs
+(soft input). The arithmetic behind the LLRs is fixed in the detection
 algorithm note.
 
 Ports
@@ -29,6 +31,11 @@ port                      dir   width use
 ``s_axis_tdata``          in    128   one channel column or one received vector
 ``s_axis_tuser``          in    24    beat kind, symbol, flag, noise variance
 ``s_axis_tlast``          in    1     last beat of an OFDM symbol
+``s_axis_apr_tvalid``     in    1     a priori stream
+``s_axis_apr_tready``     out   1
+``s_axis_apr_tdata``      in    128   sixteen 8-bit a priori LLRs
+``s_axis_apr_tuser``      in    9     first-beat flag, allocation number
+``s_axis_apr_tlast``      in    1     last beat of an allocation
 ``m_axis_llr_tvalid``     out   1     LLR stream
 ``m_axis_llr_tready``     in    1
 ``m_axis_llr_tdata``      out   128   sixteen 8-bit LLRs, byte 0 in bits 7:0
@@ -37,7 +44,7 @@ port                      dir   width use
 ``m_axis_llr_tuser``      out   4     allocation tag
 ``m_axis_stat_tvalid``    out   1     per-RE status stream
 ``m_axis_stat_tready``    in    1
-``m_axis_stat_tdata``     out   64    status beat
+``m_axis_stat_tdata``     out   128   status beat
 ``m_axis_stat_tlast``     out   1     last RE of an allocation
 ``irq``                   out   1     error interrupt, level, active high
 ========================= ===== ===== ============================================
@@ -98,8 +105,11 @@ received-vector beat is admitted only when all of these hold:
   ``min(256, bucket - taken + 16)``;
 * the LLR bytes accepted but not yet sent, plus the RE's own, are at most
   ``64 C`` for the RE's cap C (unlimited REs: 32,768);
-* no received vector was admitted in the cycle before while either output
-  was stalled (``tvalid`` high and ``tready`` low) in that cycle;
+* no received vector was admitted in the cycle before while the time base
+  was stopped in that cycle, that is, while either output was stalled
+  (``tvalid`` high and ``tready`` low) or ingest's oldest RE waited for a
+  priori bytes alone (detection algorithm note, section on the finish-by
+  time);
 * for an RE of a budgeted allocation, no unlimited allocation that ingest
   has started is still held, that is, every RE of an unlimited allocation
   ahead of it has left the block.
@@ -144,6 +154,83 @@ carries ``last_in_group``. Ingest sends at most one RE per cycle to rotation,
 erased or not, and erased REs count against the admission limits like the
 others.
 
+A priori stream
+---------------
+
+An allocation whose descriptor has SOFT set takes one a priori LLR for each
+of its coded bits on ``s_axis_apr``. The bytes come in the order and packing
+of the LLR stream: RE order, layers in original order, each layer's bits in
+NR order, densely packed from byte 0 of ``tdata``. An allocation of N REs
+therefore has ``N L Qm`` bytes in ``ceil(N L Qm / 16)`` beats. It starts on
+a new beat, its last beat has ``tlast``, and the bytes of that beat past
+the count are ignored. A byte is ``L_A = ln P(b=0)/P(b=1)``, two's
+complement with FA fraction bits, and -128 is read as -127. An allocation
+without SOFT takes nothing from this port.
+
+========== ==========================================================
+tuser bits meaning
+========== ==========================================================
+7:0        first beat of the allocation: the allocation number
+8          first beat of the allocation
+========== ==========================================================
+
+The stream has its own place in the descriptor queue. A soft descriptor is
+pending on the a priori stream from its push until its a priori allocation
+is taken, closed or skipped, whatever the input stream has done with the
+same allocation, and hard descriptors are never pending on it. The match,
+skip and drop rules of the input stream apply to the soft descriptors
+pending on the a priori stream:
+
+* A flagged beat whose number matches the oldest of them starts it.
+* A flagged beat that matches a later one skips every soft descriptor ahead
+  of it. Each skipped allocation sets AMISORDER once, and every one of its
+  REs leaves erased.
+* A flagged beat that matches none sets AMISORDER and is dropped with every
+  beat after it up to the next flagged beat.
+* A flagged beat while an a priori allocation is open closes it with one
+  AMISORDER event. Its REs whose bytes are not all in leave erased, and the
+  beat is then handled as above.
+* Beats while no a priori allocation is open are dropped without an error
+  event, as after reset.
+* ``tlast`` on a beat before the allocation's last sets ASHORT and ends the
+  allocation on this stream. Its REs whose bytes are not all in run with
+  zero a priori and carry ZAPR.
+* The allocation's last beat without ``tlast`` sets ANOTLAST, and the
+  allocation is closed by its count.
+
+An RE of a soft allocation is released to rotation only when both of its
+inputs are settled: its received vector is in or the RE is erased on the
+input stream, and its bytes are in or its a priori allocation has ended by
+one of the rules above. An RE erased on the input stream still waits for
+its a priori bytes, which keeps both streams in step, and an RE erased on
+either stream leaves erased.
+
+The two streams run independently within these limits:
+
+* An a priori beat is taken only when every RE whose bytes it carries has a
+  sequence number below ``R + 64``, where R is the sequence number of the
+  oldest RE that ingest has not released. Sequence numbers count every RE
+  of every pushed allocation in push order, so they are known before the
+  input stream reaches an allocation.
+* Received vectors of an RE that waits for a priori bytes count in the 32
+  REs between ingest and dispatch, so the input stream can run at most 32
+  REs ahead of the a priori stream.
+
+A source that holds one stream until the other has finished an allocation
+of more than 32 REs therefore stalls, and a decoder must be able to send an
+allocation's a priori bytes while the channel estimator still sends its
+received vectors.
+
+``s_axis_apr_tready`` is low in reset, while CTRL.ENABLE is 0, while no soft
+descriptor is pending on the a priori stream, and while the beat's REs lie
+outside the window above. It is high while beats are being dropped.
+
+An RE's arrival time, from which its finish-by time counts, is the later of
+the cycle its received vector was taken and the cycle the a priori beat that
+completes its bytes was taken. Its latency bound counts from the later of
+its own last beats on the two streams and the last a priori beat of every
+RE ahead of it.
+
 LLR stream
 ----------
 
@@ -157,7 +244,12 @@ starts a new beat. ``tkeep`` is therefore contiguous from byte 0 but can be
 partial on any beat. ``tuser`` is the allocation tag on every beat.
 
 An LLR is ln P(b=0)/P(b=1), two's complement with F fraction bits, at most
-the clip level in magnitude, and never -128.
+the clip level in magnitude, and never -128. An allocation with SOFT sends
+the extrinsic LLR ``L_E = L_D - L_A`` by default and the a posteriori LLR
+``L_D`` when POST is set, both clipped to the clip level as the detection
+algorithm note gives them. A searched RE's a posteriori LLRs, and every LLR
+of a hard allocation, carry the sign of the RE's hard decision. An
+extrinsic LLR need not, so the status beat carries the hard bits.
 
 Status stream
 -------------
@@ -184,7 +276,15 @@ bits   name  meaning
 46     DONE  tree exhausted
 47     TAIL  budgeted RE that counted a node past its average budget
 63:48  INDEX RE index within the allocation, from 0
+95:64  HARD  hard decisions, bit 64+n for coded bit n of the RE in LLR
+             stream order, zero past ``L Qm`` and for erased REs
+96     ZAPR  soft RE that ran with zero a priori after an early
+             ``tlast`` on the a priori stream
+127:97       zero
 ====== ===== ===============================================================
+
+The hard bits are the ML bits of the search, so they show the a posteriori
+decision of a soft RE in both output modes.
 
 TAIL is set when a budgeted RE counts more nodes than AVG, which means
 that it searched in its tail (detection algorithm note, section on the
@@ -225,21 +325,24 @@ ALLOC_COUNT 0x038  RO   allocations completed
 ERR_COUNT   0x03C  RO   error events of every kind
 DESC0       0x040  RW   8:0 FIRST_PRB, 24:16 NPRB
 DESC1       0x044  RW   3:0 NSYM, 6:4 L, 11:8 QM, 15:12 GROUP, 17:16 ORDER,
-                        20 UNLIMITED, 21 STAT_EN, 25:24 F, 30:28 RADIUS
+                        20 UNLIMITED, 21 STAT_EN, 22 SOFT, 23 POST,
+                        25:24 F, 27:26 FA, 30:28 RADIUS
 DESC2       0x048  RW   9:0 AVG, 25:16 CAP
 DESC3       0x04C  RW   6:0 CLIP, 15:8 ALLOC_NUM
 PUSH        0x050  WO   any write pushes the staged descriptor
+ZAPR_COUNT  0x054  RO   searched soft REs that ran with zero a priori
 =========== ====== ==== =======================================================
 
 STATUS.BUSY is set while at least one queue entry is held. DESC0 to DESC3
 reset to 0 and read back only their defined fields. A write sets only the
 defined fields of a register and ignores its other bits, so the range check
 of POOL_MAX looks at bits 11:0 alone. CTRL.ENABLE at 0 holds
-``s_axis_tready`` low, also in the middle of an allocation.
+``s_axis_tready`` and ``s_axis_apr_tready`` low, also in the middle of an
+allocation.
 
 The RE counters count every RE that leaves on the LLR stream, with or
-without status. TAIL_COUNT, EXH_COUNT, CAP_COUNT and CUT_COUNT add one for
-each RE whose status beat would carry TAIL, EXH, CAPL or CUT, and an RE
+without status. TAIL_COUNT, EXH_COUNT, CAP_COUNT, CUT_COUNT and ZAPR_COUNT add
+one for each RE whose status beat would carry TAIL, EXH, CAPL, CUT or ZAPR, and an RE
 counts in every counter that applies (EXH_COUNT and CAP_COUNT both for
 CAPL).
 
@@ -263,7 +366,11 @@ and ERR.BADDESC when any check fails, and with ``pslverr`` and ERR.QFULL when
 * ``12 NPRB`` a multiple of GROUP;
 * ORDER in {0 natural, 1 sorted, 2 minimum residual};
 * L <= AVG <= CAP <= 512;
-* 1 <= CLIP <= 127, F <= 3.
+* 1 <= CLIP <= 127, F <= 3;
+* POST only with SOFT.
+
+SOFT selects soft input, POST the a posteriori output in place of the
+extrinsic one, and FA gives the fraction bits of the a priori LLRs (0 to 3).
 
 RADIUS takes every value 0 to 7: 0 none, 1 fixed clipping, and 2 to 7 the
 adaptive sphere configurations and schedules of the detection algorithm note.
@@ -305,6 +412,12 @@ bit   name      set by
 4     NOTLAST   a symbol's last beat without ``tlast``
 5     NLIM      an unlimited RE reached the node limit
 6     POOLWR    a refused write of POOL_MAX
+7     AMISORDER a priori stream: a skipped or closed allocation, or a
+                flagged beat that matches no pending soft descriptor, each
+                one event
+8     ASHORT    a priori stream: ``tlast`` before an allocation's last beat
+9     ANOTLAST  a priori stream: an allocation's last beat without
+                ``tlast``
 ===== ========= ========================================================
 
 ``irq`` is high while ``ERR & ERR_EN`` is not zero.
@@ -353,6 +466,18 @@ Where requests meet
   of the cycles before it that has not yet reached ERR is lost with it.
   The first access after the block has left reset is checked and counted
   as usual.
+* A received vector and the a priori beat that completes the same RE in
+  one cycle: the RE's arrival time is that cycle.
+* A flagged a priori beat and a push in one cycle: the beat is compared
+  with the soft descriptors pending before the push.
+* An allocation skipped or closed on the input stream while its a priori
+  bytes are still coming: the a priori stream takes them by the rules of
+  its own section, and the REs leave erased.
+* An allocation skipped or closed on the a priori stream while its received
+  vectors are still coming: the input stream takes them as usual, and the
+  REs leave erased.
+* The a priori stream's error events and the input stream's in one cycle:
+  ERR_COUNT adds them all.
 * A write of CTRL and an input beat in the same cycle: the new ENABLE
   takes effect from the next cycle. A beat transferred in the cycle of the
   write is taken and checked under the old setting, and its error events
@@ -363,11 +488,12 @@ Reset
 -----
 
 While ``rst_n`` is low, and until the block has left reset,
-``s_axis_tready``, ``pready`` and both output ``tvalid`` are low, so no port
-accepts or offers a transfer. The block leaves reset at the third rising
+``s_axis_tready``, ``s_axis_apr_tready``, ``pready`` and both output
+``tvalid`` are low, so no port accepts or offers a transfer. The block leaves reset at the third rising
 clock edge after ``rst_n`` rises (two synchronizer stages and one cycle in
 allocation control), so an APB access started right after reset sees wait
 states until then. Reset empties the descriptor queue, discards
 every RE in flight, clears the counters and error bits and restores every
 register to its reset value. After reset ingest drops beats until a flagged
-first beat that matches a new descriptor.
+first beat that matches a new descriptor. It drops a priori beats likewise until a flagged
+beat that matches a new soft descriptor.

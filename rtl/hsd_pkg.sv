@@ -37,6 +37,9 @@ package hsd_pkg;
   localparam int unsigned LSH_W = 8;  // signed
   localparam int unsigned LLR_W = 8;
   localparam int unsigned TOPUP_W = 6;  // top-up node count, 0 to 32
+  localparam int unsigned COST_W = 24;  // a priori cost of one bit, metric units
+  localparam int unsigned LD_W = 12;  // a posteriori LLR before the clip
+  localparam int unsigned STAT_W = 128;
 
   // CONSTANTS
   localparam logic [D_W-1:0] DMAX = '1;
@@ -44,6 +47,9 @@ package hsd_pkg;
   localparam int unsigned ZERO_DIAG_MIN = 1 << 20;  // smallest D_k kept
   localparam int unsigned FINISH_MARGIN = 120;  // K of the finish-by time
   localparam int unsigned PACE_BYTES = 256;
+  localparam int unsigned APR_WINDOW = 64;  // a priori staging, REs
+  localparam logic [COST_W-1:0] COST_MAX = '1;
+  localparam int unsigned LD_MAX = 2047;
   localparam int unsigned FLUSH_WAIT = 16;
   localparam int unsigned TOPUP_MAX = 32;  // nodes per top-up
   localparam int unsigned TOPUP_AHEAD = 8;  // grant left when a top-up is asked for
@@ -84,6 +90,7 @@ package hsd_pkg;
   localparam logic [11:0] REG_DESC2 = 12'h048;
   localparam logic [11:0] REG_DESC3 = 12'h04C;
   localparam logic [11:0] REG_PUSH = 12'h050;
+  localparam logic [11:0] REG_ZAPR_COUNT = 12'h054;
 
   // ERROR BITS
   localparam int unsigned ERR_BADDESC = 0;
@@ -93,7 +100,10 @@ package hsd_pkg;
   localparam int unsigned ERR_NOTLAST = 4;
   localparam int unsigned ERR_NLIM = 5;
   localparam int unsigned ERR_POOLWR = 6;
-  localparam int unsigned ERR_BITS = 7;
+  localparam int unsigned ERR_AMISORDER = 7;
+  localparam int unsigned ERR_ASHORT = 8;
+  localparam int unsigned ERR_ANOTLAST = 9;
+  localparam int unsigned ERR_BITS = 10;
 
   // NUMBER TYPES
   typedef logic signed [IN_W-1:0] in_part_t;
@@ -107,6 +117,8 @@ package hsd_pkg;
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [BUDGET_W-1:0] budget_t;
   typedef logic [TOPUP_W-1:0] topup_t;
+  typedef logic [COST_W-1:0] cost_t;
+  typedef logic [MAX_BITS*LLR_W-1:0] llr_bytes_t;  // byte 0 first, output order
 
   typedef struct packed {
     in_part_t im;
@@ -158,7 +170,10 @@ package hsd_pkg;
     logic [2:0] radius_mode;
     logic unlimited;
     logic stat_en;
+    logic soft;
+    logic post;
     logic [1:0] frac;
+    logic [1:0] apr_frac;
     budget_t avg;
     budget_t cap;
     logic [6:0] clip;
@@ -172,7 +187,10 @@ package hsd_pkg;
     logic [2:0] radius_mode;
     logic unlimited;
     logic stat_en;
+    logic soft;
+    logic post;
     logic [1:0] frac;
+    logic [1:0] apr_frac;
     budget_t avg;
     budget_t cap;
     logic [6:0] clip;
@@ -190,6 +208,7 @@ package hsd_pkg;
     logic last_in_group;
     logic last_in_alloc;
     logic erased;
+    logic zapr;  // soft RE running with zero a priori
     time_t arrival;
     re_cfg_t cfg;
   } re_tag_t;
@@ -224,9 +243,11 @@ package hsd_pkg;
     re_tag_t tag;
     ant_vec_t y;
     logic [15:0] nv;
+    llr_bytes_t la;  // a priori bytes, zero unless soft
   } rx_re_t;
 
-  // Rotation output with the first descent, indexed by level
+  // Rotation output with the first descent, indexed by level. For a soft RE
+  // the descent is the look-ahead descent and ped includes the costs.
   typedef struct packed {
     re_tag_t tag;
     yh_cplx_t [MAX_LAYERS-1:0] yh;
@@ -236,6 +257,9 @@ package hsd_pkg;
     logic [INVN_W-1:0] invn;
     logic signed [LSH_W-1:0] lsh;
     dist_t rclip;
+    cost_t [MAX_BITS-1:0] cost;  // level-indexed, bit k*Qm+q
+    logic [MAX_BITS-1:0] prefer;  // level-indexed
+    llr_bytes_t la;  // a priori bytes for the a priori RAM
   } rot_out_t;
 
   // Dispatcher to engine, one RE
@@ -267,6 +291,8 @@ package hsd_pkg;
     logic [INVN_W-1:0] invn;
     logic signed [LSH_W-1:0] lsh;
     dist_t rclip;
+    cost_t [MAX_BITS-1:0] cost;  // level-indexed
+    logic [MAX_BITS-1:0] prefer;  // level-indexed
   } eng_done_t;
 
   // Credit returned to the pool when the LLR unit takes a completion
@@ -279,6 +305,9 @@ package hsd_pkg;
 
   // STATUS BEAT
   typedef struct packed {
+    logic [30:0] zero;
+    logic zapr;
+    logic [MAX_BITS-1:0] hard;  // output order, bit 0 first
     logic [INDEX_W-1:0] index;
     logic tail;
     logic done;
