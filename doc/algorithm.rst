@@ -499,7 +499,7 @@ Symbol cost
    At level k the in-phase cost of amplitude t, ``cI_k(t)``, is the sum of
    ``a_b`` over the in-phase bits b of level k where the bit of t differs
    from ``p_b``, and ``cQ_k(u)`` is the same over the quadrature bits. A
-   symbol costs ``cI_k(t) + cQ_k(u)``, at most 26 bits, so this sum never
+   symbol costs ``cI_k(t) + cQ_k(u)``, at most 27 bits, so this sum never
    saturates.
 
 Metric
@@ -561,11 +561,13 @@ LLRs of a soft RE
 
    * POST at 1: the LLR is ``L_D`` clipped to the clip level.
    * POST at 0: ``L_A`` is aligned to F, ``LA_F = L_A 2^(F - FA)`` when
-     ``F >= FA`` and ``(L_A + 2^(FA - F - 1)) >> (FA - F)`` otherwise, and
-     the LLR is ``L_D - LA_F`` clipped to the clip level.
+     ``F >= FA`` and otherwise the magnitude is rounded half away from zero,
+     ``LA_F = sign(L_A) ((|L_A| + 2^(FA - F - 1)) >> (FA - F))``, and the
+     LLR is ``L_D - LA_F`` clipped to the clip level.
    * A bit whose counter-hypothesis was never reached leaves the clip level
      with the ML sign in both modes.
-   * Zero-diagonal layers and erased REs leave zeros in both modes.
+   * Zero-diagonal layers follow these rules like any other, as in the hard
+     search, and erased REs leave zeros in both modes.
 
    Because ``|LA_F| <= 1024``, the saturation of ``L_D`` at 2,047 never
    changes an extrinsic LLR.
@@ -624,17 +626,23 @@ takes ``C' = min(C', cap)``. Unlimited REs have no finish-by time.
 
 Time is a count of cycles that stops while either output has ``tvalid``
 high and ``tready`` low, so a sink stall does not eat the search time of
-waiting REs. It also stops while the oldest RE that ingest has not released
-has its received vector, or is erased on the input stream, and still lacks
-a priori bytes, so REs queued behind a late decoder are not cut for its
-delay. A stalled cycle still counts when a received vector is taken
-in it or in the cycle before. While time is stopped ingest takes at
+waiting REs. A stalled cycle still counts when a received vector is taken
+in it or in the cycle before. While an output is stalled ingest takes at
 most one received vector every second cycle, so REs accepted during a
 stall are stamped at least two counts apart, the rate at which the LLR unit
 takes completions. Without this, every RE accepted in one stall would share
 one finish-by time and reach the LLR unit at once.
 
-A soft RE is accepted at the later of the cycle its received vector is
-taken and the cycle the a priori beat that completes its bytes is taken.
-One a priori beat can complete up to eight REs, which then share their
-time.
+Ingest stamps REs on a time base of its own, which stops like the
+block's and also while the oldest RE that ingest has not released has its
+received vector, or is erased on the input stream, and still lacks a
+priori bytes. The same two rules apply to it: such a stopped cycle still
+counts when a received vector is taken in it or in the cycle before, and
+while ingest's time base is stopped ingest takes at most one received
+vector every second cycle. When ingest releases an RE it moves the RE's
+stamp onto the block's time base by the cycles in which only ingest's time
+base stopped, counted from the RE's acceptance to its release. The REs
+queued behind a late decoder are therefore not cut for its delay, while
+the REs already released keep their finish-by times, and REs accepted
+during the wait stay two counts apart. A soft RE is stamped at its
+received vector like any other.

@@ -170,14 +170,19 @@ without SOFT takes nothing from this port.
 ========== ==========================================================
 tuser bits meaning
 ========== ==========================================================
-7:0        first beat of the allocation: the allocation number
+7:0        first beat of the allocation: the allocation number;
+           any other beat: its index within the allocation modulo 256
 8          first beat of the allocation
 ========== ==========================================================
 
+The first beat has index 0, so the beat after it carries 1 and the 257th
+beat carries 0 again.
+
 The stream has its own place in the descriptor queue. A soft descriptor is
-pending on the a priori stream from its push until its a priori allocation
-is taken, closed or skipped, whatever the input stream has done with the
-same allocation, and hard descriptors are never pending on it. The match,
+pending on the a priori stream from its push until the last beat of its a
+priori allocation is taken or the allocation is closed, skipped or ended
+early, whatever the input stream has done with the same allocation. Hard
+descriptors are never pending on it. The match,
 skip and drop rules of the input stream apply to the soft descriptors
 pending on the a priori stream:
 
@@ -190,11 +195,20 @@ pending on the a priori stream:
 * A flagged beat while an a priori allocation is open closes it with one
   AMISORDER event. Its REs whose bytes are not all in leave erased, and the
   beat is then handled as above.
-* Beats while no a priori allocation is open are dropped without an error
-  event, as after reset.
+* A beat without the flag while no a priori allocation is open is dropped
+  and is one AMISORDER event, as on the input stream. The allocations
+  behind a lost flagged beat, hard ones included, wait until a later
+  flagged beat matches, because their REs are released in order.
+* A beat without the flag whose index is not the one expected sets
+  AMISORDER once and ends the allocation on this stream. Its REs whose
+  bytes are not all in run with zero a priori and carry ZAPR, and the beats
+  after it are dropped, each an AMISORDER event, up to the next flagged
+  beat. A lost or repeated beat therefore never shifts bytes onto the
+  wrong bits.
 * ``tlast`` on a beat before the allocation's last sets ASHORT and ends the
   allocation on this stream. Its REs whose bytes are not all in run with
-  zero a priori and carry ZAPR.
+  zero a priori and carry ZAPR. An RE that is erased on the input stream
+  stays erased and carries no ZAPR.
 * The allocation's last beat without ``tlast`` sets ANOTLAST, and the
   allocation is closed by its count.
 
@@ -205,13 +219,21 @@ one of the rules above. An RE erased on the input stream still waits for
 its a priori bytes, which keeps both streams in step, and an RE erased on
 either stream leaves erased.
 
+A flagged beat is matched against the pending soft descriptors as soon as
+it is presented, so a skip or a close takes effect, and erases the REs it
+ends, even while the beat itself must still wait for the window below.
+Otherwise the REs of a skipped allocation would hold the window shut and the
+beat could never be taken.
+
 The two streams run independently within these limits:
 
 * An a priori beat is taken only when every RE whose bytes it carries has a
   sequence number below ``R + 64``, where R is the sequence number of the
-  oldest RE that ingest has not released. Sequence numbers count every RE
-  of every pushed allocation in push order, so they are known before the
-  input stream reaches an allocation.
+  oldest RE that ingest has not released, as it stands at the start of the
+  cycle. Sequence numbers count every RE of every pushed allocation in push
+  order, so they are known before the input stream reaches an allocation.
+  The window compares them modulo 2^20, which exceeds the REs of 16
+  allocations.
 * Received vectors of an RE that waits for a priori bytes count in the 32
   REs between ingest and dispatch, so the input stream can run at most 32
   REs ahead of the a priori stream.
@@ -223,13 +245,15 @@ received vectors.
 
 ``s_axis_apr_tready`` is low in reset, while CTRL.ENABLE is 0, while no soft
 descriptor is pending on the a priori stream, and while the beat's REs lie
-outside the window above. It is high while beats are being dropped.
+outside the window above. Otherwise it is high, also while beats are being
+dropped.
 
-An RE's arrival time, from which its finish-by time counts, is the later of
-the cycle its received vector was taken and the cycle the a priori beat that
-completes its bytes was taken. Its latency bound counts from the later of
-its own last beats on the two streams and the last a priori beat of every
-RE ahead of it.
+An RE's finish-by time counts from the cycle its received vector was taken,
+moved later by every cycle in which ingest's oldest RE waited for a priori
+bytes alone between that cycle and the RE's release (detection algorithm
+note, section on the finish-by time). Its latency bound counts from the
+later of its own last beats on the two streams and the last a priori beat
+of every RE ahead of it.
 
 LLR stream
 ----------
@@ -477,10 +501,13 @@ Where requests meet
   vectors are still coming: the input stream takes them as usual, and the
   REs leave erased.
 * The a priori stream's error events and the input stream's in one cycle:
-  ERR_COUNT adds them all.
+  ERR_COUNT adds them all. A flagged a priori beat that closes an
+  allocation and skips k descriptors is 1 + k events, reported one a cycle
+  as on the input stream.
 * A write of CTRL and an input beat in the same cycle: the new ENABLE
-  takes effect from the next cycle. A beat transferred in the cycle of the
-  write is taken and checked under the old setting, and its error events
+  takes effect from the next cycle. A beat transferred on either input
+  stream in the cycle of the write is taken and checked under the old
+  setting, and its error events
   count, and with ENABLE set to 1 the first beat can be taken in the next
   cycle.
 
