@@ -105,8 +105,8 @@ received-vector beat is admitted only when all of these hold:
   ``min(256, bucket - taken + 16)``;
 * the LLR bytes accepted but not yet sent, plus the RE's own, are at most
   ``64 C`` for the RE's cap C (unlimited REs: 32,768);
-* no received vector was admitted in the cycle before while the time base
-  was stopped in that cycle, that is, while either output was stalled
+* no received vector was admitted in the cycle before while ingest's time
+  base was stopped in that cycle, that is, while either output was stalled
   (``tvalid`` high and ``tready`` low) or ingest's oldest RE waited for a
   priori bytes alone (detection algorithm note, section on the finish-by
   time);
