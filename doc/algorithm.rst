@@ -482,8 +482,12 @@ Soft input
 
 An allocation with SOFT searches the same tree with a metric that adds an a
 priori cost for every decided bit to the Euclidean partial distance. Every
-rule above holds unless this section changes it, and with every a priori
-LLR at zero the search is the hard search node for node.
+rule above holds unless this section changes it. With every a priori LLR at
+zero the costs vanish and these rules reduce to the hard ones, so such an RE
+searches node for node as a hard RE would from the same first descent. Its
+first descent is still the look-ahead descent of the next section, which
+then differs from the Babai point, so its nodes and LLRs can differ from a
+hard RE's.
 
 A priori costs
    The RE's byte ``L_A`` of bit b (-128 read as -127) gives the preferred
