@@ -2,7 +2,8 @@
 # Draws mutant lines and appends them to mutants.tsv.
 # Usage: draw.sh COUNT_CONTROL COUNT_DATA SEED [UNIT...]
 # Without units the counts are drawn across all units together, and with
-# units they are drawn from each named unit in turn.
+# units they are drawn from each named unit in turn. With SINCE set to a
+# revision, only the lines added or changed since that revision are drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -29,10 +30,22 @@ files_of() {
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 
+# Line numbers of the new side of every hunk since SINCE
+changed_lines() {
+  git diff -U0 "$SINCE" -- "$1" | awk '/^@@/ {
+    split($3, part, ","); start = substr(part[1], 2); count = (2 in part) ? part[2] : 1
+    for (n = 0; n < count; n++) print start + n }'
+}
+
 for unit in $units; do
   for file in $(files_of "$unit"); do
     [ -f "$file" ] || continue
-    python3 dv/mutants/mutate.py lines "$file" "$unit" >> "$candidates"
+    if [ -n "${SINCE:-}" ]; then
+      python3 dv/mutants/mutate.py lines "$file" "$unit" \
+        | awk -F'\t' 'NR == FNR { keep[$1] = 1; next } keep[$2]' <(changed_lines "$file") - >> "$candidates"
+    else
+      python3 dv/mutants/mutate.py lines "$file" "$unit" >> "$candidates"
+    fi
   done
 done
 
