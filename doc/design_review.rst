@@ -350,3 +350,144 @@ reach grows by one every turn, so a top-up served during a stall can run
 past the reach after it, and the RE then ends cut with lent nodes unused.
 This is the waste that TR3 removed, limited to stalls, and it is listed in
 the README.
+
+Review of soft input
+--------------------
+
+Soft input (detection algorithm note, Soft input and Look-ahead descent;
+interface note, A priori stream) adds a second input stream, a priori costs
+in the metric and an extrinsic output. The plan's own review found the
+faults SI1 to SI5 before the specification was written, and their fixes are
+part of it. The rules that the specification added beyond the plan were
+then reviewed by one reviewer who had only the requirements, the plan and
+the specification. The look-ahead arithmetic was not part of that review.
+The top-level tests named below are in ``dv/top/test_soft.py`` and
+``dv/top/test_soft_review.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SI1
+     - Extrinsic LLRs taken from a clipped ``L_D``: with F = 3, CLIP = 127,
+       ``L_A = +127`` and +40 from the channel, ``L_E`` was 0 instead of
+       +40, and with CLIP = 64, ``L_A = +80`` and +30, it was -16.
+     - high
+     - ``L_D`` is formed unclipped and the clip acts on ``L_E``. Counter
+       distances are clipped to ``D + RCLIP + a_b`` or
+       ``D + max(0, RCLIP - a_b)`` and the spheres move the same way.
+     - ``test_extrinsic_clip``; LLR unit and model tests of the two cases
+   * - SI2
+     - The a priori stream could not resynchronize. A skipped allocation
+       on the input stream paired later a priori bytes with the wrong
+       allocation and hung, and a reset shifted every later allocation's
+       a priori by one.
+     - high
+     - ``s_axis_apr_tuser`` carries the first-beat flag and allocation
+       number, the input stream's match, skip and drop rules apply, and a
+       skipped allocation leaves erased.
+     - ``test_skip_on_input_stream``, ``test_skip_on_apr_stream``,
+       ``test_reset_apr_traffic``
+   * - SI3
+     - A late a priori beat cut the hard REs queued behind it, which left
+       about 1,080 cycles after their last beat against 456.
+     - high
+     - Ingest's time base stops while its oldest RE waits for a priori
+       bytes alone, and the bound counts from the later beats.
+     - ``test_decoder_stall``
+   * - SI4
+     - An erased soft RE left minus the a priori bytes of RE n - 512.
+     - medium
+     - The dispatcher writes zeros into the a priori RAM for an erased RE,
+       and an erased RE leaves zeros.
+     - ``test_erased_soft_re``
+   * - SI5
+     - The 64-bit status beat had no room for the zero-a-priori flag, and
+       no port showed the hard decision in extrinsic mode.
+     - low
+     - The status beat has 128 bits with HARD and ZAPR, and the sign rule
+       is checked on ``L_D`` and on HARD.
+     - ``test_sign_rules``
+   * - SF1
+     - A skip or close on the a priori stream waited for the window, which
+       waited for the skip. The decoder loses soft allocation S of 144 REs
+       and sends the flagged beat of the next one, whose RE 144 lies
+       outside ``R + 64`` with R = 0, and both streams stop for good.
+     - high
+     - A flagged beat is matched as soon as it is presented, so the skip or
+       close and its erasures take effect while the beat still waits for
+       the window.
+     - ``test_apr_skip_behind_window``, ``test_apr_close_behind_window``,
+       ``test_apr_skip_on_both_streams``
+   * - SF2
+     - Stopping the block's time base for an a priori wait lifted the
+       finish-by times of REs already released. A hard allocation with
+       A = C = 128 at 10 dB ahead of a soft one whose a priori bytes come
+       3,000 cycles late left about 800 cycles after its last beats, against
+       712.
+     - high
+     - Ingest stamps REs on a time base of its own, which also stops for
+       the a priori wait, and moves each stamp onto the block's time base
+       at release by the cycles in which only its own base stopped.
+     - ``test_released_res_keep_finish_by``
+   * - SF3
+     - Up to eight REs completed by one a priori beat shared one time
+       stamp. With 31 rank-1 QPSK REs waiting, four beats in four cycles
+       stamped them T, T, T + 1 and T + 2, and the last one needed 102
+       cycles behind the engine against 80.
+     - high
+     - Every RE is stamped at its received vector on ingest's time base,
+       whose stop already covers the wait, so stamps stay two counts apart.
+     - ``test_one_apr_beat_completes_many_res``
+   * - SF4
+     - Zero-diagonal layers of a soft RE were to leave zeros, against the
+       hard rule that detects them through the other rows.
+     - medium
+     - They follow the normal rules in both output modes.
+     - ``test_zero_diagonal_soft``
+   * - SF5
+     - A lost or repeated a priori beat shifted the bytes of the rest of
+       the allocation onto the wrong bits with no flag.
+     - medium
+     - Every beat after the first carries its index modulo 256. A wrong
+       index ends the allocation on the a priori stream, and the REs not
+       complete run with zero a priori and ZAPR.
+     - ``test_apr_lost_and_repeated_beat``, ``test_apr_index_wrap``,
+       ``test_apr_lost_run_of_beats``
+   * - SF6
+     - The symbol cost was given as 26 bits. At 256-QAM with every byte at
+       127 and a large noise variance each bit costs 2^24 - 1, and the sum
+       of eight wraps.
+     - medium
+     - The symbol cost has 27 bits.
+     - ``test_symbol_cost_width``
+   * - SF7
+     - A soft descriptor stopped being pending on the a priori stream once
+       its allocation started, so ``s_axis_apr_tready`` fell after its
+       first beat when it was alone in the queue.
+     - low
+     - It stays pending until its last beat is taken or it is closed,
+       skipped or ended early.
+     - ``test_single_soft_allocation``
+   * - SF8
+     - A lost flagged a priori beat made the beats behind it drop with no
+       error event, so allocations behind it, hard ones included, waited
+       with no ERR bit or interrupt.
+     - low
+     - Each dropped beat is an AMISORDER event, and the interface note
+       says that the allocations behind wait in order.
+     - ``test_apr_lost_flag``
+
+The reviewer also asked for the width of the sequence numbers in the window
+compare (now 2^20), for R to be taken at the start of the cycle, for an
+RE erased on the input stream to stay erased under an early ``tlast``, for
+the events of one flagged a priori beat to be reported one a cycle, for
+the rule on a write of CTRL to cover both streams and for ``L_A`` to be
+rounded half away from zero when F < FA. The specification now says each
+of these. It found no fault in the bounds of the selection, which are true
+lower bounds, in the extrinsic clip or in the saturation of ``L_D``.
