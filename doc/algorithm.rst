@@ -707,9 +707,9 @@ Special cases
      Each level then takes the amplitude nearest ``beta_k / alpha_k``, the
      unbiased MMSE estimate of its layer given the levels above and with
      the levels below as Gaussian. This is an MMSE decision-feedback
-     descent, and it differs from the first descent (the Babai point) on
-     about one RE in eight of the accuracy measurement's REs at 20 dB.
-     Ties fall to the smaller amplitude, as in the slice.
+     descent. It is not the first descent (the Babai point), whose centers
+     leave the levels below out. Ties fall to the smaller amplitude, as in
+     the slice.
    * A zero-diagonal level k >= 1 can have ``alpha_k = 0``. F is then
      linear in t apart from the cost, and the choice can be an end of the
      constellation. A zero diagonal at level 0 takes the leaf rule

@@ -90,6 +90,11 @@ class WidthRecord:
             self.peak[name] = abs(value)
         return value
 
+    def note(self, name, value):
+        # A value before a saturation that should never act, recorded but not checked
+        if abs(value) > self.peak.get(name, -1):
+            self.peak[name] = abs(value)
+
     def check_pair(self, name, value):
         self.check(name, value[0])
         self.check(name, value[1])
@@ -294,10 +299,14 @@ def lookahead(qr, rot, qm, la_levels, frac_a, costs, prefer, record=_NO_RECORD):
         mult, bits = recip(root)
         half = 1 << (bits + 16)
         for j in range(k + 1, size):
-            rt[k][j] = tuple(sat((part * mult + half) >> (bits + 17), RTILDE_WIDTH) for part in numer[k][j])
+            raw = [(part * mult + half) >> (bits + 17) for part in numer[k][j]]
+            record.note("rtilde", max(map(abs, raw)))
+            rt[k][j] = tuple(sat(part, RTILDE_WIDTH) for part in raw)
         prior = record.check_pair("prior", tuple((weights[k] * part + (1 << 15)) >> 16 for part in means[k]))
         total = record.check_pair("rhs", (omega[k][0] + prior[0], omega[k][1] + prior[1]))
-        yt[k] = tuple(sat((part * mult + half) >> (bits + 17), YTILDE_WIDTH) for part in total)
+        raw = [(part * mult + half) >> (bits + 17) for part in total]
+        record.note("ytilde", max(map(abs, raw)))
+        yt[k] = tuple(sat(part, YTILDE_WIDTH) for part in raw)
 
     # Descent from the root, one choice per dimension
     path = [None] * size
