@@ -5,6 +5,7 @@ from multiprocessing import Pool as Workers
 
 import numpy as np
 
+import hsd_lookahead
 import soft_model as s
 from budget_study import AVG, CAP, CLIP, FRAC, RADIUS, draw, prepare, run_schedule
 
@@ -19,6 +20,7 @@ VARIANTS = {
     "seed-mean": dict(estimator="mean", use="seed", tight=True),
     "none": dict(estimator=None, use=None, tight=True),
     "path": dict(estimator="variance", use="path", tight=True),
+    "path-int": dict(estimator="integer", use="path", tight=True),
     "path-mean": dict(estimator="mean", use="path", tight=True),
     "path-greedy": dict(estimator="greedy", use="path", tight=True),
     "seed-greedy": dict(estimator="greedy", use="seed", tight=True),
@@ -43,7 +45,10 @@ def setup(H, y, nv, pilot, qm, la):
 def options(variant, qr, rot, qm, la_level, costs, prefer):
     design = VARIANTS[variant]
     out = dict(tight=design["tight"])
-    if design["estimator"] is not None:
+    if design["estimator"] == "integer":
+        path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+        out["seed" if design["use"] == "seed" else "first_path"] = path
+    elif design["estimator"] is not None:
         tables = s.cost_tables(costs, prefer, qm, LAYERS)
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, design["estimator"])
         out["seed" if design["use"] == "seed" else "first_path"] = path
@@ -79,6 +84,8 @@ def starts(qr, rot, qm, la_level, costs, prefer, d_ml):
                             ("greedy with costs", "greedy")):
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, estimator)
         hits[name] = s.path_metric(qr, rot, path, tables, qm) == d_ml
+    path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+    hits["look-ahead, integer"] = s.path_metric(qr, rot, path, tables, qm) == d_ml
     return hits
 
 
