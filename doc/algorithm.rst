@@ -641,8 +641,8 @@ Products
 Augmented rows, for k = 0 to L-2 in order
    These are the rows of the Cholesky factor ``Ra`` of ``K + diag(g)`` and
    the forward substitution ``ya`` of ``Y + g m``. In exact arithmetic
-   this is the QR of R stacked with the prior rows ``sqrt(g_k)`` and of ``yh`` stacked with
-   ``sqrt(g_k) m_k``. The Cholesky form is the smaller one in hardware,
+   this is the QR of R stacked with the prior rows ``sqrt(g_k)``, applied
+   to ``yh`` stacked with ``sqrt(g_k) m_k``. The Cholesky form is the smaller one in hardware,
    because its rows need one square root and one reciprocal each and no
    rotations. With the rows above already rounded:
 
@@ -668,10 +668,12 @@ Augmented rows, for k = 0 to L-2 in order
 Look-ahead terms, for k = 1 to L-1
    ``alpha_k = max(0, K_kk - T_k)`` (36-bit unsigned), with ``N[k][j]`` and
    ``V_k`` as above, also for k = L-1. They are the Schur complement of the
-   levels below k without the prior of level k itself. The study's metric
-   ``(ea - ra t)^2 - g_k (t - m_k)^2`` of one dimension is exactly
-   ``alpha_k t^2 - 2 beta t`` plus a constant, so the level's own prior
-   never enters its choice and needs no cancellation.
+   levels below k without the prior of level k itself. In the augmented
+   system the look-ahead metric of one dimension is
+   ``(ea - ra_k t)^2 - g_k (t - m_k)^2``, the distance to the augmented
+   center ``ea`` with the level's Gaussian prior term taken out, and this
+   is exactly ``alpha_k t^2 - 2 beta_k t`` plus a constant. The level's own
+   prior therefore never enters its choice, and nothing cancels.
 
 Descent, for k = L-1 down to 1
    ``beta_k = V_k - sum_{j>k} N[k][j] s_j`` (47-bit signed parts). The
@@ -714,24 +716,27 @@ Special cases
      linear in t apart from the cost, and the choice can be an end of the
      constellation. A zero diagonal at level 0 takes the leaf rule
      with ``r = 0``.
-   * A near-certain symbol has ``v_k`` at its floor and ``g_k`` near or at
-     the ceiling, so the levels above see it at its mean.
+   * A near-certain symbol has ``v_k`` at its floor, so ``g_k`` is 1,024
+     times ``sigma^2 2^(2 sh)`` or the ceiling, and the levels above see it
+     close to its mean.
 
 Hardware
    We assume the look-ahead adds up to 48 cycles to rotation's latency for
    a soft RE, at the rate of one RE every 2 cycles. At L = 4 the products
    per RE are:
 
-   ========================= ===================================== =========
-   step                      products                              size
-   ========================= ===================================== =========
-   dimension moments         9 per dimension at 256-QAM, 72 in all 20 x 24
-   prior weights             4 reciprocals and 4 products          12 x 18
-   ``Y``                     10 complex                            20 x 26
-   augmented rows            10 complex, 6 squared magnitudes, 12  20 x 28
-                             scalings by a real, 3 square roots
-                             and 3 reciprocals
-   ========================= ===================================== =========
+   =================== ======================================== ============
+   step                products                                 bits
+   =================== ======================================== ============
+   dimension moments   9 per dimension at 256-QAM, 72 in all    20 x 24
+   prior weights       4 reciprocals, 4 products                12 x 18
+   ``Y``               10 complex                               20 x 26
+   row numerators      10 complex, 6 squared magnitudes         20 x 28
+   row scalings        6 for ``Ra``, 3 for ``ya``, complex by   47 x 18
+                       real
+   prior terms         3 complex by real (``g_k m_k``)          40 x 21
+   diagonals           3 square roots, 3 reciprocals            41, 21
+   =================== ======================================== ============
 
    The descent itself uses adders only. The products of ``Y`` can come
    before the moments are known, and the rows follow one after the other
