@@ -721,9 +721,11 @@ Special cases
      close to its mean.
 
 Hardware
-   We assume the look-ahead adds up to 48 cycles to rotation's latency for
-   a soft RE, at the rate of one RE every 2 cycles. At L = 4 the products
-   per RE are:
+   We assume the look-ahead adds about 50 cycles to rotation's latency for
+   a soft RE at L = 4, at the rate of one RE every 2 cycles. That is 8 for
+   the moments and weights, 10 for each augmented row and 3 for each level
+   of the descent, leaf included. A hard RE does not use it. At L = 4 the
+   products per RE are:
 
    =================== ======================================== ============
    step                products                                 bits
