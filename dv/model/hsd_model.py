@@ -27,6 +27,9 @@ RADIUS_TWO_PER_LAYER_S1 = 6
 RADIUS_TWO_PER_LAYER_S2 = 7
 RADIUS_CODES = range(8)
 SPHERES_MAX = 8
+LA_MAX = 127  # a priori bytes, -128 read as -127
+COST_MAX = (1 << 24) - 1
+LD_MAX = 2047  # magnitude of the a posteriori LLR of a soft RE
 
 # CONSTELLATION
 # Amplitude of one dimension, indexed by its bits (b0 b2 b4 b6) with b0 as the MSB
@@ -355,6 +358,70 @@ def point_distance(qr, rot, syms):
     return total
 
 
+# A PRIORI COSTS
+
+
+def read_apriori(byte):
+    # -128 is read as -127, which keeps the costs and the alignment symmetric
+    if not -128 <= byte <= 127:
+        raise ValueError(f"a priori byte {byte} outside -128..127")
+    return max(-LA_MAX, int(byte))
+
+
+def apriori_cost(la, qr, rot, frac_a):
+    # |L_A| in metric units, rounded, with the noise variance and group exponent of the RE
+    shift = 16 + frac_a
+    value = abs(read_apriori(la)) * rot.nv_m << (rot.nv_e + 2 * qr.sh)
+    return min(COST_MAX, (value + (1 << (shift - 1))) >> shift)
+
+
+def preferred_bit(la):
+    return 1 if la < 0 else 0
+
+
+def to_levels(qr, values, qm):
+    # Output order (layers in original order) to bits indexed by level
+    return [values[qr.order[k] * qm + q] for k in range(qr.layers) for q in range(qm)]
+
+
+def from_levels(qr, values, qm):
+    level_of = {layer: k for k, layer in enumerate(qr.order)}
+    return [values[level_of[layer] * qm + q] for layer in range(qr.layers) for q in range(qm)]
+
+
+def apriori_inputs(qr, rot, la, qm, frac_a):
+    # A priori bytes in output order to the values, costs and preferred bits by level
+    if len(la) != qr.layers * qm:
+        raise ValueError(f"{len(la)} a priori bytes for {qr.layers * qm} bits")
+    la_level = [read_apriori(v) for v in to_levels(qr, list(la), qm)]
+    costs = [apriori_cost(v, qr, rot, frac_a) for v in la_level]
+    prefer = [preferred_bit(v) for v in la_level]
+    return la_level, costs, prefer
+
+
+def cost_tables(costs, prefer, qm, layers):
+    # Per level, the a priori cost of every amplitude of each dimension, in the order of amplitudes()
+    side = 1 << (qm // 2)
+    in_phase = []
+    quadrature = []
+    for k in range(layers):
+        tables = ([0] * side, [0] * side)
+        for q in range(qm):
+            b = k * qm + q
+            table = tables[q % 2]
+            for position in BIT_POSITIONS[qm][q][1 - prefer[b]]:
+                table[position] += costs[b]
+        in_phase.append(tables[0])
+        quadrature.append(tables[1])
+    return in_phase, quadrature
+
+
+def first_descent(qr, rot, qm, la_level, frac_a, costs, prefer):
+    # Look-ahead descent of a soft RE, one symbol per level
+    from soft_model import lookahead_path
+    return lookahead_path(qr, rot, qm, la_level, frac_a, cost_tables(costs, prefer, qm, qr.layers), "variance")
+
+
 # SEARCH
 
 Turn = namedtuple("Turn", "level rule sym ped cleared_cols cleared_rows skipped")
@@ -392,16 +459,33 @@ def radius_scheme(radius_mode):
     return 1 if radius_mode % 2 == 0 else 2
 
 
-def clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres):
-    # lam' of every bit
+def clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres, ml=None, costs=None, prefer=None):
+    # lam' of every bit. With costs the clip acts on the extrinsic LLR, so a bound moves up by a_b where the ML
+    # bit is the preferred bit and down, never below D, where it is not.
     if radius_mode == RADIUS_NONE:
         return list(lam)
-    limit = min(DMAX, d_ml + rclip)
-    if spheres is None:
-        return [v if v < limit else limit for v in lam]
+    if costs is None:
+        limit = min(DMAX, d_ml + rclip)
+        if spheres is None:
+            return [v if v < limit else limit for v in lam]
+        out = []
+        for b, v in enumerate(lam):
+            bound = min(limit, d_ml + rho[spheres[b]])
+            out.append(v if v < bound else bound)
+        return out
+
     out = []
     for b, v in enumerate(lam):
-        bound = min(limit, d_ml + rho[spheres[b]])
+        a = costs[b]
+        agree = ml[b] == prefer[b]
+        bound = d_ml + rclip + a if agree else d_ml + max(0, rclip - a)
+        if spheres is not None:
+            radius = rho[spheres[b]]
+            sphere = d_ml + radius + a if agree else d_ml + max(0, radius - a)
+            if sphere < bound:
+                bound = sphere
+        if bound > DMAX:
+            bound = DMAX
         out.append(v if v < bound else bound)
     return out
 
@@ -417,25 +501,26 @@ def _threshold_table(values, half, ml_pattern):
     return [table[pattern ^ ml_pattern] for pattern in range(1 << half)]
 
 
+def _zigzag_positions(x, r, amps):
+    # Zigzag order as positions in amplitudes(): a stable sort by distance, ties to the lower amplitude
+    side = len(amps)
+    if r == 0:
+        return list(range(side - 1, -1, -1)) if x > 0 else list(range(side))
+    dist = [abs(x - r * t) for t in amps]
+    return sorted(range(side), key=dist.__getitem__)
+
+
 class _Level:
     # Columns are the in-phase amplitudes in zigzag order, rows the quadrature ones
-    __slots__ = ("above", "zi", "zq", "az", "bz", "col_pattern", "row_pattern", "count", "cols", "rows", "ready",
-                 "version", "base")
+    __slots__ = ("above", "zi", "zq", "az", "bz", "ca", "cb", "col_cost", "col_cost_from", "row_cost", "scan",
+                 "col_pattern", "row_pattern", "count", "excluded", "cols", "rows", "ready", "version", "base")
 
-    def __init__(self, e, r, amps, patterns, above):
+    def __init__(self, e, r, amps, patterns, above, cost_i=None, cost_q=None, excluded=None, tight=True):
         self.above = above
         side = len(amps)
         x, y = e
-
-        # Zigzag order is a stable sort by distance, ties to the lower amplitude
-        if r == 0:
-            col_order = list(range(side - 1, -1, -1)) if x > 0 else list(range(side))
-            row_order = list(range(side - 1, -1, -1)) if y > 0 else list(range(side))
-        else:
-            col_dist = [abs(x - r * t) for t in amps]
-            row_dist = [abs(y - r * u) for u in amps]
-            col_order = sorted(range(side), key=col_dist.__getitem__)
-            row_order = sorted(range(side), key=row_dist.__getitem__)
+        col_order = _zigzag_positions(x, r, amps)
+        row_order = _zigzag_positions(y, r, amps)
         self.zi = [amps[n] for n in col_order]
         self.zq = [amps[n] for n in row_order]
 
@@ -445,36 +530,65 @@ class _Level:
         self.col_pattern = [patterns[n] for n in col_order]
         self.row_pattern = [patterns[n] for n in row_order]
 
-        # The slice is out as soon as the level starts, every column and row is valid
-        self.count = [1] + [0] * (side - 1)
+        # A priori cost of each column and row, and the cost parts of their lower bounds
+        zeros = [0] * side
+        self.ca = zeros if cost_i is None else [cost_i[n] for n in col_order]
+        self.cb = zeros if cost_q is None else [cost_q[n] for n in row_order]
+        if tight:
+            cheapest = [0] * side
+            low = DMAX
+            for j in range(side - 1, -1, -1):
+                low = min(low, self.cb[j])
+                cheapest[j] = low
+            self.col_cost, self.col_cost_from, self.row_cost = self.ca, cheapest, self.cb
+        else:
+            self.col_cost = self.col_cost_from = self.row_cost = zeros
+        self.scan = any(self.col_cost)  # a row bound needs the cheapest column that still holds the row
+
+        # The slice is out as soon as the level starts, or the symbol of the first descent on its own levels
+        if excluded is None:
+            self.count = [1] + [0] * (side - 1)
+            self.excluded = (-1, -1)
+        else:
+            self.count = [0] * side
+            self.excluded = (col_order.index(amps.index(excluded[0])), row_order.index(amps.index(excluded[1])))
         self.cols = list(range(side))
         self.rows = list(range(side))
         self.ready = None
         self.version = -1
         self.base = 0
 
+    def full(self, i, j):
+        return min(DMAX, self.above + self.az[i] + self.bz[j] + self.ca[i] + self.cb[j])
+
     def slice(self):
-        return (self.zi[0], self.zq[0]), min(DMAX, self.above + self.az[0] + self.bz[0])
+        return (self.zi[0], self.zq[0]), self.full(0, 0)
 
     def select(self, col_table, row_table):
-        # One selection: clear the flags that cannot give an update, take the smallest minimum left. A kept
-        # minimum lies below a threshold, so below DMAX, and its sums need no saturation.
+        # One selection: clear the flags whose lower bound cannot give an update, take the smallest increment left.
+        # A kept bound lies below a threshold, so below DMAX, and its sums need no saturation.
         count = self.count
         az = self.az
         bz = self.bz
         above = self.above
         low = self.base - above
         side = len(count)
+        ex_i, ex_j = self.excluded
         best = best_i = best_j = -1
 
-        # Column minima
+        # Column minima, passing over the excluded symbol
         col_pattern = self.col_pattern
+        col_cost = self.col_cost
+        col_cost_from = self.col_cost_from
         kept = []
         for i in self.cols:
             j = count[i]
+            if i == ex_i and j == ex_j:
+                j += 1
             if j < side:
                 v = az[i] + bz[j]
-                if v < low or v + above < col_table[col_pattern[i]]:
+                bound = v + col_cost[i] + col_cost_from[j]
+                if bound < low or bound + above < col_table[col_pattern[i]]:
                     kept.append(i)
                     if best_i < 0 or v < best:
                         best, best_i, best_j = v, i, j
@@ -483,16 +597,28 @@ class _Level:
 
         # Row minima, each in the first column that has not passed the row
         row_pattern = self.row_pattern
+        row_cost = self.row_cost
+        scan = self.scan
         kept = []
         for j in self.rows:
+            first = -1
+            cheapest = 0
             for i in range(side):
-                if count[i] <= j:
-                    v = az[i] + bz[j]
-                    if v < low or v + above < row_table[row_pattern[j]]:
-                        kept.append(j)
-                        if best_i < 0 or v < best or (v == best and i < best_i):
-                            best, best_i, best_j = v, i, j
-                    break
+                if count[i] <= j and (i != ex_i or j != ex_j):
+                    if first < 0:
+                        first = i
+                        cheapest = col_cost[i]
+                        if not scan:
+                            break
+                    elif col_cost[i] < cheapest:
+                        cheapest = col_cost[i]
+            if first >= 0:
+                v = az[first] + bz[j]
+                bound = v + row_cost[j] + cheapest
+                if bound < low or bound + above < row_table[row_pattern[j]]:
+                    kept.append(j)
+                    if best_i < 0 or v < best or (v == best and first < best_i):
+                        best, best_i, best_j = v, first, j
         cleared_rows = len(self.rows) - len(kept)
         self.rows = kept
 
@@ -500,16 +626,44 @@ class _Level:
             self.ready = None
             return cleared_cols, cleared_rows, 0
 
-        # Symbols passed over in the chosen column
+        # Symbols passed over in the chosen column, the excluded one not counted
         skipped = best_j - count[best_i]
+        if best_i == ex_i and count[best_i] <= ex_j < best_j:
+            skipped -= 1
         count[best_i] = best_j + 1
-        self.ready = (best_i, best_j, above + best)
+        self.ready = (best_i, best_j, self.full(best_i, best_j))
         return cleared_cols, cleared_rows, skipped
 
 
-def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=False):
-    # avg is the average budget A of a budgeted RE, which starts its tail at node A + 1; None never does
-    # switch_leaves also tests the tail's leaves with D alone, only to show that the node order does not change
+Leaf = namedtuple("Leaf", "sym full_a full_b n_t n_u")
+
+
+def _leaf_choice(e, r, amps, cost_i=None, cost_q=None):
+    # Per dimension the amplitude of smallest A + cost, ties to the earlier one in zigzag order
+    x, y = e
+    full_a = [min(DMAX, ((x - r * t) ** 2) >> 16) for t in amps]
+    full_b = [min(DMAX, ((y - r * u) ** 2) >> 16) for u in amps]
+    if cost_i is None:
+        # The slice is the first amplitude in zigzag order and has the smallest A
+        side = len(amps)
+        n_t = amps.index(slice_amp(x, r, side))
+        n_u = amps.index(slice_amp(y, r, side))
+    else:
+        full_a = [a + c for a, c in zip(full_a, cost_i)]
+        full_b = [b + c for b, c in zip(full_b, cost_q)]
+        n_t = min(_zigzag_positions(x, r, amps), key=full_a.__getitem__)
+        n_u = min(_zigzag_positions(y, r, amps), key=full_b.__getitem__)
+    return Leaf((amps[n_t], amps[n_u]), full_a, full_b, n_t, n_u)
+
+
+def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=False, costs=None, prefer=None,
+           first_path=None, extrinsic=True, tight=True, seed=None):
+    # avg is the average budget A of a budgeted RE, which starts its tail at node A + 1; None never does.
+    # switch_leaves also tests the tail's leaves with D alone, only to show that the node order does not change.
+    # costs and prefer hold the a priori cost and preferred bit of every bit by level, None for a hard RE, and
+    # extrinsic moves the radius with the costs. first_path, one symbol per level, replaces the first descent.
+    # tight=False bounds columns and rows by their Euclidean part alone, and seed, a path by level, starts as the
+    # ML point with no counter distance reached; both are study options that the detector does not have.
     size = qr.layers
     half = qm // 2
     nbits = size * qm
@@ -525,6 +679,12 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
     bits_of = SYMBOL_BITS[qm]
     diag = [qr.R[k][k][0] for k in range(size)]
     rclip = rot.rclip
+    if costs is None:
+        cost_i = cost_q = [None] * size
+        shifts = None
+    else:
+        cost_i, cost_q = cost_tables(costs, prefer, qm, size)
+        shifts = costs if extrinsic else None
 
     # Search state
     d_ml = DMAX
@@ -532,6 +692,10 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
     lam = [DMAX] * nbits
     rho = [DMAX] * SPHERES_MAX
     armed = [False] * SPHERES_MAX
+    seeded = seed is not None
+    if seeded:
+        d_ml = path_metric(qr, rot, seed, cost_i, cost_q, amps)
+        ml = [bit for sym in seed for bit in bits_of[tuple(sym)]]
     version = 0
     lamp = [DMAX] * nbits
     usual = [DMAX] * nbits  # lam' without the tail switch, for the leaf level
@@ -581,7 +745,7 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
 
     def refresh(lamp_old, m_old, d_ml, tail):
         # New lam' after a leaf or the switch, and the levels whose thresholds change with it
-        usual = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres)
+        usual = clipped_lam(lam, d_ml, rclip, radius_mode, rho, spheres, ml, shifts, prefer)
         lamp = [v if v < d_ml else d_ml for v in usual] if tail else usual
         for k in range(size):
             part = lamp[k * qm:(k + 1) * qm]
@@ -603,22 +767,32 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
                     return True
         return False
 
-    # Initial state from the first descent
+    if seeded:
+        lamp, usual = refresh(lamp, [0] * nbits, d_ml, False)
+
+    # Initial state from the first descent, or from the given path with its symbols left out
     for k in range(size - 1, 0, -1):
-        level = _Level(rot.e[k], diag[k], amps, patterns, peds[k + 1])
-        sym, _ = level.slice()
-        assert sym == rot.babai[k]
+        e = _center(qr, rot.yh, path, k)
+        excluded = None if first_path is None else tuple(first_path[k])
+        level = _Level(e, diag[k], amps, patterns, peds[k + 1], cost_i[k], cost_q[k], excluded, tight)
+        if excluded is None:
+            sym, ped = level.slice()
+        else:
+            sym = excluded
+            ped = level.full(level.zi.index(sym[0]), level.zq.index(sym[1]))
         levels[k] = level
-        enter(k, sym, rot.ped[k])
+        enter(k, sym, ped)
     for k in range(size - 1, 0, -1):
         levels[k].base = base_of(k)
         levels[k].version = version
         levels[k].select(*tables(k))
     level = 0
-    leaf_center = rot.e[0]
-    pending = rot.babai[0]
+    leaf = _leaf_choice(_center(qr, rot.yh, path, 0), diag[0], amps, cost_i[0], cost_q[0])
+    pending = leaf.sym
     pending_index = None
-    pending_ped = rot.ped[0]
+    pending_ped = min(DMAX, peds[1] + leaf.full_a[leaf.n_t] + leaf.full_b[leaf.n_u])
+    if costs is None and first_path is None:
+        assert path[1:] == rot.babai[1:] and pending == rot.babai[0] and pending_ped == rot.ped[0]
 
     nodes = size - 1
     trace = []
@@ -654,8 +828,8 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
                 d_old = d_ml
                 m_old = list(ml)
                 lam_old = list(lam)
-                d_ml = _leaf_update(leaf_center, diag[0], pending, pending_ped, peds[1] if size > 1 else 0,
-                                    path_bits, d_ml, ml, lam, qm, amps, bits_of, first)
+                d_ml = _leaf_update(leaf, pending_ped, peds[1], path_bits, d_ml, ml, lam, qm, bits_of,
+                                    first and not seeded)
                 if spheres is not None:
                     _radius_update(spheres, used, scheme, rho, armed, first, d_old, m_old, lam_old, d_ml, ml, lam)
                 version += 1
@@ -679,13 +853,12 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
                 e = _center(qr, rot.yh, path, level - 1)
                 level -= 1
                 if level == 0:
-                    leaf_center = e
-                    t = slice_amp(e[0], diag[0], len(amps))
-                    u = slice_amp(e[1], diag[0], len(amps))
-                    pending = (t, u)
-                    pending_ped = min(DMAX, pending_ped + increment(e, diag[0], t, u))
+                    leaf = _leaf_choice(e, diag[0], amps, cost_i[0], cost_q[0])
+                    pending = leaf.sym
+                    pending_ped = min(DMAX, pending_ped + leaf.full_a[leaf.n_t] + leaf.full_b[leaf.n_u])
                 else:
-                    child = _Level(e, diag[level], amps, patterns, pending_ped)
+                    child = _Level(e, diag[level], amps, patterns, pending_ped, cost_i[level], cost_q[level],
+                                   None, tight)
                     levels[level] = child
                     pending, pending_ped = child.slice()
                     pending_index = (0, 0)
@@ -723,29 +896,36 @@ def search(qr, rot, qm, radius_mode, node_limit=None, avg=None, switch_leaves=Fa
     return SearchResult(nodes, ending, d_ml, ml, lam, trace, grant, rho, armed, tail)
 
 
-def _leaf_update(e, r, sym, d, parent_ped, path_bits, d_ml, ml, lam, qm, amps, bits_of, first):
+def path_metric(qr, rot, syms, cost_i, cost_q, amps):
+    # Metric of a whole path by level: Euclidean distance plus the a priori cost of every level
+    total = point_distance(qr, rot, syms)
+    if cost_i[0] is not None:
+        for k, (t, u) in enumerate(syms):
+            total += cost_i[k][amps.index(t)] + cost_q[k][amps.index(u)]
+    return min(DMAX, total)
+
+
+def _leaf_update(leaf, d, parent_ped, path_bits, d_ml, ml, lam, qm, bits_of, new_point):
     size = len(path_bits)
-    leaf_bits = list(bits_of[sym])
+    leaf_bits = list(bits_of[leaf.sym])
     for j in range(1, size):
         leaf_bits.extend(path_bits[j])
 
     # Counter-symbol distances of the leaf level, saturated once on the sum
-    x, y = e
-    t, u = sym
-    a_all = [((x - r * a) ** 2) >> 16 for a in amps]
-    b_all = [((y - r * a) ** 2) >> 16 for a in amps]
-    a_x = a_all[amps.index(t)]
-    b_x = b_all[amps.index(u)]
+    full_a = leaf.full_a
+    full_b = leaf.full_b
+    a_x = full_a[leaf.n_t]
+    b_x = full_b[leaf.n_u]
     counter = []
     for q, (zero, one) in enumerate(BIT_POSITIONS[qm]):
         flipped = one if leaf_bits[q] == 0 else zero
         if q % 2 == 0:
-            counter.append(min(DMAX, parent_ped + min(map(a_all.__getitem__, flipped)) + b_x))
+            counter.append(min(DMAX, parent_ped + min(map(full_a.__getitem__, flipped)) + b_x))
         else:
-            counter.append(min(DMAX, parent_ped + a_x + min(map(b_all.__getitem__, flipped))))
+            counter.append(min(DMAX, parent_ped + a_x + min(map(full_b.__getitem__, flipped))))
 
-    # The first leaf becomes the ML point even at d = DMAX, so the bits of a saturated RE are the Babai point
-    if d < d_ml or first:
+    # The first leaf becomes the ML point even at d = DMAX, so the bits of a saturated RE are the first descent's
+    if d < d_ml or new_point:
         for b, bit in enumerate(leaf_bits):
             if bit != ml[b]:
                 lam[b] = d_ml
@@ -848,8 +1028,55 @@ def llrs(qr, rot, res, qm, clip, radius_mode):
 
 
 def output_bits(qr, bits, qm):
-    level_of = {layer: k for k, layer in enumerate(qr.order)}
-    return [bits[level_of[layer] * qm + q] for layer in range(qr.layers) for q in range(qm)]
+    return from_levels(qr, bits, qm)
+
+
+def posterior_magnitude(delta, rot):
+    # |L_D| of a reached bit, unclipped and saturated at LD_MAX
+    if delta == 0:
+        return 0
+    if rot.lsh < 1:
+        return LD_MAX
+    return max(1, min(LD_MAX, (delta * rot.invn + (1 << (rot.lsh - 1))) >> rot.lsh))
+
+
+def align_apriori(la, frac, frac_a):
+    # L_A with FA fraction bits to F fraction bits, rounded half up when bits are dropped
+    if frac >= frac_a:
+        return la << (frac - frac_a)
+    shift = frac_a - frac
+    return (la + (1 << (shift - 1))) >> shift
+
+
+def soft_llr_levels(qr, rot, res, qm, clip, radius_mode, la_level, frac, frac_a, costs, prefer, extrinsic=True):
+    # Output LLRs and L_D of a soft RE, bits indexed by level. L_D of a bit that was never reached is None.
+    spheres = sphere_of_bits(radius_mode, qr.layers, qm)
+    lamp = clipped_lam(res.lam, res.d_ml, rot.rclip, radius_mode, res.rho, spheres, res.ml_bits,
+                       costs if extrinsic else None, prefer)
+    out = []
+    posterior = []
+    for b in range(qr.layers * qm):
+        sign = -1 if res.ml_bits[b] else 1
+        if res.lam[b] == DMAX:
+            posterior.append(None)
+            value = sign * clip
+        else:
+            delta = lamp[b] - res.d_ml
+            assert delta >= 0, "counter distance below the ML distance"
+            posterior.append(sign * posterior_magnitude(delta, rot))
+            value = posterior[-1]
+            if extrinsic:
+                value -= align_apriori(la_level[b], frac, frac_a)
+            value = max(-clip, min(clip, value))
+        out.append(0 if qr.zdiag[b // qm] else value)
+    return out, posterior
+
+
+def soft_llrs(qr, rot, res, qm, clip, radius_mode, la, frac, frac_a, costs, prefer, extrinsic=True):
+    # la in output order, costs and prefer by level; the LLRs leave in output order
+    la_level = [read_apriori(v) for v in to_levels(qr, list(la), qm)]
+    out, _ = soft_llr_levels(qr, rot, res, qm, clip, radius_mode, la_level, frac, frac_a, costs, prefer, extrinsic)
+    return from_levels(qr, out, qm)
 
 
 # WHOLE RE
@@ -864,6 +1091,9 @@ class Config:
     frac: int = 0
     clip: int = LLR_MAX
     avg: int = None  # average budget of a budgeted RE, None without a tail
+    soft: bool = False
+    post: bool = False
+    apr_frac: int = 0  # FA
 
 
 @dataclass
@@ -872,24 +1102,50 @@ class Detection:
     res: SearchResult
     qr: QrResult
     rot: RotResult
+    hard: list = None  # ML bits in output order, the HARD field of the status beat
+    posterior: list = None  # L_D of a soft RE in output order, None for a bit that was never reached
+    first_path: list = None  # look-ahead descent of a soft RE, one symbol per level
+
+
+_DEFAULTS = Config()
 
 
 def _cfg(cfg, name):
-    return cfg[name] if isinstance(cfg, dict) else getattr(cfg, name)
+    if isinstance(cfg, dict):
+        return cfg[name] if name in cfg else getattr(_DEFAULTS, name)
+    return getattr(cfg, name, getattr(_DEFAULTS, name))
 
 
-def detect(H, y, nv, cfg, node_limit=None, qr=None):
+def detect(H, y, nv, cfg, node_limit=None, qr=None, la=None):
+    # la holds the a priori bytes of a soft RE in output order, all zeros with ZAPR, and is None for a hard RE
     layers = _cfg(cfg, "layers")
     qm = _cfg(cfg, "qm")
     radius_mode = _cfg(cfg, "radius_mode")
     clip = _cfg(cfg, "clip")
+    frac = _cfg(cfg, "frac")
+    avg = _cfg(cfg, "avg")
     if qr is None:
         qr = qr_group(H, layers, _cfg(cfg, "order_mode"))
-    rot = rotate(qr, y, nv, qm, _cfg(cfg, "frac"), clip)
-    avg = cfg.get("avg") if isinstance(cfg, dict) else getattr(cfg, "avg", None)
-    res = search(qr, rot, qm, radius_mode, node_limit, avg)
-    return Detection(llrs(qr, rot, res, qm, clip, radius_mode), res, qr, rot)
+    rot = rotate(qr, y, nv, qm, frac, clip)
 
+    if not _cfg(cfg, "soft"):
+        if la is not None:
+            raise ValueError("a priori bytes for an RE without SOFT")
+        res = search(qr, rot, qm, radius_mode, node_limit, avg)
+        return Detection(llrs(qr, rot, res, qm, clip, radius_mode), res, qr, rot, output_bits(qr, res.ml_bits, qm))
+
+    if la is None:
+        raise ValueError("a soft RE needs its a priori bytes, all zeros with ZAPR")
+    frac_a = _cfg(cfg, "apr_frac")
+    extrinsic = not _cfg(cfg, "post")
+    la_level, costs, prefer = apriori_inputs(qr, rot, la, qm, frac_a)
+    path = first_descent(qr, rot, qm, la_level, frac_a, costs, prefer)
+    res = search(qr, rot, qm, radius_mode, node_limit, avg, costs=costs, prefer=prefer, first_path=path,
+                 extrinsic=extrinsic)
+    out, posterior = soft_llr_levels(qr, rot, res, qm, clip, radius_mode, la_level, frac, frac_a, costs, prefer,
+                                     extrinsic)
+    return Detection(from_levels(qr, out, qm), res, qr, rot, output_bits(qr, res.ml_bits, qm),
+                     from_levels(qr, posterior, qm), path)
 
 # BUDGET POOL
 

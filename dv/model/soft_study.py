@@ -6,6 +6,7 @@ from multiprocessing import Pool as Workers
 import numpy as np
 
 import soft_model as s
+from hsd_model import search
 from budget_study import AVG, CAP, CLIP, FRAC, RADIUS, draw, prepare, run_schedule
 
 MI_A = 0.5
@@ -57,11 +58,11 @@ def first_pass(args):
     done = {}
     for variant in variants:
         opts = options(variant, qr, rot, qm, la_level, costs, prefer)
-        res = s.soft_search(qr, rot, qm, RADIUS, costs, prefer, CAP, AVG, **opts)
+        res = search(qr, rot, qm, RADIUS, CAP, AVG, costs=costs, prefer=prefer, **opts)
         done[variant] = res.nodes if res.ending == "done" else None
     unlimited = None
     if want_unlimited:
-        res = s.soft_search(qr, rot, qm, RADIUS, costs, prefer)
+        res = search(qr, rot, qm, RADIUS, costs=costs, prefer=prefer)
         assert res.ending == "done"
         llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
         unlimited = (res.nodes, s.from_levels(qr, res.ml_bits, qm), llr, starts(qr, rot, qm, la_level, costs, prefer,
@@ -86,7 +87,7 @@ def replay(args):
     H, y, nv, pilot, qm, la, variant, nodes = args
     qr, rot, la_level, costs, prefer = setup(H, y, nv, pilot, qm, la)
     opts = options(variant, qr, rot, qm, la_level, costs, prefer)
-    res = s.soft_search(qr, rot, qm, RADIUS, costs, prefer, nodes, AVG, **opts)
+    res = search(qr, rot, qm, RADIUS, nodes, AVG, costs=costs, prefer=prefer, **opts)
     llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
     return s.from_levels(qr, res.ml_bits, qm), llr
 

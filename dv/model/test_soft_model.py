@@ -1,5 +1,7 @@
 import os
 import sys
+from fractions import Fraction
+from math import floor
 from types import SimpleNamespace
 
 import numpy as np
@@ -9,31 +11,36 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import hsd_model as m  # noqa: E402
 import soft_model as s  # noqa: E402
-from hsd_channel import random_re  # noqa: E402
+from hsd_channel import random_channel, random_re  # noqa: E402
 
 FRAC = 3
-EXACT_CASES = [(4, 4, 60), (2, 6, 150), (2, 8, 40)]
+EXACT_CASES = [(4, 4, 40), (2, 6, 100), (2, 8, 30)]
 
 
-def _draw(rng, layers, qm, snr, mi=0.5, order_mode=m.ORDER_NATURAL):
+def _cfg(layers, qm, radius_mode=m.RADIUS_NONE, order_mode=m.ORDER_NATURAL, post=False, frac=FRAC, frac_a=FRAC,
+         clip=127, avg=None):
+    return m.Config(layers, qm, order_mode, radius_mode, frac, clip, avg, soft=True, post=post, apr_frac=frac_a)
+
+
+def _draw(rng, layers, qm, snr, mi=0.5, order_mode=m.ORDER_NATURAL, frac_a=FRAC):
     H, symbols, y, nv, sigma2 = random_re(rng, layers, qm, snr)
     bits = [b for t, u in symbols for b in m.symbol_bits(qm, t, u)]
-    la = s.apriori_llrs(rng, bits, mi, FRAC)
+    la = [int(v) for v in s.apriori_llrs(rng, bits, mi, frac_a)]
     qr = m.qr_group(H, layers, order_mode)
     rot = m.rotate(qr, y, nv, qm, FRAC, 127)
-    la_level = s.to_levels(qr, list(la), qm)
-    costs = [s.apriori_cost(v, qr, rot, FRAC) for v in la_level]
-    prefer = [s.preferred_bit(v) for v in la_level]
-    return SimpleNamespace(H=H, y=y, sigma2=sigma2, bits=bits, la=la, qr=qr, rot=rot, la_level=la_level,
+    la_level, costs, prefer = m.apriori_inputs(qr, rot, la, qm, frac_a)
+    return SimpleNamespace(H=H, y=y, nv=nv, sigma2=sigma2, bits=bits, la=la, qr=qr, rot=rot, la_level=la_level,
                            costs=costs, prefer=prefer)
 
 
-def _exhaustive(qr, rot, qm, costs, prefer, ml_bits):
-    # Every lattice point in the integer metric with its a priori cost; independent of the search
+def _exhaustive(qr, rot, qm, la_level, frac_a, ml_bits):
+    # Every lattice point in the integer metric, with the a priori cost of each bit formed from the bytes here
     size = qr.layers
     amps = np.array(m.amplitudes(qm), dtype=np.int64)
     side = len(amps)
-    tables = s.cost_tables(costs, prefer, qm, size)
+    unit = rot.nv_m << (rot.nv_e + 2 * qr.sh)
+    cost = [min((1 << 24) - 1, floor(Fraction(abs(v) * unit, 1 << (16 + frac_a)) + Fraction(1, 2))) for v in la_level]
+    dimension = np.array([m.symbol_bits(qm, a, a)[0::2] for a in m.amplitudes(qm)], dtype=np.int64)
     sym_t = np.zeros((1, size), dtype=np.int64)
     sym_u = np.zeros((1, size), dtype=np.int64)
     metric = np.zeros(1, dtype=np.int64)
@@ -45,15 +52,22 @@ def _exhaustive(qr, rot, qm, costs, prefer, ml_bits):
             e_re -= r_re * sym_t[:, j] - r_im * sym_u[:, j]
             e_im -= r_re * sym_u[:, j] + r_im * sym_t[:, j]
         r = qr.R[k][k][0]
-        a = ((e_re[:, None] - r * amps[None, :]) ** 2 >> 16) + np.array(tables[0][k])[None, :]
-        b = ((e_im[:, None] - r * amps[None, :]) ** 2 >> 16) + np.array(tables[1][k])[None, :]
+
+        # Cost of each amplitude: the bits of the dimension that differ from the sign of their L_A
+        cost_t = np.zeros(side, dtype=np.int64)
+        cost_u = np.zeros(side, dtype=np.int64)
+        for q in range(qm):
+            b = k * qm + q
+            differ = dimension[:, q // 2] != (1 if la_level[b] < 0 else 0)
+            (cost_t if q % 2 == 0 else cost_u)[differ] += cost[b]
+        a = ((e_re[:, None] - r * amps[None, :]) ** 2 >> 16) + cost_t[None, :]
+        b = ((e_im[:, None] - r * amps[None, :]) ** 2 >> 16) + cost_u[None, :]
         metric = (metric[:, None, None] + a[:, :, None] + b[:, None, :]).reshape(-1)
         sym_t = np.repeat(sym_t, side * side, axis=0)
         sym_u = np.repeat(sym_u, side * side, axis=0)
         sym_t[:, k] = np.tile(np.repeat(amps, side), len(metric) // (side * side))
         sym_u[:, k] = np.tile(np.tile(amps, side), len(metric) // (side * side))
     metric = np.minimum(m.DMAX, metric)
-    dimension = np.array([m.symbol_bits(qm, a, a)[0::2] for a in m.amplitudes(qm)], dtype=np.int8)
     bits = np.zeros((len(metric), size * qm), dtype=np.int8)
     for k in range(size):
         bits[:, k * qm:(k + 1) * qm:2] = dimension[np.searchsorted(amps, sym_t[:, k])]
@@ -62,6 +76,10 @@ def _exhaustive(qr, rot, qm, costs, prefer, ml_bits):
     points = [list(map(int, bits[p])) for p in np.flatnonzero(metric == d_min)]
     lam = [int(metric[bits[:, b] != ml_bits[b]].min()) for b in range(size * qm)]
     return d_min, points, lam
+
+
+def _round_half_up(value):
+    return floor(value + Fraction(1, 2))
 
 
 # MUTUAL INFORMATION AND A PRIORI LLRS
@@ -110,28 +128,55 @@ def test_mutual_information_estimators():
     assert s.mutual_information_histogram(-40.0 * (1 - 2 * bits), bits) > 0.99
 
 
-# COSTS AND SIGN RULES
+# COSTS AND PREFERRED BITS
 
 
 def test_cost_in_metric_units():
     rng = np.random.default_rng(7)
-    for _ in range(50):
-        case = _draw(rng, 4, 6, float(rng.uniform(5, 30)))
+    for i in range(60):
+        frac_a = i % 4
+        case = _draw(rng, 4, 6, float(rng.uniform(5, 30)), frac_a=frac_a)
         rot, qr = case.rot, case.qr
         # One metric unit is 2^(16 - 2 sh) / sigma^2 in natural units
-        unit = 2.0 ** (16 - 2 * qr.sh) / (rot.nv_m * 2.0 ** rot.nv_e)
+        unit = Fraction(1 << 16, rot.nv_m << (rot.nv_e + 2 * qr.sh))
         for la, cost in zip(case.la_level, case.costs):
-            exact = abs(la) / 2 ** FRAC / unit
-            assert abs(cost - exact) <= 0.5 + 1e-9
-        assert s.apriori_cost(0, qr, rot, FRAC) == 0
+            assert cost == min((1 << 24) - 1, _round_half_up(Fraction(abs(la), 1 << frac_a) / unit))
+        assert m.apriori_cost(0, qr, rot, frac_a) == 0
+
+
+def test_cost_saturates():
+    # A large noise variance and group exponent push |L_A| past 24 bits
+    qr = SimpleNamespace(sh=15)
+    rot = SimpleNamespace(nv_m=4095, nv_e=15)
+    assert m.apriori_cost(127, qr, rot, 0) == (1 << 24) - 1
+    assert m.apriori_cost(-128, qr, rot, 3) == (1 << 24) - 1
+    small = SimpleNamespace(nv_m=0x800, nv_e=0)
+    flat = SimpleNamespace(sh=0)
+    # 2^11 x |L_A| / 2^16 rounds half up: 16 gives 0.5, 15 gives 0.47
+    assert m.apriori_cost(16, flat, small, 0) == 1
+    assert m.apriori_cost(15, flat, small, 0) == 0
+    assert m.apriori_cost(-16, flat, small, 0) == 1
+
+
+def test_minus_128_is_read_as_minus_127():
+    qr = SimpleNamespace(sh=3)
+    rot = SimpleNamespace(nv_m=1234, nv_e=5)
+    for frac_a in range(4):
+        assert m.apriori_cost(-128, qr, rot, frac_a) == m.apriori_cost(-127, qr, rot, frac_a)
+        assert m.apriori_cost(-128, qr, rot, frac_a) == m.apriori_cost(127, qr, rot, frac_a)
+    assert m.read_apriori(-128) == -127 and m.read_apriori(127) == 127 and m.read_apriori(0) == 0
+    with pytest.raises(ValueError):
+        m.read_apriori(128)
+    with pytest.raises(ValueError):
+        m.read_apriori(-129)
 
 
 def test_preferred_bit_and_cost_tables():
-    assert s.preferred_bit(5) == 0 and s.preferred_bit(-1) == 1 and s.preferred_bit(0) == 0
+    assert m.preferred_bit(5) == 0 and m.preferred_bit(-1) == 1 and m.preferred_bit(0) == 0
     qm = 6
     costs = [3, 5, 7, 11, 13, 17]
     prefer = [0, 1, 1, 0, 0, 1]
-    tables = s.cost_tables(costs, prefer, qm, 1)
+    tables = m.cost_tables(costs, prefer, qm, 1)
     for t in m.amplitudes(qm):
         for u in m.amplitudes(qm):
             bits = m.symbol_bits(qm, t, u)
@@ -139,22 +184,218 @@ def test_preferred_bit_and_cost_tables():
             assert s.symbol_cost((t, u), 0, tables, qm) == want
 
 
+def test_apriori_inputs_follow_the_layer_order():
+    rng = np.random.default_rng(8)
+    H, _, y, nv, _ = random_re(rng, 3, 4, 15)
+    qr = m.qr_group(H, 3, m.ORDER_SORTED)
+    rot = m.rotate(qr, y, nv, 4, FRAC, 127)
+    la = list(range(-60, -60 + 12 * 10, 10))
+    la_level, costs, prefer = m.apriori_inputs(qr, rot, la, 4, FRAC)
+    for k, layer in enumerate(qr.order):
+        assert la_level[k * 4:(k + 1) * 4] == la[layer * 4:(layer + 1) * 4]
+    assert prefer == [1 if v < 0 else 0 for v in la_level]
+    with pytest.raises(ValueError):
+        m.apriori_inputs(qr, rot, la[:-1], 4, FRAC)
+
+
+# LEAF
+
+
+@pytest.mark.parametrize("qm", [2, 4, 6, 8])
+def test_leaf_takes_the_cheapest_amplitude(qm):
+    rng = np.random.default_rng(20 + qm)
+    side = 1 << (qm // 2)
+    amps = m.amplitudes(qm)
+    ties = 0
+    for trial in range(400):
+        r = int(rng.integers(1, 1 << 18)) if trial % 10 else 0
+        e = tuple(int(rng.integers(-(side + 2) * max(r, 1), (side + 2) * max(r, 1) + 1)) for _ in range(2))
+        if trial % 4 == 0:
+            # Costs that tie with the distance of a neighbour
+            cost_i = [0] * side
+            cost_q = [0] * side
+            slice_t = m.slice_amp(e[0], r, side)
+            near = [a for a in amps if abs(a - slice_t) == 2]
+            gap = m.dist1(e[0], r, near[0]) - m.dist1(e[0], r, slice_t)
+            cost_i[amps.index(slice_t)] = gap
+        else:
+            cost_i = [int(v) for v in rng.integers(0, 1 << int(rng.integers(1, 30)), side)]
+            cost_q = [int(v) for v in rng.integers(0, 1 << int(rng.integers(1, 30)), side)]
+        leaf = m._leaf_choice(e, r, amps, cost_i, cost_q)
+        for part, x, cost in ((0, e[0], cost_i), (1, e[1], cost_q)):
+            order = m.zigzag(x, r, side)
+            full = [min(m.DMAX, m.dist1(x, r, a)) + cost[amps.index(a)] for a in order]
+            want = order[full.index(min(full))]
+            ties += full.count(min(full)) > 1
+            assert leaf.sym[part] == want, (trial, part)
+        assert m._leaf_choice(e, r, amps).sym == (m.slice_amp(e[0], r, side), m.slice_amp(e[1], r, side))
+    assert ties > 10
+
+
+# SOFT SEARCH
+
+
+def test_zero_prior_search_is_the_hard_search():
+    # Every radius code, budgeted with a tail and unlimited, from the first descent and with it as the given path
+    rng = np.random.default_rng(12)
+    shapes = [(4, 4), (2, 6), (4, 6), (3, 8), (1, 4), (4, 2)]
+    for i in range(48):
+        layers, qm = shapes[i % len(shapes)]
+        H, _, y, nv, _ = random_re(rng, layers, qm, (10, 20, 30)[i % 3])
+        qr = m.qr_group(H, layers, i % 2)
+        rot = m.rotate(qr, y, nv, qm, FRAC, 127)
+        radius = i % 8
+        avg, cap = [(None, None), (layers + 12, 40), (64, 512), (layers, 24)][i % 4]
+        hard = m.search(qr, rot, qm, radius, cap, avg)
+        zero = [0] * (layers * qm)
+        for first_path, extrinsic in ((None, True), (rot.babai, True), (rot.babai, False)):
+            soft = m.search(qr, rot, qm, radius, cap, avg, costs=zero, prefer=zero, first_path=first_path,
+                            extrinsic=extrinsic)
+            assert (soft.nodes, soft.ending, soft.d_ml, soft.ml_bits, soft.lam, soft.rho, soft.armed, soft.tail) == \
+                   (hard.nodes, hard.ending, hard.d_ml, hard.ml_bits, hard.lam, hard.rho, hard.armed, hard.tail), i
+            assert soft.trace == hard.trace, i
+
+
+@pytest.mark.parametrize("layers,qm,count", EXACT_CASES)
+def test_unlimited_soft_search_is_exhaustive(layers, qm, count):
+    # D, the ML point and every counter distance of the integer metric with costs, and a posteriori LLRs against
+    # floating-point max-log with the same a priori
+    rng = np.random.default_rng(100 * layers + qm)
+    ties = near = total = 0
+    for i in range(count):
+        frac_a = (FRAC, 1, 0)[i % 3]
+        case = _draw(rng, layers, qm, (10, 20, 30)[i % 3], (0.5, 0.2, 0.9)[i % 3], i % 2, frac_a)
+        cfg = _cfg(layers, qm, order_mode=i % 2, post=True, frac_a=frac_a)
+        det = m.detect(case.H, case.y, case.nv, cfg, la=case.la)
+        res = det.res
+        assert res.ending == "done"
+        d_min, points, lam = _exhaustive(case.qr, case.rot, qm, case.la_level, frac_a, res.ml_bits)
+        assert res.d_ml == d_min, i
+        assert res.ml_bits in points, i
+        assert res.lam == lam, i
+        ties += len(points) > 1
+
+        # The same from the slices, and with the Euclidean bounds of the study
+        for first_path, tight in ((None, True), (None, False), (det.first_path, False)):
+            other = m.search(case.qr, case.rot, qm, m.RADIUS_NONE, costs=case.costs, prefer=case.prefer,
+                             first_path=first_path, tight=tight)
+            assert other.d_ml == d_min and other.lam == lam and other.ml_bits in points, i
+
+        want = s.maxlog_apriori_float(case.H, case.y, case.sigma2, qm, layers, np.array(case.la) / (1 << frac_a))
+        want = np.clip(np.rint(want * (1 << FRAC)), -127, 127)
+        near += int((np.abs(np.array(det.llr) - want) <= 1).sum())
+        total += len(det.llr)
+    print(f"{ties} of {count} tied, {near / total:.4f} of a posteriori LLRs within one LSB")
+    assert near >= 0.99 * total
+
+
+@pytest.mark.parametrize("layers,qm,radius", [(4, 4, m.RADIUS_FIXED), (2, 6, m.RADIUS_NONE), (4, 6, m.RADIUS_FIXED)])
+def test_first_path_and_seed_keep_the_answer(layers, qm, radius):
+    rng = np.random.default_rng(13 + qm)
+    for i in range(16):
+        case = _draw(rng, layers, qm, 20)
+        tables = m.cost_tables(case.costs, case.prefer, qm, layers)
+        path = s.lookahead_path(case.qr, case.rot, qm, case.la_level, FRAC, tables,
+                                ("variance", "mean", "greedy")[i % 3])
+        kwargs = dict(costs=case.costs, prefer=case.prefer)
+        plain = m.search(case.qr, case.rot, qm, radius, **kwargs)
+        want = m.soft_llrs(case.qr, case.rot, plain, qm, 127, radius, case.la, FRAC, FRAC, case.costs, case.prefer)
+        for res in (m.search(case.qr, case.rot, qm, radius, seed=path, **kwargs),
+                    m.search(case.qr, case.rot, qm, radius, first_path=path, **kwargs)):
+            assert res.ending == "done"
+            assert res.d_ml == plain.d_ml, i
+            got = m.soft_llrs(case.qr, case.rot, res, qm, 127, radius, case.la, FRAC, FRAC, case.costs, case.prefer)
+            assert got == want, i
+
+
+def test_first_turn_is_the_lookahead_leaf():
+    rng = np.random.default_rng(16)
+    for i in range(30):
+        layers, qm = [(4, 6), (2, 8), (3, 4)][i % 3]
+        case = _draw(rng, layers, qm, 15)
+        det = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_PER_LAYER_S1), node_limit=64,
+                       la=case.la)
+        path = det.first_path
+        tables = m.cost_tables(case.costs, case.prefer, qm, layers)
+
+        # Leaf of the look-ahead path by the leaf rule, and its metric summed level by level
+        center = m._center(case.qr, case.rot.yh, path, 0)
+        amps = m.amplitudes(qm)
+        side = len(amps)
+        leaf = []
+        for x, cost in zip(center, tables):
+            order = m.zigzag(x, case.qr.R[0][0][0], side)
+            full = [m.dist1(x, case.qr.R[0][0][0], a) + cost[0][amps.index(a)] for a in order]
+            leaf.append(order[full.index(min(full))])
+        syms = [tuple(leaf)] + [tuple(p) for p in path[1:]]
+        metric = 0
+        for k in range(layers - 1, -1, -1):
+            e = m._center(case.qr, case.rot.yh, syms, k)
+            metric += m.increment(e, case.qr.R[k][k][0], *syms[k]) + s.symbol_cost(syms[k], k, tables, qm)
+        first = det.res.trace[0]
+        assert (first.level, first.rule, first.sym, first.ped) == (0, "leaf", syms[0], min(m.DMAX, metric)), i
+        assert len(det.res.trace) == det.res.nodes - (layers - 1)
+
+
+def test_lookahead_follows_a_certain_prior():
+    rng = np.random.default_rng(14)
+    for i in range(10):
+        case = _draw(rng, 4, 6, 5)
+        sent = m.to_levels(case.qr, case.bits, 6)
+        la_level = [s.LA_MAX * (1 - 2 * b) for b in sent]
+        costs = [m.apriori_cost(v, case.qr, case.rot, FRAC) for v in la_level]
+        tables = m.cost_tables(costs, [m.preferred_bit(v) for v in la_level], 6, 4)
+        for estimator in ("variance", "mean", "greedy"):
+            path = s.lookahead_path(case.qr, case.rot, 6, la_level, FRAC, tables, estimator)
+            assert [b for sym in path for b in m.symbol_bits(6, *sym)] == sent
+
+
+def test_grant_cuts_the_unlimited_trace():
+    # The node order depends only on the inputs and A, so a grant keeps a prefix of the turns
+    rng = np.random.default_rng(17)
+    for i in range(12):
+        case = _draw(rng, 4, 6, 15)
+        path = m.first_descent(case.qr, case.rot, 6, case.la_level, FRAC, case.costs, case.prefer)
+        kwargs = dict(costs=case.costs, prefer=case.prefer, first_path=path, extrinsic=i % 2 == 0)
+        full = m.search(case.qr, case.rot, 6, m.RADIUS_PER_LAYER_S1, 512, 48, **kwargs)
+        for grant in (4, 5, 30, 48, 49, 100):
+            if grant >= full.nodes:
+                continue
+            cut = m.search(case.qr, case.rot, 6, m.RADIUS_PER_LAYER_S1, grant, 48, **kwargs)
+            assert cut.ending == "grant" and cut.nodes == grant
+            assert cut.trace == full.trace[:grant - 3], (i, grant)
+            assert cut.tail == (grant > 48)
+
+
+# RADIUS AND LLRS
+
+
 def test_clip_moves_with_the_prior():
     # Agreeing bits get D + RCLIP + a, disagreeing ones D + RCLIP - a, never below D
     lam = [m.DMAX] * 4
-    out = s.soft_clipped_lam(lam, 100, [0, 0, 1, 1], 50, m.RADIUS_FIXED, [m.DMAX] * 8, None, [20, 20, 80, 20],
-                             [0, 1, 0, 1])
+    ml = [0, 0, 1, 1]
+    costs = [20, 20, 80, 20]
+    prefer = [0, 1, 0, 1]
+    out = m.clipped_lam(lam, 100, 50, m.RADIUS_FIXED, [m.DMAX] * 8, None, ml, costs, prefer)
     assert out == [170, 130, 100, 170]
-    spheres = [0, 0, 0, 0]
     rho = [10] + [m.DMAX] * 7
-    out = s.soft_clipped_lam(lam, 100, [0, 0, 1, 1], 50, 4, rho, spheres, [20, 20, 80, 20], [0, 1, 0, 1])
+    out = m.clipped_lam(lam, 100, 50, m.RADIUS_PER_LAYER_S1, rho, [0, 0, 0, 0], ml, costs, prefer)
     assert out == [130, 100, 100, 130]
-    assert s.soft_clipped_lam([5, 6], 0, [0, 1], 1, m.RADIUS_NONE, None, None, [9, 9], [0, 0]) == [5, 6]
+    assert m.clipped_lam([5, 6], 0, 1, m.RADIUS_NONE, None, None, [0, 1], [9, 9], [0, 0]) == [5, 6]
+
+    # Sums saturate at DMAX, and an unset sphere leaves the fixed bound
+    out = m.clipped_lam([m.DMAX] * 2, m.DMAX - 10, 50, m.RADIUS_FIXED, None, None, [0, 0], [5, 5], [0, 1])
+    assert out == [m.DMAX, m.DMAX]
+    out = m.clipped_lam([m.DMAX] * 2, 1000, 50, m.RADIUS_ONE_SPHERE_S1, [m.DMAX] * 8, [0, 0], [0, 0], [5, 5], [0, 1])
+    assert out == [1055, 1045]
+
+    # A posteriori output takes the hard bounds
+    assert m.clipped_lam(lam, 100, 50, m.RADIUS_FIXED, [m.DMAX] * 8, None) == [150] * 4
 
 
-def _unit_rot(rclip):
+def _unit_rot(rclip, lsh=16):
     # One metric unit per LLR step
-    return SimpleNamespace(rclip=rclip, invn=1 << 16, lsh=16)
+    return SimpleNamespace(rclip=rclip, invn=1 << lsh, lsh=lsh)
 
 
 @pytest.mark.parametrize("clip,la,channel,want", [(127, 127, 40, 40), (64, 80, 30, 30), (64, 80, -30, -30),
@@ -162,20 +403,187 @@ def _unit_rot(rclip):
                                                    (64, -100, 120, 64)])
 def test_extrinsic_is_not_taken_from_a_clipped_posterior(clip, la, channel, want):
     # One layer of QPSK, bit 0 carries the case; F equals the a priori fraction bits
-    qr = SimpleNamespace(order=[0], layers=1)
+    qr = SimpleNamespace(order=[0], layers=1, zdiag=[False])
     rot = _unit_rot(clip)
     posterior = channel + la
     ml = [0 if posterior >= 0 else 1, 0]
     costs = [abs(la), 0]
-    prefer = [s.preferred_bit(la), 0]
+    prefer = [m.preferred_bit(la), 0]
     res = SimpleNamespace(d_ml=1000, ml_bits=ml, lam=[1000 + abs(posterior), m.DMAX], rho=[m.DMAX] * 8)
     for radius in (m.RADIUS_NONE, m.RADIUS_FIXED):
-        out = s.soft_llrs(qr, rot, res, 2, clip, radius, [la, 0], FRAC, FRAC, costs, prefer)
+        out = m.soft_llrs(qr, rot, res, 2, clip, radius, [la, 0], FRAC, FRAC, costs, prefer)
         assert out[0] == want, (radius, out)
         assert out[1] == clip
-        posterior_out = s.soft_llrs(qr, rot, res, 2, clip, radius, [la, 0], FRAC, FRAC, costs, prefer,
+        posterior_out = m.soft_llrs(qr, rot, res, 2, clip, radius, [la, 0], FRAC, FRAC, costs, prefer,
                                     extrinsic=False)
         assert posterior_out[0] == max(-clip, min(clip, posterior))
+
+
+def test_posterior_magnitude_saturates():
+    rot = _unit_rot(1, lsh=4)
+    for delta in (1, 7, 8, 9, 100, 2047 * 16 - 9, 2047 * 16 - 8, 2047 * 16, 1 << 30):
+        exact = _round_half_up(Fraction(delta * rot.invn, 1 << rot.lsh))
+        assert m.posterior_magnitude(delta, rot) == max(1, min(2047, exact)), delta
+    assert m.posterior_magnitude(0, rot) == 0
+
+    # A nonzero delta that rounds to 0 gives one step, and a shift below 1 saturates
+    small = SimpleNamespace(invn=1, lsh=10)
+    assert m.posterior_magnitude(3, small) == 1
+    for lsh in (0, -3):
+        assert m.posterior_magnitude(1, SimpleNamespace(invn=1 << 17, lsh=lsh)) == 2047
+        assert m.posterior_magnitude(0, SimpleNamespace(invn=1 << 17, lsh=lsh)) == 0
+
+
+def test_apriori_alignment():
+    for frac in range(4):
+        for frac_a in range(4):
+            for la in range(-127, 128):
+                want = la * (1 << (frac - frac_a)) if frac >= frac_a else \
+                    _round_half_up(Fraction(la, 1 << (frac_a - frac)))
+                assert m.align_apriori(la, frac, frac_a) == want
+    assert m.align_apriori(-3, 0, 1) == -1 and m.align_apriori(-1, 0, 1) == 0 and m.align_apriori(1, 0, 1) == 1
+
+
+@pytest.mark.parametrize("frac,frac_a", [(3, 3), (3, 1), (1, 3), (0, 2), (2, 0)])
+def test_extrinsic_is_posterior_minus_apriori_before_the_clip(frac, frac_a):
+    rng = np.random.default_rng(30 + 4 * frac + frac_a)
+    checked = clipped = 0
+    for i in range(12):
+        case = _draw(rng, 4, 6, 15, (0.5, 0.9)[i % 2], frac_a=frac_a)
+        clip = (127, 40)[i % 2]
+        radius = (m.RADIUS_NONE, m.RADIUS_FIXED, m.RADIUS_PER_LAYER_S1)[i % 3]
+        cfg = _cfg(4, 6, radius, frac=frac, frac_a=frac_a, clip=clip)
+        det = m.detect(case.H, case.y, case.nv, cfg, node_limit=64 + 16 * i, la=case.la)
+        for value, posterior, la, bit in zip(det.llr, det.posterior, case.la, det.hard):
+            aligned = la * 2 ** (frac - frac_a) if frac >= frac_a else \
+                _round_half_up(Fraction(la, 1 << (frac_a - frac)))
+            if posterior is None:
+                assert value == (-clip if bit else clip)
+                continue
+            assert abs(posterior) <= 2047 and (posterior == 0 or (posterior < 0) == bool(bit))
+            assert value == max(-clip, min(clip, posterior - aligned))
+            checked += 1
+            clipped += abs(posterior) >= clip and abs(posterior - aligned) < clip
+    print(f"{checked} reached bits, {clipped} clipped only in L_D")
+    assert checked > 150 and clipped > 0
+
+
+def test_sign_rules_and_hard_bits():
+    # A posteriori LLRs carry the sign of the hard decision, which is the ML point in both output modes
+    rng = np.random.default_rng(15)
+    disagree = 0
+    for i in range(30):
+        layers, qm = [(4, 6), (2, 8), (4, 4)][i % 3]
+        case = _draw(rng, layers, qm, 20, 0.7)
+        radius = i % 8
+        avg = (None, 24, 64)[i % 3]
+        grant = None if avg is None else 3 * avg
+        post = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, radius, post=True, avg=avg), grant, la=case.la)
+        ext = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, radius, avg=avg), grant, la=case.la)
+        for det in (post, ext):
+            assert det.hard == m.from_levels(case.qr, det.res.ml_bits, qm)
+        assert post.hard == ext.hard or post.res.nodes != ext.res.nodes or radius != m.RADIUS_NONE
+        lam = m.from_levels(case.qr, post.res.lam, qm)
+        for value, bit, reached in zip(post.llr, post.hard, lam):
+            if value == 0:
+                assert reached == post.res.d_ml
+            else:
+                assert (value < 0) == bool(bit)
+        disagree += sum(v != 0 and (v < 0) != bool(b) for v, b in zip(ext.llr, ext.hard))
+    # Extrinsic LLRs need not follow the hard bits, and with a strong prior some do not
+    assert disagree > 0
+
+
+def test_fixed_radius_gives_the_clipped_extrinsic():
+    # An unlimited search with the fixed radius moved by the prior sends the exact extrinsic LLR clipped
+    rng = np.random.default_rng(18)
+    total = off = 0
+    for i in range(24):
+        layers, qm = [(4, 4), (2, 6)][i % 2]
+        case = _draw(rng, layers, qm, (10, 20)[i % 2], 0.8)
+        clip = (127, 48, 20)[i % 3]
+        exact = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_NONE, clip=clip), la=case.la)
+        fixed = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_FIXED, clip=clip), la=case.la)
+        assert fixed.res.ending == "done" and fixed.res.d_ml == exact.res.d_ml
+        for got, want in zip(fixed.llr, exact.llr):
+            assert abs(got - want) <= 1, (i, fixed.llr, exact.llr)
+            off += got != want
+            total += 1
+        # The radius saves nodes only because it acts on the extrinsic LLR
+        assert fixed.res.nodes <= exact.res.nodes
+    assert off <= 0.01 * total
+
+
+def test_zero_apriori_gives_the_hard_llrs():
+    # An RE with ZAPR runs with zero bytes: unlimited, its LLRs in both output modes are those of the hard RE
+    rng = np.random.default_rng(19)
+    for i in range(24):
+        layers, qm = [(4, 4), (2, 6), (3, 8), (1, 2)][i % 4]
+        H, _, y, nv, _ = random_re(rng, layers, qm, (10, 20, 30)[i % 3])
+        radius = (m.RADIUS_NONE, m.RADIUS_FIXED)[i % 2]
+        hard_cfg = m.Config(layers, qm, i % 2, radius, FRAC, 127)
+        hard = m.detect(H, y, nv, hard_cfg)
+        assert hard.hard == m.output_bits(hard.qr, hard.res.ml_bits, qm)
+        for post in (False, True):
+            cfg = _cfg(layers, qm, radius, order_mode=i % 2, post=post)
+            soft = m.detect(H, y, nv, cfg, la=[0] * (layers * qm))
+            assert soft.res.d_ml == hard.res.d_ml
+            assert soft.llr == hard.llr, i
+            assert all(b == h for b, h, v in zip(soft.hard, hard.hard, hard.llr) if v != 0)
+
+
+def test_zero_apriori_re_runs_the_hard_search():
+    # With every a priori LLR at zero the soft RE, first descent included, is the hard RE node for node
+    rng = np.random.default_rng(23)
+    for i in range(30):
+        layers, qm = [(4, 4), (4, 6), (2, 8)][i % 3]
+        H, _, y, nv, _ = random_re(rng, layers, qm, (10, 20, 30)[i % 3])
+        radius = i % 8
+        hard = m.detect(H, y, nv, m.Config(layers, qm, i % 2, radius, FRAC, 127, 64), 512)
+        soft = m.detect(H, y, nv, _cfg(layers, qm, radius, order_mode=i % 2, avg=64), 512, la=[0] * (layers * qm))
+        assert soft.res.trace == hard.res.trace, i
+        assert (soft.llr, soft.hard) == (hard.llr, hard.hard), i
+
+
+def test_zero_diagonal_layer_leaves_zeros():
+    rng = np.random.default_rng(21)
+    for i in range(8):
+        H, symbols, y, nv, _ = random_re(rng, 4, 4, 20)
+        for a in range(4):
+            H[a][1] = (int(rng.integers(-2, 3)), int(rng.integers(-2, 3)))
+        la = [int(v) for v in rng.integers(-127, 128, 16)]
+        for post in (False, True):
+            cfg = _cfg(4, 4, m.RADIUS_PER_LAYER_S1, order_mode=i % 2, post=post)
+            det = m.detect(H, y, nv, cfg, la=la)
+            assert any(det.qr.zdiag)
+            zero_layers = [det.qr.order[k] for k in range(4) if det.qr.zdiag[k]]
+            for layer in range(4):
+                part = det.llr[layer * 4:(layer + 1) * 4]
+                if layer in zero_layers:
+                    assert part == [0] * 4
+            assert any(det.llr)
+
+        # The hard RE keeps the LLRs of the same layer
+        hard = m.detect(H, y, nv, m.Config(4, 4, i % 2, m.RADIUS_PER_LAYER_S1, FRAC, 127))
+        assert hard.qr.zdiag == det.qr.zdiag
+
+
+def test_detect_checks_its_inputs():
+    rng = np.random.default_rng(22)
+    H, _, y, nv, _ = random_re(rng, 2, 4, 20)
+    with pytest.raises(ValueError):
+        m.detect(H, y, nv, m.Config(2, 4), la=[0] * 8)
+    with pytest.raises(ValueError):
+        m.detect(H, y, nv, _cfg(2, 4))
+    with pytest.raises(ValueError):
+        m.detect(H, y, nv, _cfg(2, 4), la=[0] * 7)
+
+    # A dict configuration takes the defaults of the fields it leaves out
+    plain = m.detect(H, y, nv, dict(layers=2, qm=4, order_mode=0, radius_mode=1, frac=2, clip=127))
+    assert plain.llr == m.detect(H, y, nv, m.Config(2, 4, 0, 1, 2, 127)).llr
+    soft = m.detect(H, y, nv, dict(layers=2, qm=4, order_mode=0, radius_mode=1, frac=2, clip=127, soft=True,
+                                   apr_frac=2), la=[-128] * 8)
+    assert soft.llr == m.detect(H, y, nv, _cfg(2, 4, 1, frac=2, frac_a=2), la=[-127] * 8).llr
 
 
 # FLOATING-POINT MAX-LOG
@@ -210,115 +618,3 @@ def test_maxlog_with_prior_by_direct_sum():
         got = s.maxlog_apriori_float(H, y, sigma2, qm, layers, la)
         assert np.allclose(got, want, atol=1e-9)
 
-
-# SOFT SEARCH
-
-
-def test_zero_prior_search_is_the_hard_search():
-    rng = np.random.default_rng(12)
-    for i in range(60):
-        layers, qm = [(4, 4), (2, 6), (4, 6), (3, 8), (1, 4)][i % 5]
-        H, _, y, nv, _ = random_re(rng, layers, qm, (10, 20, 30)[i % 3])
-        qr = m.qr_group(H, layers, i % 2)
-        rot = m.rotate(qr, y, nv, qm, FRAC, 127)
-        radius = i % 8
-        avg, cap = [(None, None), (16, 40), (64, 512)][i % 3]
-        hard = m.search(qr, rot, qm, radius, cap, avg)
-        zero = [0] * (layers * qm)
-        soft = s.soft_search(qr, rot, qm, radius, zero, zero, cap, avg)
-        assert (soft.nodes, soft.d_ml, soft.ml_bits, soft.lam, soft.rho) == \
-               (hard.nodes, hard.d_ml, hard.ml_bits, hard.lam, hard.rho), i
-        assert soft.trace == hard.trace, i
-
-
-@pytest.mark.parametrize("layers,qm,count", EXACT_CASES)
-def test_unlimited_soft_search_reaches_the_exhaustive_point(layers, qm, count):
-    rng = np.random.default_rng(100 * layers + qm)
-    ties = near = total = 0
-    for i in range(count):
-        mi = (0.5, 0.2, 0.9)[i % 3]
-        case = _draw(rng, layers, qm, (10, 20, 30)[i % 3], mi, i % 2)
-        res = s.soft_search(case.qr, case.rot, qm, m.RADIUS_NONE, case.costs, case.prefer, tight=i % 4 != 3)
-        assert res.ending == "done"
-        d_min, points, lam = _exhaustive(case.qr, case.rot, qm, case.costs, case.prefer, res.ml_bits)
-        assert res.d_ml == d_min, i
-        assert res.ml_bits in points, i
-        assert res.lam == lam, i
-        ties += len(points) > 1
-
-        # A posteriori LLRs against floating-point max-log with the same prior
-        got = s.soft_llrs(case.qr, case.rot, res, qm, 127, m.RADIUS_NONE, case.la, FRAC, FRAC, case.costs,
-                          case.prefer, extrinsic=False)
-        want = s.maxlog_apriori_float(case.H, case.y, case.sigma2, qm, layers, case.la / (1 << FRAC))
-        want = np.clip(np.rint(want * (1 << FRAC)), -127, 127)
-        near += int((np.abs(np.array(got) - want) <= 1).sum())
-        total += len(got)
-    print(f"{ties} of {count} tied, {near / total:.4f} of a posteriori LLRs within one LSB")
-    assert near >= 0.99 * total
-
-
-@pytest.mark.parametrize("layers,qm,radius", [(4, 4, m.RADIUS_NONE), (2, 6, m.RADIUS_NONE), (4, 6, m.RADIUS_FIXED)])
-def test_seed_and_first_path_keep_the_answer(layers, qm, radius):
-    rng = np.random.default_rng(13 + qm)
-    for i in range(20):
-        case = _draw(rng, layers, qm, 20)
-        tables = s.cost_tables(case.costs, case.prefer, qm, layers)
-        path = s.lookahead_path(case.qr, case.rot, qm, case.la_level, FRAC, tables,
-                                ("variance", "mean", "greedy")[i % 3])
-        plain = s.soft_search(case.qr, case.rot, qm, radius, case.costs, case.prefer)
-        seeded = s.soft_search(case.qr, case.rot, qm, radius, case.costs, case.prefer, seed=path)
-        first = s.soft_search(case.qr, case.rot, qm, radius, case.costs, case.prefer, first_path=path)
-        want = s.soft_llrs(case.qr, case.rot, plain, qm, 127, radius, case.la, FRAC, FRAC, case.costs, case.prefer)
-        for res in (seeded, first):
-            assert res.ending == "done"
-            assert res.d_ml == plain.d_ml, i
-            if radius == m.RADIUS_NONE:
-                assert res.lam == plain.lam, i
-            got = s.soft_llrs(case.qr, case.rot, res, qm, 127, radius, case.la, FRAC, FRAC, case.costs, case.prefer)
-            assert got == want, i
-
-        # The first turn of the first-path search is the look-ahead leaf
-        assert first.trace[0].rule == "leaf"
-        leaf = s._leaf_choice(m._center(case.qr, case.rot.yh, path, 0), case.qr.R[0][0][0],
-                              m.amplitudes(qm), tables[0][0], tables[1][0])[0]
-        assert first.trace[0].sym == leaf
-        assert first.trace[0].ped == s.path_metric(case.qr, case.rot, [leaf] + list(path[1:]), tables, qm)
-
-
-def test_lookahead_follows_a_certain_prior():
-    rng = np.random.default_rng(14)
-    for i in range(10):
-        case = _draw(rng, 4, 6, 5)
-        sent = s.to_levels(case.qr, case.bits, 6)
-        la_level = [s.LA_MAX * (1 - 2 * b) for b in sent]
-        costs = [s.apriori_cost(v, case.qr, case.rot, FRAC) for v in la_level]
-        tables = s.cost_tables(costs, [s.preferred_bit(v) for v in la_level], 6, 4)
-        for estimator in ("variance", "mean", "greedy"):
-            path = s.lookahead_path(case.qr, case.rot, 6, la_level, FRAC, tables, estimator)
-            assert [b for sym in path for b in m.symbol_bits(6, *sym)] == sent
-
-
-def test_posterior_sign_and_extrinsic_difference():
-    rng = np.random.default_rng(15)
-    checked = 0
-    for i in range(30):
-        case = _draw(rng, 4, 6, 20)
-        res = s.soft_search(case.qr, case.rot, 6, m.RADIUS_NONE, case.costs, case.prefer, 64, 64)
-        post = s.soft_llrs(case.qr, case.rot, res, 6, 127, m.RADIUS_NONE, case.la, FRAC, FRAC, case.costs,
-                           case.prefer, extrinsic=False)
-        ext = s.soft_llrs(case.qr, case.rot, res, 6, 127, m.RADIUS_NONE, case.la, FRAC, FRAC, case.costs,
-                          case.prefer)
-        hard = s.from_levels(case.qr, res.ml_bits, 6)
-        lam = s.from_levels(case.qr, res.lam, 6)
-        for value, extrinsic, prior, bit, reached in zip(post, ext, case.la, hard, lam):
-            # A posteriori LLRs show the hard decision, and zero only on an exact tie
-            if value == 0:
-                assert reached == res.d_ml
-            else:
-                assert (value < 0) == bool(bit)
-            if reached == m.DMAX:
-                assert extrinsic == (-127 if bit else 127)
-            elif abs(value) < 127:
-                assert extrinsic == max(-127, min(127, value - prior))
-                checked += 1
-    assert checked > 150
