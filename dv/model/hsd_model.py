@@ -1107,13 +1107,14 @@ class Detection:
     first_path: list = None  # look-ahead descent of a soft RE, one symbol per level
 
 
-_DEFAULTS = Config()
+_OPTIONAL = {"avg": None, "soft": False, "post": False, "apr_frac": 0}
 
 
 def _cfg(cfg, name):
+    # Only the fields that came with the tail and soft input may be left out
     if isinstance(cfg, dict):
-        return cfg[name] if name in cfg else getattr(_DEFAULTS, name)
-    return getattr(cfg, name, getattr(_DEFAULTS, name))
+        return cfg[name] if name in cfg or name not in _OPTIONAL else _OPTIONAL[name]
+    return getattr(cfg, name) if hasattr(cfg, name) or name not in _OPTIONAL else _OPTIONAL[name]
 
 
 def detect(H, y, nv, cfg, node_limit=None, qr=None, la=None):

@@ -578,7 +578,9 @@ def test_detect_checks_its_inputs():
     with pytest.raises(ValueError):
         m.detect(H, y, nv, _cfg(2, 4), la=[0] * 7)
 
-    # A dict configuration takes the defaults of the fields it leaves out
+    # A dict configuration may leave out only the fields of the tail and of soft input
+    with pytest.raises(KeyError):
+        m.detect(H, y, nv, dict(layers=2, qm=4, order_mode=0, radius_mode=1, frac=2))
     plain = m.detect(H, y, nv, dict(layers=2, qm=4, order_mode=0, radius_mode=1, frac=2, clip=127))
     assert plain.llr == m.detect(H, y, nv, m.Config(2, 4, 0, 1, 2, 127)).llr
     soft = m.detect(H, y, nv, dict(layers=2, qm=4, order_mode=0, radius_mode=1, frac=2, clip=127, soft=True,
