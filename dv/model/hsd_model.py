@@ -418,8 +418,8 @@ def cost_tables(costs, prefer, qm, layers):
 
 def first_descent(qr, rot, qm, la_level, frac_a, costs, prefer):
     # Look-ahead descent of a soft RE, one symbol per level
-    from soft_model import lookahead_path
-    return lookahead_path(qr, rot, qm, la_level, frac_a, cost_tables(costs, prefer, qm, qr.layers), "variance")
+    from hsd_lookahead import lookahead_path
+    return lookahead_path(qr, rot, qm, la_level, frac_a, costs, prefer)
 
 
 # SEARCH

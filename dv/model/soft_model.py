@@ -154,3 +154,8 @@ def maxlog_apriori_float(H, y, sigma2, qm, layers, la_nat):
         split = metric.reshape(1 << b, 2, -1).min(axis=2).min(axis=0)
         out[b] = split[1] - split[0]
     return out
+
+
+def soft_search(qr, rot, qm, radius_mode, costs, prefer, node_limit=None, avg=None, **options):
+    # The model's one search with a priori, in the argument order of the study
+    return m.search(qr, rot, qm, radius_mode, node_limit, avg, costs=costs, prefer=prefer, **options)

@@ -9,6 +9,7 @@ import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import hsd_lookahead  # noqa: E402
 import hsd_model as m  # noqa: E402
 import soft_model as s  # noqa: E402
 from hsd_channel import random_channel, random_re  # noqa: E402
@@ -334,6 +335,10 @@ def test_first_turn_is_the_lookahead_leaf():
             metric += m.increment(e, case.qr.R[k][k][0], *syms[k]) + s.symbol_cost(syms[k], k, tables, qm)
         first = det.res.trace[0]
         assert (first.level, first.rule, first.sym, first.ped) == (0, "leaf", syms[0], min(m.DMAX, metric)), i
+
+        # The look-ahead's own leaf and partial distance
+        ahead = hsd_lookahead.lookahead(case.qr, case.rot, qm, case.la_level, FRAC, case.costs, case.prefer)
+        assert ahead.path == path and (ahead.path[0], ahead.peds[0]) == (first.sym, first.ped), i
         assert len(det.res.trace) == det.res.nodes - (layers - 1)
 
 
