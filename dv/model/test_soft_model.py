@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import hsd_lookahead  # noqa: E402
 import hsd_model as m  # noqa: E402
 import soft_model as s  # noqa: E402
-from hsd_channel import random_channel, random_re  # noqa: E402
+from hsd_channel import random_re  # noqa: E402
 
 FRAC = 3
 EXACT_CASES = [(4, 4, 40), (2, 6, 100), (2, 8, 30)]
@@ -197,6 +197,90 @@ def test_apriori_inputs_follow_the_layer_order():
     assert prefer == [1 if v < 0 else 0 for v in la_level]
     with pytest.raises(ValueError):
         m.apriori_inputs(qr, rot, la[:-1], 4, FRAC)
+
+
+# SELECTION
+
+
+@pytest.mark.parametrize("qm", [2, 4, 6, 8])
+def test_selection_keeps_flags_on_lower_bounds(qm):
+    # The column and row bounds, the choice and its ties, written from the rule over the symbols left
+    rng = np.random.default_rng(40 + qm)
+    side = 1 << (qm // 2)
+    amps = m.amplitudes(qm)
+    patterns = [m.AMP_INDEX[qm][a] for a in amps]
+    kept = cleared = 0
+    for trial in range(150):
+        r = int(rng.integers(1 << 10, 1 << 14))
+        e = tuple(int(rng.integers(-side * r, side * r + 1)) for _ in range(2))
+        above = int(rng.integers(0, 1 << 12))
+        cost_i = [int(v) for v in rng.integers(0, 1 << int(rng.integers(1, 14)), side)]
+        cost_q = [int(v) for v in rng.integers(0, 1 << int(rng.integers(1, 14)), side)]
+        zi = m.zigzag(e[0], r, side)
+        zq = m.zigzag(e[1], r, side)
+        excluded = None
+        if trial % 2:
+            excluded = (zi[int(rng.integers(0, side))], zq[int(rng.integers(0, side))])
+        level = m._Level(e, r, amps, patterns, above, cost_i, cost_q, excluded)
+        az = [m.dist1(e[0], r, t) for t in zi]
+        bz = [m.dist1(e[1], r, u) for u in zq]
+        ca = [cost_i[amps.index(t)] for t in zi]
+        cb = [cost_q[amps.index(u)] for u in zq]
+        ex = (-1, -1) if excluded is None else (zi.index(excluded[0]), zq.index(excluded[1]))
+        given = set() if excluded is None else {ex}
+        if excluded is None:
+            given.add((0, 0))
+        cols = set(range(side))
+        rows = set(range(side))
+        while True:
+            # Thresholds that some bounds meet and others do not
+            scale = above + int(rng.integers(0, 1 << 17))
+            col_table = [int(rng.integers(0, scale)) for _ in range(side)]
+            row_table = [int(rng.integers(0, scale)) for _ in range(side)]
+            base = int(rng.integers(0, scale))
+            level.base = base
+
+            # The rows a column still holds start after the last symbol given out, the excluded one passed over
+            def first_row(i):
+                taken = [j for j in range(side) if (i, j) in given and (i, j) != ex]
+                start = max(taken) + 1 if taken else 0
+                rest = [j for j in range(start, side) if (i, j) != ex]
+                return rest
+
+            minima = []
+            for i in sorted(cols):
+                rest = first_row(i)
+                if rest:
+                    j0 = rest[0]
+                    bound = above + az[i] + bz[j0] + ca[i] + min(cb[j] for j in range(j0, side))
+                    if bound < base or bound < col_table[patterns[amps.index(zi[i])]]:
+                        minima.append((az[i] + bz[j0], i, j0))
+                        continue
+                cols.discard(i)
+            for j in sorted(rows):
+                holding = [i for i in range(side) if j in first_row(i)]
+                if holding:
+                    i0 = holding[0]
+                    bound = above + az[i0] + bz[j] + cb[j] + min(ca[i] for i in holding)
+                    if bound < base or bound < row_table[patterns[amps.index(zq[j])]]:
+                        minima.append((az[i0] + bz[j], i0, j))
+                        continue
+                rows.discard(j)
+
+            level.select(col_table, row_table)
+            assert sorted(level.cols) == sorted(cols) and sorted(level.rows) == sorted(rows), trial
+            if not minima:
+                assert level.ready is None
+                break
+            _, i, j = min(minima)
+            want = min(m.DMAX, above + az[i] + bz[j] + ca[i] + cb[j])
+            assert level.ready == (i, j, want), trial
+            for k in range(j + 1):
+                given.add((i, k))
+            level.ready = None
+            kept += len(cols) + len(rows)
+        cleared += side * 2 - len(cols) - len(rows)
+    assert kept > 100 and cleared > 100
 
 
 # LEAF
@@ -553,7 +637,7 @@ def test_zero_apriori_re_runs_the_hard_search():
 def test_zero_diagonal_layer_leaves_zeros():
     rng = np.random.default_rng(21)
     for i in range(8):
-        H, symbols, y, nv, _ = random_re(rng, 4, 4, 20)
+        H, _, y, nv, _ = random_re(rng, 4, 4, 20)
         for a in range(4):
             H[a][1] = (int(rng.integers(-2, 3)), int(rng.integers(-2, 3)))
         la = [int(v) for v in rng.integers(-127, 128, 16)]
