@@ -583,22 +583,23 @@ def test_sign_rules_and_hard_bits():
     assert disagree > 0
 
 
-def test_fixed_radius_gives_the_clipped_extrinsic():
-    # An unlimited search with the fixed radius moved by the prior sends the exact extrinsic LLR clipped
+def test_fixed_radius_gives_the_clipped_llr():
+    # An unlimited search with the fixed radius, moved by the prior for the extrinsic output and not for the a
+    # posteriori one, sends the exact LLR clipped
     rng = np.random.default_rng(18)
     total = off = 0
     for i in range(24):
         layers, qm = [(4, 4), (2, 6)][i % 2]
         case = _draw(rng, layers, qm, (10, 20)[i % 2], 0.8)
         clip = (127, 48, 20)[i % 3]
-        exact = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_NONE, clip=clip), la=case.la)
-        fixed = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_FIXED, clip=clip), la=case.la)
+        post = i % 4 == 3
+        exact = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_NONE, post=post, clip=clip), la=case.la)
+        fixed = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, m.RADIUS_FIXED, post=post, clip=clip), la=case.la)
         assert fixed.res.ending == "done" and fixed.res.d_ml == exact.res.d_ml
         for got, want in zip(fixed.llr, exact.llr):
             assert abs(got - want) <= 1, (i, fixed.llr, exact.llr)
             off += got != want
             total += 1
-        # The radius saves nodes only because it acts on the extrinsic LLR
         assert fixed.res.nodes <= exact.res.nodes
     assert off <= 0.01 * total
 
