@@ -1041,11 +1041,12 @@ def posterior_magnitude(delta, rot):
 
 
 def align_apriori(la, frac, frac_a):
-    # L_A with FA fraction bits to F fraction bits, rounded half up when bits are dropped
+    # L_A with FA fraction bits to F fraction bits, the magnitude rounded half up when bits are dropped
     if frac >= frac_a:
         return la << (frac - frac_a)
     shift = frac_a - frac
-    return (la + (1 << (shift - 1))) >> shift
+    magnitude = (abs(la) + (1 << (shift - 1))) >> shift
+    return -magnitude if la < 0 else magnitude
 
 
 def soft_llr_levels(qr, rot, res, qm, clip, radius_mode, la_level, frac, frac_a, costs, prefer, extrinsic=True):
@@ -1068,7 +1069,7 @@ def soft_llr_levels(qr, rot, res, qm, clip, radius_mode, la_level, frac, frac_a,
             if extrinsic:
                 value -= align_apriori(la_level[b], frac, frac_a)
             value = max(-clip, min(clip, value))
-        out.append(0 if qr.zdiag[b // qm] else value)
+        out.append(value)
     return out, posterior
 
 

@@ -83,6 +83,14 @@ def _round_half_up(value):
     return floor(value + Fraction(1, 2))
 
 
+def _aligned(la, frac, frac_a):
+    # L_A in steps of 2^-F, the magnitude rounded half away from zero
+    if frac >= frac_a:
+        return la * 2 ** (frac - frac_a)
+    magnitude = _round_half_up(Fraction(abs(la), 1 << (frac_a - frac)))
+    return -magnitude if la < 0 else magnitude
+
+
 # MUTUAL INFORMATION AND A PRIORI LLRS
 
 
@@ -527,10 +535,10 @@ def test_apriori_alignment():
     for frac in range(4):
         for frac_a in range(4):
             for la in range(-127, 128):
-                want = la * (1 << (frac - frac_a)) if frac >= frac_a else \
-                    _round_half_up(Fraction(la, 1 << (frac_a - frac)))
-                assert m.align_apriori(la, frac, frac_a) == want
-    assert m.align_apriori(-3, 0, 1) == -1 and m.align_apriori(-1, 0, 1) == 0 and m.align_apriori(1, 0, 1) == 1
+                assert m.align_apriori(la, frac, frac_a) == _aligned(la, frac, frac_a)
+                assert m.align_apriori(-la, frac, frac_a) == -m.align_apriori(la, frac, frac_a)
+    assert m.align_apriori(-3, 0, 1) == -2 and m.align_apriori(-1, 0, 1) == -1 and m.align_apriori(1, 0, 1) == 1
+    assert m.align_apriori(-5, 1, 3) == -1 and m.align_apriori(-6, 1, 3) == -2 and m.align_apriori(6, 1, 3) == 2
 
 
 @pytest.mark.parametrize("frac,frac_a", [(3, 3), (3, 1), (1, 3), (0, 2), (2, 0)])
@@ -544,8 +552,7 @@ def test_extrinsic_is_posterior_minus_apriori_before_the_clip(frac, frac_a):
         cfg = _cfg(4, 6, radius, frac=frac, frac_a=frac_a, clip=clip)
         det = m.detect(case.H, case.y, case.nv, cfg, node_limit=64 + 16 * i, la=case.la)
         for value, posterior, la, bit in zip(det.llr, det.posterior, case.la, det.hard):
-            aligned = la * 2 ** (frac - frac_a) if frac >= frac_a else \
-                _round_half_up(Fraction(la, 1 << (frac_a - frac)))
+            aligned = _aligned(la, frac, frac_a)
             if posterior is None:
                 assert value == (-clip if bit else clip)
                 continue
@@ -635,27 +642,38 @@ def test_zero_apriori_re_runs_the_hard_search():
         assert (soft.llr, soft.hard) == (hard.llr, hard.hard), i
 
 
-def test_zero_diagonal_layer_leaves_zeros():
+def test_zero_diagonal_layer_keeps_its_llrs():
+    # A zero-diagonal layer of a soft RE follows the usual rules: exact when unlimited, and L_D - LA_F clipped
     rng = np.random.default_rng(21)
+    nonzero = 0
     for i in range(8):
         H, _, y, nv, _ = random_re(rng, 4, 4, 20)
         for a in range(4):
             H[a][1] = (int(rng.integers(-2, 3)), int(rng.integers(-2, 3)))
         la = [int(v) for v in rng.integers(-127, 128, 16)]
         for post in (False, True):
-            cfg = _cfg(4, 4, m.RADIUS_PER_LAYER_S1, order_mode=i % 2, post=post)
+            cfg = _cfg(4, 4, m.RADIUS_NONE, order_mode=i % 2, post=post)
             det = m.detect(H, y, nv, cfg, la=la)
-            assert any(det.qr.zdiag)
+            assert any(det.qr.zdiag) and det.res.ending == "done"
+            la_level = m.to_levels(det.qr, la, 4)
+            d_min, _, lam = _exhaustive(det.qr, det.rot, 4, [m.read_apriori(v) for v in la_level], FRAC,
+                                        det.res.ml_bits)
+            assert (det.res.d_ml, det.res.lam) == (d_min, lam)
             zero_layers = [det.qr.order[k] for k in range(4) if det.qr.zdiag[k]]
-            for layer in range(4):
-                part = det.llr[layer * 4:(layer + 1) * 4]
-                if layer in zero_layers:
-                    assert part == [0] * 4
-            assert any(det.llr)
+            for layer in zero_layers:
+                for n in range(layer * 4, layer * 4 + 4):
+                    posterior = det.posterior[n]
+                    aligned = 0 if post else _aligned(m.read_apriori(la[n]), FRAC, FRAC)
+                    want = (-127 if det.hard[n] else 127) if posterior is None else \
+                        max(-127, min(127, posterior - aligned))
+                    assert det.llr[n] == want
+                    nonzero += det.llr[n] != 0
 
-        # The hard RE keeps the LLRs of the same layer
-        hard = m.detect(H, y, nv, m.Config(4, 4, i % 2, m.RADIUS_PER_LAYER_S1, FRAC, 127))
-        assert hard.qr.zdiag == det.qr.zdiag
+        # With zero a priori the layer's LLRs are those of the hard RE
+        hard = m.detect(H, y, nv, m.Config(4, 4, i % 2, m.RADIUS_NONE, FRAC, 127))
+        zapr = m.detect(H, y, nv, _cfg(4, 4, m.RADIUS_NONE, order_mode=i % 2), la=[0] * 16)
+        assert zapr.llr == hard.llr
+    assert nonzero > 0
 
 
 def test_detect_checks_its_inputs():
