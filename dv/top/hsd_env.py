@@ -49,6 +49,7 @@ REG_DESC1 = 0x044
 REG_DESC2 = 0x048
 REG_DESC3 = 0x04C
 REG_PUSH = 0x050
+REG_ZAPR_COUNT = 0x054
 
 # ERROR BITS
 ERR_BADDESC = 1 << 0
@@ -58,8 +59,13 @@ ERR_SHORT = 1 << 3
 ERR_NOTLAST = 1 << 4
 ERR_NLIM = 1 << 5
 ERR_POOLWR = 1 << 6
+ERR_AMISORDER = 1 << 7
+ERR_ASHORT = 1 << 8
+ERR_ANOTLAST = 1 << 9
 
 KIND_RX = 4
+APR_FLAG = 1 << 8
+APR_MI = 0.5  # mutual information of the a priori LLRs unless a test sets its own
 
 
 def full_size():
@@ -94,10 +100,14 @@ class Desc:
     cap: int = 512
     clip: int = 127
     alloc_num: int = 0
+    soft: bool = False
+    post: bool = False
+    apr_frac: int = 0
 
     def words(self):
         desc1 = (self.nsym | self.layers << 4 | self.qm << 8 | self.group << 12 | self.order << 16
-                 | self.radius << 28 | int(self.unlimited) << 20 | int(self.stat_en) << 21 | self.frac << 24)
+                 | self.radius << 28 | int(self.unlimited) << 20 | int(self.stat_en) << 21 | self.frac << 24
+                 | int(self.soft) << 22 | int(self.post) << 23 | self.apr_frac << 26)
         return [self.first_prb | self.nprb << 16, desc1, self.avg | self.cap << 16, self.clip | self.alloc_num << 8]
 
     @property
@@ -112,19 +122,28 @@ class Desc:
     def re_bytes(self):
         return self.layers * self.qm
 
+    @property
+    def apr_bytes(self):
+        return self.num_re * self.re_bytes if self.soft else 0
+
     def config(self):
-        return model.Config(layers=self.layers, qm=self.qm, order_mode=self.order,
-                            radius_mode=self.radius, frac=self.frac, clip=self.clip,
-                            avg=None if self.unlimited else self.avg)
+        fields = dict(layers=self.layers, qm=self.qm, order_mode=self.order, radius_mode=self.radius,
+                      frac=self.frac, clip=self.clip, avg=None if self.unlimited else self.avg)
+        if self.soft:
+            fields.update(soft=True, post=self.post, apr_frac=self.apr_frac)
+        return model.Config(**fields)
 
     def group_base(self, index):
         return index - index % self.group
 
 
-def detect(desc, used, pilot, node_limit=None):
-    """Model detection of one RE, with QR of its group under the descriptor's order."""
+def detect(desc, used, pilot, node_limit=None, la=None):
+    """Model detection of one RE, with QR of its group under the descriptor's order. A soft RE takes its a priori
+    bytes in output order, all zero for ZAPR."""
     H, y, nv = used
     qr = model.qr_group(H, desc.layers, desc.order, qm=desc.qm, pilot=pilot)
+    if desc.soft:
+        return model.detect(H, y, nv, desc.config(), node_limit=node_limit, qr=qr, la=list(la))
     return model.detect(H, y, nv, desc.config(), node_limit=node_limit, qr=qr)
 
 
@@ -159,6 +178,12 @@ class Alloc:
     erased: set = field(default_factory=set)
     used: list = None  # per RE the (H, y, nv) that ingest takes, None when erased
     snr_db: float = None
+    la: list = None  # per RE the a priori bytes in output order, as the decoder sends them
+    apr_beats: list = field(default_factory=list)
+    apr_beat_cycles: list = field(default_factory=list)
+    apr_state: list = None  # per RE "in", "zapr" or "erased" on the a priori stream, None while unsettled
+    apr_settle: list = None  # per RE the cycle of the a priori beat that settled it
+    apr_taken: list = None  # per RE the a priori bytes that the block took, zero for ZAPR
 
     def pilot(self, index):
         """The received vector that ingest took first in the RE's group, or zero when it took none."""
@@ -172,7 +197,21 @@ class Alloc:
         alloc = Alloc(desc=desc, res=res, snr_db=self.snr_db)
         alloc.beats = stream_beats(desc, res)
         alloc.used = [(r.H, r.y, r.nv) for r in res]
+        if desc.soft:
+            alloc.la = [list(values) for values in self.la] if self.la is not None else \
+                [[0] * desc.re_bytes for _ in res]
+            alloc.apr_beats = apr_stream_beats(desc, alloc.la)
         return alloc
+
+    def settled(self, index):
+        """Cycle from which RE index has both inputs, or None when unknown."""
+        if index not in self.rx_cycle:
+            return None
+        if not self.desc.soft:
+            return self.rx_cycle[index]
+        if self.apr_settle is None or self.apr_settle[index] is None:
+            return None
+        return max(self.rx_cycle[index], self.apr_settle[index])
 
 
 def pack_ants(values):
@@ -235,8 +274,9 @@ class Source:
         return tuple(tuple((sat16(round(cn[a, l].real)), sat16(round(cn[a, l].imag))) for l in range(desc.layers))
                      for a in range(4))
 
-    def make(self, desc, snr_db=20.0, channel_fn=None, re_fn=None):
-        """Builds an allocation. channel_fn(sym, group, H) and re_fn(index, Re) may replace the random values."""
+    def make(self, desc, snr_db=20.0, channel_fn=None, re_fn=None, mi=APR_MI):
+        """Builds an allocation. channel_fn(sym, group, H) and re_fn(index, Re) may replace the random values. A
+        soft allocation gets a priori LLRs of the given mutual information from the model's generator."""
         scale, noise = self.scale(desc, snr_db)
         sigma2 = scale * scale * noise
         nv = encode_nv(sigma2)
@@ -265,7 +305,14 @@ class Source:
         alloc = Alloc(desc=desc, res=res, snr_db=snr_db)
         alloc.beats = stream_beats(desc, res)
         alloc.used = [(r.H, r.y, r.nv) for r in res]
+        if desc.soft:
+            alloc.la = [self.apriori(desc, r.bits, mi) for r in res]
+            alloc.apr_beats = apr_stream_beats(desc, alloc.la)
         return alloc
+
+    def apriori(self, desc, bits, mi):
+        import soft_model
+        return [int(value) for value in soft_model.apriori_llrs(self.nprng, bits, mi, desc.apr_frac)]
 
 
     def renoise(self, desc, re_rec, snr_db):
@@ -319,6 +366,121 @@ def stream_beats(desc, res):
                 beats.append(Beat(pack_ants(re_rec.y), user, 0, re=base + j))
         beats[-1].last = 1
     return beats
+
+
+# A PRIORI STREAM
+@dataclass
+class AprBeat:
+    data: int
+    user: int
+    last: int
+    completes: tuple = ()  # REs whose last byte this beat carries
+    carries: tuple = ()  # REs with at least one byte in this beat
+
+
+def apr_stream_beats(desc, la):
+    """A priori beats of one allocation: bytes in LLR-stream order, densely packed, flag and number on the first
+    beat and tlast on the last."""
+    nbytes = desc.re_bytes
+    flat = [value for values in la for value in values]
+    beats = []
+    for start in range(0, len(flat), 16):
+        chunk = flat[start:start + 16]
+        data = 0
+        for position, value in enumerate(chunk):
+            data |= (value & 0xFF) << (8 * position)
+        end = start + len(chunk)
+        completes = tuple(index for index in range(start // nbytes, end // nbytes + 1)
+                          if start <= (index + 1) * nbytes - 1 < end)
+        carries = tuple(range(start // nbytes, (end - 1) // nbytes + 1))
+        beats.append(AprBeat(data, APR_FLAG | desc.alloc_num if start == 0 else 0, 0, completes, carries))
+    beats[-1].last = 1
+    return beats
+
+
+@dataclass
+class AprView:
+    state: list  # per descriptor, per RE "in", "zapr", "erased", or None while unsettled; None for hard ones
+    settle: list  # per descriptor, per RE the position of the beat that settled it
+    started: list
+    taken: list = None  # per descriptor the a priori bytes taken, in stream order
+    amisorder: int = 0
+    ashort: int = 0
+    anotlast: int = 0
+
+    @property
+    def events(self):
+        return self.amisorder + self.ashort + self.anotlast
+
+    def la(self, index, re_index, nbytes):
+        """A priori bytes of one RE as the block takes them, zero for ZAPR."""
+        if self.state[index][re_index] != "in":
+            return [0] * nbytes
+        return self.taken[index][re_index * nbytes:(re_index + 1) * nbytes]
+
+
+def apr_view(descs, beats):
+    """Replays the a priori stream rules on the beats taken, with every descriptor pending from the start. Hard
+    descriptors are never pending on this stream."""
+    view = AprView([[None] * d.num_re if d.soft else None for d in descs],
+                   [[None] * d.num_re if d.soft else None for d in descs], [False] * len(descs),
+                   [[] for _ in descs])
+    pending = [index for index, desc in enumerate(descs) if desc.soft]
+    nxt = 0
+    cur = None
+    taken = 0
+
+    def settle(index, state, position, only_open=True):
+        for re_index in range(descs[index].num_re):
+            if view.state[index][re_index] is None or not only_open:
+                view.state[index][re_index] = state
+                view.settle[index][re_index] = position
+
+    for position, beat in enumerate(beats):
+        flag = (beat.user >> 8) & 1
+        number = beat.user & 0xFF
+
+        # Flagged beat: close, start or skip
+        if flag:
+            if cur is not None:
+                view.amisorder += 1
+                settle(cur, "erased", position)
+                cur = None
+            match = next((k for k in range(nxt, len(pending)) if descs[pending[k]].alloc_num == number), None)
+            if match is None:
+                view.amisorder += 1
+                continue
+            for k in range(nxt, match):
+                view.amisorder += 1
+                settle(pending[k], "erased", position)
+            cur = pending[match]
+            nxt = match + 1
+            view.started[cur] = True
+            taken = 0
+        elif cur is None:
+            continue
+
+        # Bytes of the open allocation
+        desc = descs[cur]
+        nbytes = desc.re_bytes
+        total = desc.num_re * nbytes
+        end = min(total, taken + 16)
+        for position_in_beat in range(end - taken):
+            value = (beat.data >> (8 * position_in_beat)) & 0xFF
+            view.taken[cur].append(value - 256 if value & 0x80 else value)
+        for re_index in range(taken // nbytes, desc.num_re):
+            if taken <= (re_index + 1) * nbytes - 1 < end:
+                view.state[cur][re_index] = "in"
+                view.settle[cur][re_index] = position
+        taken = end
+        if beat.last and taken < total:
+            view.ashort += 1
+            settle(cur, "zapr", position)
+            cur = None
+        elif taken == total:
+            view.anotlast += not beat.last
+            cur = None
+    return view
 
 
 @dataclass
@@ -570,6 +732,65 @@ class Driver:
         return True
 
 
+class AprDriver:
+    """LDPC decoder model on s_axis_apr, with its own gaps and pauses."""
+
+    def __init__(self, dut, env, seed):
+        self.dut = dut
+        self.env = env
+        self.rng = random.Random(seed)
+        self.p_gap = 0.0
+        self.lock = Lock()
+        self.accepted = 0
+        self.abort = False
+        self.busy = False
+        dut.s_axis_apr_tvalid.value = 0
+        dut.s_axis_apr_tdata.value = 0
+        dut.s_axis_apr_tuser.value = 0
+        dut.s_axis_apr_tlast.value = 0
+
+    async def send(self, beats, alloc=None, pause_after=None, before_beat=None):
+        """Sends beats in order. pause_after maps a beat position to idle cycles after it, and before_beat(position)
+        is awaited before each beat is offered."""
+        async with self.lock:
+            self.busy = True
+            try:
+                return await self._send(beats, alloc, pause_after, before_beat)
+            finally:
+                self.busy = False
+
+    async def _send(self, beats, alloc, pause_after, before_beat):
+        dut = self.dut
+        for position, beat in enumerate(beats):
+            if before_beat is not None:
+                await before_beat(position)
+            while self.p_gap and self.rng.random() < self.p_gap:
+                dut.s_axis_apr_tvalid.value = 0
+                await RisingEdge(dut.clk)
+            dut.s_axis_apr_tvalid.value = 1
+            dut.s_axis_apr_tdata.value = beat.data
+            dut.s_axis_apr_tuser.value = beat.user
+            dut.s_axis_apr_tlast.value = beat.last
+            while True:
+                await RisingEdge(dut.clk)
+                if self.abort:
+                    dut.s_axis_apr_tvalid.value = 0
+                    self.abort = False
+                    return False
+                if int(dut.s_axis_apr_tready.value):
+                    break
+            cycle = now()
+            self.accepted += 1
+            self.env.sb.apr_log.append((beat, cycle))
+            if alloc is not None:
+                alloc.apr_beat_cycles.append(cycle)
+            dut.s_axis_apr_tvalid.value = 0
+            if pause_after and position in pause_after:
+                await ClockCycles(dut.clk, pause_after[position])
+        dut.s_axis_apr_tvalid.value = 0
+        return True
+
+
 # OUTPUT STREAMS
 class Sink:
     """Takes one AXI4-Stream output, drives its tready and checks that a pending beat holds still."""
@@ -670,11 +891,16 @@ class Scoreboard:
         self.cache = {}
         # Sums over the status stream, plus the model's node counts of unlimited REs without status
         self.counts = {"res": 0, "nodes": 0, "exh": 0, "cap": 0, "cut": 0, "tail": 0, "allocs": 0, "unknown": 0,
-                       "overdraw": 0, "net": 0}
+                       "overdraw": 0, "net": 0, "zapr": 0}
         self.records = []
         self.checked = False
+        self.apr_log = []  # a priori beats taken since the last reset, with their cycles
+        self.epoch = 0  # resets seen
+        self.epoch_start = 0  # first allocation pushed since the last reset
+        self.apr_ahead = 0
 
     def expect(self, alloc):
+        alloc.epoch = self.epoch
         alloc.tag = self.next_tag
         self.next_tag = (self.next_tag + 1) % QUEUE_DEPTH
         self.expected.append(alloc)
@@ -737,20 +963,45 @@ class Scoreboard:
             self.stat_beats = []
             self.stat_done += 1
 
+    def apr_view(self):
+        """The a priori stream as the block has taken it since the last reset."""
+        return apr_view([alloc.desc for alloc in self.expected[self.epoch_start:]],
+                        [beat for beat, _ in self.apr_log])
+
+    def settle_apr(self):
+        """Gives every soft allocation since the last reset the state, cycle and bytes of each RE's a priori
+        input."""
+        allocs = self.expected[self.epoch_start:]
+        view = self.apr_view()
+        for number, alloc in enumerate(allocs):
+            desc = alloc.desc
+            if not desc.soft:
+                continue
+            alloc.apr_state = view.state[number]
+            alloc.apr_settle = [None if position is None else self.apr_log[position][1]
+                                for position in view.settle[number]]
+            alloc.apr_taken = [view.la(number, index, desc.re_bytes) for index in range(desc.num_re)]
+        return view
+
     def discard_in_flight(self):
         """Reset drops every allocation that has not left whole."""
+        self.settle_apr()
+        self.apr_log = []
+        self.epoch += 1
         self.expected = self.expected[:self.llr_done]
+        self.epoch_start = len(self.expected)
         self.stat_done = min(self.stat_done, self.llr_done)
         self.llr_bytes, self.llr_cycles, self.stat_beats = [], [], []
         self.next_tag = 0
 
-    def run_model(self, desc, used, node_limit, pilot=ZERO_PILOT):
+    def run_model(self, desc, used, node_limit, pilot=ZERO_PILOT, la=None):
         if desc.order != model.ORDER_MIN_RESIDUAL:
             pilot = ZERO_PILOT
+        soft = (desc.post, desc.apr_frac, tuple(la)) if desc.soft else None
         key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip,
-               None if desc.unlimited else desc.avg, node_limit)
+               None if desc.unlimited else desc.avg, node_limit, soft)
         if key not in self.cache:
-            self.cache[key] = detect(desc, used, pilot, node_limit)
+            self.cache[key] = detect(desc, used, pilot, node_limit, la)
         return self.cache[key]
 
     def check_alloc(self, alloc):
@@ -767,17 +1018,39 @@ class Scoreboard:
             llr = alloc.llr[index * nbytes:(index + 1) * nbytes]
             if len(llr) < nbytes:
                 return
+
+            # The latency counts from the later of the RE's own last beats and the last a priori beat of every
+            # RE ahead of it
+            arrival = alloc.settled(index)
+            if arrival is not None and self.apr_ahead is not None:
+                arrival = max(arrival, self.apr_ahead)
+            if desc.soft:
+                own = alloc.apr_settle[index] if alloc.apr_settle is not None else None
+                self.apr_ahead = None if own is None or self.apr_ahead is None else max(self.apr_ahead, own)
+
             stat = alloc.stat[index] if desc.stat_en else None
             last_cycle = alloc.llr_cycles[(index + 1) * nbytes - 1]
-            self.check_re(alloc, index, llr, stat, last_cycle)
+            self.check_re(alloc, index, llr, stat, last_cycle, arrival)
             self.checked_res += 1
 
-    def check_re(self, alloc, index, llr, stat, last_cycle):
+    def check_re(self, alloc, index, llr, stat, last_cycle, arrival=None):
         desc = alloc.desc
         where = f"allocation {alloc.tag} RE {index}"
         used = alloc.used[index]
-        erased = used is None
+        state = None
+        if desc.soft:
+            state = alloc.apr_state[index] if alloc.apr_state is not None else None
+            if state is None:
+                self.error(f"{where}: left before its a priori input was settled")
+        erased = used is None or state == "erased"
+        zapr = state == "zapr" and not erased
+        settle = alloc.apr_settle[index] if desc.soft and alloc.apr_settle is not None else None
+        if settle is not None and last_cycle <= settle:
+            self.error(f"{where}: left at cycle {last_cycle}, before its a priori input settled at {settle}")
+        self.counts["zapr"] += zapr
         self.counts["res"] += 1
+        if stat is not None and self.env.stat_wide:
+            self.check_status_soft(where, desc, stat, erased, zapr)
         for value in llr:
             if value == -128 or abs(value) > desc.clip:
                 self.error(f"{where}: LLR {value} outside the clip level {desc.clip}")
@@ -802,7 +1075,7 @@ class Scoreboard:
             if not (desc.unlimited or erased):
                 self.counts["overdraw"] += max(0, stat["nodes"] - desc.avg)
                 self.counts["net"] += stat["nodes"] - desc.avg
-        latency = None if erased or index not in alloc.rx_cycle else last_cycle - alloc.rx_cycle[index]
+        latency = None if erased or arrival is None else last_cycle - arrival
         if erased:
             self.counts["unknown"] += stat is None
             self.records.append(Record(alloc, index, llr, stat, None, None, latency))
@@ -827,17 +1100,30 @@ class Scoreboard:
                 self.error(f"{where}: node limit {limit} cannot be replayed")
                 self.records.append(Record(alloc, index, llr, stat, None, limit, latency))
                 return
-        det = self.run_model(desc, used, limit, alloc.pilot(index))
+        la = alloc.apr_taken[index] if desc.soft else None
+        det = self.run_model(desc, used, limit, alloc.pilot(index), la)
         res = det.res
         if stat is None:
             self.counts["nodes"] += res.nodes
         if llr != det.llr:
             self.error(f"{where}: LLRs {llr} expected {det.llr} (nodes {res.nodes}, {res.ending})")
-        ml_out = model.output_bits(det.qr, res.ml_bits, desc.qm)
-        for bit, value in enumerate(llr):
-            if value and (value < 0) != bool(ml_out[bit]):
-                self.error(f"{where}: LLR {bit} sign disagrees with ML bit {ml_out[bit]}")
-                break
+        ml_out = list(det.hard) if desc.soft else model.output_bits(det.qr, res.ml_bits, desc.qm)
+
+        # Sign rule: every LLR of a hard RE and every a posteriori LLR of a soft one
+        if not desc.soft or desc.post:
+            for bit, value in enumerate(llr):
+                if value and (value < 0) != bool(ml_out[bit]):
+                    self.error(f"{where}: LLR {bit} sign disagrees with ML bit {ml_out[bit]}")
+                    break
+        if stat is not None and self.env.stat_wide:
+            hard = sum(int(bit) << position for position, bit in enumerate(ml_out))
+            if stat["hard"] != hard:
+                self.error(f"{where}: HARD 0x{stat['hard']:08x}, model 0x{hard:08x}")
+            if not desc.soft or desc.post:
+                for bit, value in enumerate(llr):
+                    if value and (value < 0) != bool((stat["hard"] >> bit) & 1):
+                        self.error(f"{where}: LLR {bit} sign disagrees with status HARD 0x{stat['hard']:08x}")
+                        break
         if stat is not None:
             ending = "done" if stat["done"] else "nlim" if stat["nlim"] else "grant"
             if res.ending != ending:
@@ -861,6 +1147,16 @@ class Scoreboard:
             if latency > 4 * desc.cap + 200:
                 self.error(f"{where}: latency {latency} cycles, bound {4 * desc.cap + 200}")
         self.records.append(Record(alloc, index, llr, stat, det, limit, latency))
+
+    def check_status_soft(self, where, desc, stat, erased, zapr):
+        if stat["zapr"] != int(zapr):
+            self.error(f"{where}: ZAPR {stat['zapr']}, expected {int(zapr)}")
+        if stat["reserved"]:
+            self.error(f"{where}: status bits 127:97 are 0x{stat['reserved']:x}")
+        if stat["hard"] >> desc.re_bytes:
+            self.error(f"{where}: HARD 0x{stat['hard']:08x} has bits past L Qm = {desc.re_bytes}")
+        if erased and stat["hard"]:
+            self.error(f"{where}: erased RE with HARD 0x{stat['hard']:08x}")
 
     def check_status_fields(self, where, desc, stat):
         endings = stat["done"] + stat["exh"] + stat["cut"] + stat["nlim"]
@@ -906,7 +1202,12 @@ class Scoreboard:
         if self.checked:
             return
         self.checked = True
+        self.settle_apr()
+        epoch = None
         for alloc in self.expected:
+            if alloc.epoch != epoch:
+                epoch = alloc.epoch
+                self.apr_ahead = 0
             self.check_alloc(alloc)
 
 
@@ -924,6 +1225,9 @@ def decode_status(word):
         "done": (word >> 46) & 1,
         "tail": (word >> 47) & 1,
         "index": (word >> 48) & 0xFFFF,
+        "hard": (word >> 64) & 0xFFFFFFFF,
+        "zapr": (word >> 96) & 1,
+        "reserved": word >> 97,
     }
 
 
@@ -952,6 +1256,9 @@ class Env:
         self.clock.start()
         self.apb = Apb(dut, self)
         self.driver = Driver(dut, self, self.seed + 1)
+        self.has_apr = has_port(dut, "s_axis_apr_tvalid")
+        self.apr = AprDriver(dut, self, self.seed + 5) if self.has_apr else None
+        self.stat_wide = len(dut.m_axis_stat_tdata.value) >= 128
         self.source = Source(self.seed + 2)
         self.llr = Sink(dut, self, "m_axis_llr", self.seed + 3, True)
         self.stat = Sink(dut, self, "m_axis_stat", self.seed + 4, False)
@@ -1006,7 +1313,10 @@ class Env:
                 self.power_up_edge = False
                 continue
             if checked:
-                for name in ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid"):
+                names = ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid")
+                if self.has_apr:
+                    names += ("s_axis_apr_tready",)
+                for name in names:
                     value = getattr(dut, name).value
                     if not value.is_resolvable or int(value):
                         self.reset_violations.append(f"{name} is {value} at cycle {now()} in reset")
@@ -1041,6 +1351,9 @@ class Env:
         dut.psel.value = 0
         dut.penable.value = 0
         dut.s_axis_tvalid.value = 0
+        if self.apr is not None:
+            self.apr.abort = self.apr.busy
+            dut.s_axis_apr_tvalid.value = 0
         await self.assert_reset(cycles)
         await ClockCycles(dut.clk, release_wait)
 
@@ -1058,9 +1371,19 @@ class Env:
             await self.apb.write(offset, word)
         return await self.apb.write(REG_PUSH, 1, expect_error=bool(expect_error))
 
+    def need_apr(self):
+        assert self.has_apr, "the design has no a priori port s_axis_apr, so soft input cannot run"
+        assert self.stat_wide, "the design's status port is narrower than 128 bits, so HARD and ZAPR cannot be checked"
+
     async def submit(self, alloc):
+        if alloc.desc.soft:
+            self.need_apr()
         await self.push(alloc.desc)
         self.sb.expect(alloc)
+
+    async def send_apr(self, alloc, **kwargs):
+        self.need_apr()
+        return await self.apr.send(alloc.apr_beats, alloc, **kwargs)
 
     def make(self, desc, snr_db=20.0, **kwargs):
         return self.source.make(desc, snr_db, **kwargs)
@@ -1071,8 +1394,9 @@ class Env:
     async def queue_held(self):
         return (await self.apb.read(REG_STATUS) >> 8) & 0x1F
 
-    async def run(self, allocs, drain=True, drain_cycles=None, gap_cycles=0):
-        """Pushes descriptors while the queue has room and streams the allocations in order behind them."""
+    async def run(self, allocs, drain=True, drain_cycles=None, gap_cycles=0, apr_gap_cycles=0):
+        """Pushes descriptors while the queue has room and streams the allocations in order behind them. The a
+        priori bytes of soft allocations go on their own stream at the same time."""
         async def sender():
             for alloc in allocs:
                 while alloc.tag < 0:
@@ -1081,12 +1405,26 @@ class Env:
                 if gap_cycles:
                     await ClockCycles(self.dut.clk, gap_cycles)
 
+        async def apr_sender():
+            for alloc in soft:
+                while alloc.tag < 0:
+                    await ClockCycles(self.dut.clk, 8)
+                await self.send_apr(alloc)
+                if apr_gap_cycles:
+                    await ClockCycles(self.dut.clk, apr_gap_cycles)
+
+        soft = [alloc for alloc in allocs if alloc.desc.soft]
+        if soft:
+            self.need_apr()
         task = self.spawn(sender())
+        apr_task = self.spawn(apr_sender()) if soft else None
         for alloc in allocs:
             while await self.queue_held() >= QUEUE_DEPTH - 1:
                 await ClockCycles(self.dut.clk, 32)
             await self.submit(alloc)
         await task
+        if apr_task is not None:
+            await apr_task
         if drain:
             await self.drain(drain_cycles)
 
@@ -1150,6 +1488,8 @@ class Env:
             expected["ERR_COUNT"] = (REG_ERR_COUNT, err_events)
         if err_bits is not None:
             expected["ERR"] = (REG_ERR, err_bits)
+        if self.has_apr:
+            expected["ZAPR_COUNT"] = (REG_ZAPR_COUNT, counts["zapr"])
         wrong = []
         for name, (offset, value) in expected.items():
             seen = await self.apb.read(offset)
@@ -1177,6 +1517,14 @@ class Env:
                       f"{self.sb.latency_max} cycles over {self.sb.latency_checked} REs, "
                       f"{self.sb.latency_unknown} budgeted REs without an arrival cycle")
         assert not errors, f"{len(errors)} errors, first: " + "; ".join(errors[:5])
+
+
+def has_port(dut, name):
+    try:
+        getattr(dut, name)
+    except AttributeError:
+        return False
+    return True
 
 
 def apply_view(allocs, beats):

@@ -7,7 +7,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import hsd_model as model
-from hsd_env import RECOMMENDED, ROB_SLOTS, Desc, Env, decode_nv, detect, hard_bits, now
+import soft_model
+from hsd_env import APR_MI, RECOMMENDED, ROB_SLOTS, Desc, Env, decode_nv, detect, hard_bits, now
 
 CYCLES_PER_RE_TARGET = 4.19
 LSB_TARGET = 0.99
@@ -230,3 +231,146 @@ async def check_budgeted_ber(dut, nprb):
            f"<= {BER_MARGIN} x unlimited {ber_unlimited:.3e}", met, note)
     assert unlimited_errors > 0 or budget_errors == 0, "no bit errors to compare against"
     assert met, f"budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e} ({note})"
+
+
+# SOFT INPUT
+# Settings of the soft runs, with a priori LLRs at mutual information 0.5 from the model's generator
+SOFT = dict(soft=True, apr_frac=3)
+
+_soft_throughput_cache = {}
+
+
+async def soft_throughput_runs(dut, nprb):
+    """The throughput runs with soft input on. Both input streams are always valid and the sinks always ready."""
+    if nprb in _soft_throughput_cache:
+        return _soft_throughput_cache[nprb]
+    runs = []
+    for group in GROUPS:
+        for snr in SNRS:
+            env = Env(dut)
+            await env.start()
+            env.need_apr()
+            copies = [env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, group=group, alloc_num=index,
+                                    **RECOMMENDED, **SOFT), snr_db=snr, mi=APR_MI) for index in range(4)]
+            await env.run(copies)
+            env.finish()
+            per_copy = copies[0].desc.num_re
+            sustained = (copies[3].first_cycle - copies[1].first_cycle) / (2 * per_copy)
+            latencies = [record.latency for record in env.sb.records]
+            assert None not in latencies, "an RE without a latency"
+            runs.append(dict(group=group, snr=snr, sustained=sustained, latency=max(latencies),
+                             bound=4 * copies[0].desc.cap + 200, checked=env.sb.latency_checked))
+    _soft_throughput_cache[nprb] = runs
+    return runs
+
+
+async def check_soft_throughput(dut, nprb):
+    note = size_note(nprb, FULL["throughput_prb"])
+    missed = []
+    for run in await soft_throughput_runs(dut, nprb):
+        met = run["sustained"] <= CYCLES_PER_RE_TARGET
+        report(dut, f"soft input, cycles per RE, group {run['group']}, {run['snr']} dB", f"{run['sustained']:.3f}",
+               f"<= {CYCLES_PER_RE_TARGET}", met, note)
+        if not met:
+            missed.append((run["group"], run["snr"], round(run["sustained"], 3)))
+    assert not missed, f"soft input throughput target missed at {missed} ({note})"
+
+
+async def check_soft_latency(dut, nprb):
+    """Latency from the later of an RE's own last beats on the two streams and the last a priori beat of every RE
+    ahead of it, which the scoreboard takes as the RE's arrival."""
+    note = size_note(nprb, FULL["throughput_prb"])
+    missed = []
+    for run in await soft_throughput_runs(dut, nprb):
+        met = run["latency"] <= run["bound"]
+        report(dut, f"soft input, worst latency, group {run['group']}, {run['snr']} dB, {run['checked']} REs",
+               f"{run['latency']} cycles", f"<= {run['bound']}", met, note)
+        if not met:
+            missed.append((run["group"], run["snr"], run["latency"]))
+    assert not missed, f"soft input latency target missed at {missed} ({note})"
+
+
+def natural_apriori(la, apr_frac):
+    return np.array([max(-127, value) for value in la], dtype=float) / (1 << apr_frac)
+
+
+async def check_soft_exactness(dut, nprb):
+    """Unlimited search with radius 0 and a posteriori output: hard decisions equal the exhaustive max-log a
+    posteriori point of the quantized inputs and a priori LLRs on every RE, and 99% of the LLRs are within one LSB
+    of floating-point max-log with a priori."""
+    note = size_note(nprb, FULL["exact_prb"])
+    env = Env(dut)
+    await env.start()
+    env.need_apr()
+    settings = dict(RECOMMENDED, radius=model.RADIUS_NONE)
+    allocs = [env.make(Desc(nprb=nprb, nsym=2, layers=layers, qm=qm, unlimited=True, alloc_num=index, post=True,
+                            **settings, **SOFT), snr_db=snr, mi=APR_MI)
+              for index, (layers, qm, snr) in enumerate(EXACT_PLAN)]
+    await env.run(allocs)
+    env.finish()
+    missed = []
+    for alloc in allocs:
+        desc = alloc.desc
+        wrong = near = total = 0
+        for index, re_rec in enumerate(alloc.res):
+            llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+            hard = alloc.stat[index]["hard"]
+            exact = soft_model.maxlog_apriori_float(re_rec.H, re_rec.y, decode_nv(re_rec.nv), desc.qm, desc.layers,
+                                                    natural_apriori(alloc.la[index], desc.apr_frac))
+            for bit, value in enumerate(llr):
+                if abs(exact[bit]) < 1e-9:
+                    continue
+                if int(exact[bit] < 0) != (hard >> bit) & 1 or value == 0 or (value < 0) != (exact[bit] < 0):
+                    wrong += 1
+            expected = np.clip(exact * (1 << desc.frac), -desc.clip, desc.clip)
+            near += int((np.abs(np.array(llr) - expected) <= 1).sum())
+            total += len(llr)
+        name = f"soft input, {desc.layers} layers, Qm {desc.qm}, {desc.num_re} REs"
+        report(dut, f"{name}: bits off the exhaustive a posteriori point", wrong, "0", wrong == 0, note)
+        report(dut, f"{name}: a posteriori LLRs within one LSB of max-log", f"{near / total:.4f}",
+               f">= {LSB_TARGET}", near / total >= LSB_TARGET, note)
+        if wrong or near / total < LSB_TARGET:
+            missed.append(name)
+    assert not missed, f"soft input exactness targets missed for {missed} ({note})"
+
+
+def status_bits(stat, count):
+    return [(stat["hard"] >> bit) & 1 for bit in range(count)]
+
+
+async def check_soft_ber(dut, nprb):
+    """A posteriori raw BER at 4 layers, 64-QAM, 20 dB and budget 64 with soft input, at most 1.15 times that of the
+    same REs and a priori LLRs searched without a limit in the model. The extrinsic mutual information of both is
+    reported."""
+    note = size_note(nprb, FULL["ber_prb"])
+    env = Env(dut)
+    await env.start()
+    env.need_apr()
+    desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, alloc_num=1, **RECOMMENDED, **SOFT)
+    alloc = env.make(desc, snr_db=20, mi=APR_MI)
+    await env.run([alloc])
+    env.finish()
+    unlimited = replace(desc, unlimited=True)
+    budget_errors = unlimited_errors = 0
+    budget_llr, unlimited_llr, sent = [], [], []
+    for index, re_rec in enumerate(alloc.res):
+        llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
+        hard = status_bits(alloc.stat[index], desc.re_bytes)
+        budget_errors += sum(a != b for a, b in zip(hard, re_rec.bits))
+        det = detect(unlimited, alloc.used[index], alloc.pilot(index), la=alloc.la[index])
+        unlimited_errors += sum(a != b for a, b in zip(det.hard, re_rec.bits))
+        budget_llr += llr
+        unlimited_llr += list(det.llr)
+        sent += re_rec.bits
+    bits = desc.num_re * desc.re_bytes
+    scale = 1 << desc.frac
+    mi_budget = soft_model.mutual_information(np.array(budget_llr) / scale, sent)
+    mi_unlimited = soft_model.mutual_information(np.array(unlimited_llr) / scale, sent)
+    dut._log.info(f"extrinsic mutual information over {desc.num_re} REs: budgeted {mi_budget:.4f}, "
+                  f"unlimited {mi_unlimited:.4f}, a priori {APR_MI}")
+    ber_budget, ber_unlimited = budget_errors / bits, unlimited_errors / bits
+    met = budget_errors <= BER_MARGIN * unlimited_errors
+    report(dut, f"soft input, budgeted a posteriori BER over {desc.num_re} REs", f"{ber_budget:.3e}",
+           f"<= {BER_MARGIN} x unlimited {ber_unlimited:.3e}", met, note)
+    assert unlimited_errors > 0 or budget_errors == 0, "no bit errors to compare against"
+    assert met, f"soft input budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e} ({note})"

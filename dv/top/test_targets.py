@@ -1,7 +1,8 @@
 import cocotb
 
 from hsd_env import bounded
-from hsd_measure import REDUCED, check_budgeted_ber, check_exactness, check_latency, check_throughput
+from hsd_measure import (REDUCED, check_budgeted_ber, check_exactness, check_latency, check_soft_ber,
+                         check_soft_exactness, check_soft_latency, check_soft_throughput, check_throughput)
 
 
 @cocotb.test()
@@ -26,3 +27,27 @@ async def test_reduced_exactness(dut):
 async def test_reduced_budgeted_ber(dut):
     """Budgeted BER against unlimited search at reduced size."""
     await bounded(dut, check_budgeted_ber(dut, REDUCED["ber_prb"]), 200_000)
+
+
+@cocotb.test()
+async def test_reduced_soft_throughput(dut):
+    """Sustained cycles per RE with soft input at reduced size."""
+    await bounded(dut, check_soft_throughput(dut, REDUCED["throughput_prb"]), 400_000)
+
+
+@cocotb.test()
+async def test_reduced_soft_latency(dut):
+    """Latency of every RE of the reduced soft throughput runs."""
+    await bounded(dut, check_soft_latency(dut, REDUCED["throughput_prb"]), 400_000)
+
+
+@cocotb.test()
+async def test_reduced_soft_exactness(dut):
+    """Exactness with soft input against the exhaustive a posteriori point and max-log at reduced size."""
+    await bounded(dut, check_soft_exactness(dut, REDUCED["exact_prb"]), 200_000)
+
+
+@cocotb.test()
+async def test_reduced_soft_ber(dut):
+    """Budgeted a posteriori BER with soft input against unlimited search at reduced size."""
+    await bounded(dut, check_soft_ber(dut, REDUCED["ber_prb"]), 200_000)
