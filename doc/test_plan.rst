@@ -48,6 +48,23 @@ The parts of the testbench are:
   ``tlast``, and counts the MISORDER, SHORT and NOTLAST events. It is
   used where beats are lost, added, cut short or sent with the wrong
   allocation number.
+* Decoder model. Soft allocations get one a priori LLR per coded bit
+  from the model's generator at a chosen mutual information (0.5 unless
+  a test says otherwise), as bytes with FA fraction bits. They are packed
+  in LLR-stream order on ``s_axis_apr``, with the flag and the allocation
+  number on the first beat and ``tlast`` on the last. The decoder model
+  has its own ``tvalid`` gaps and pauses, independent of the source. The
+  environment drives the port only when the design has it, so the hard
+  tests run unchanged on a design without soft input, and a soft test
+  fails at once on such a design.
+* A priori view. An independent replay of the a priori stream rules on
+  the beats that the block took says, for every RE of a soft allocation,
+  whether its bytes came in, whether it runs with zero a priori after an
+  early ``tlast`` (ZAPR) or whether it leaves erased, with the bytes taken
+  and the cycle of the beat that settled it. It follows skips, closes by
+  a flagged beat, flagged beats that match no pending soft descriptor,
+  beats while nothing is open, and a missing ``tlast``, and counts the
+  AMISORDER, ASHORT and ANOTLAST events.
 * Scoreboard. Allocations must leave in push order with the predicted
   tag. Each RE is replayed in the model with the node limit taken from
   its status beat, as listed below, and its LLRs, node count, ending
@@ -78,13 +95,28 @@ The scoreboard also checks these invariants on every RE:
   above AVG;
 * when the sink has been ready throughout, a budgeted RE leaves within
   4 x cap + 200 cycles of its received-vector beat, also when an unlimited
-  allocation is ahead of it. A test that holds the sinks and releases them
+  allocation is ahead of it. With soft allocations in the run the cycle
+  counts from the later of the RE's own last beats on the two streams and
+  the last a priori beat of every RE ahead of it. A test that holds the sinks and releases them
   again gives the cycle of the release, and only the REs whose received
   vector came at or after it are timed. Where beats are lost, repeated or
   swapped, an RE is timed from the beat that the ingest view says ingest
   took for it. The scoreboard counts the REs it timed, those left out for
   a stall and the budgeted REs it could not time, so a test can require
   that the check ran.
+
+On a design with soft input the scoreboard also checks:
+
+* a soft RE is replayed in the model with the a priori bytes that the
+  view says the block took, or zeros for a ZAPR RE, with POST and FA
+  from its descriptor;
+* HARD equals the model's hard bits in output order, with nothing past
+  ``L Qm`` and zero for an erased RE, ZAPR is set exactly on the REs the
+  view marks, and bits 127:97 are zero;
+* every nonzero a posteriori LLR, and every LLR of a hard RE, has the
+  sign of its HARD bit as well as that of the model;
+* no soft RE leaves before the a priori beat that settled it;
+* ZAPR_COUNT equals the ZAPR REs that were searched.
 
 The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
@@ -576,6 +608,86 @@ Tests
      - densest burst without a stall, completions faster than the LLR
        unit takes them
 
+Soft input
+~~~~~~~~~~
+
+The tests of ``test_soft.py`` need the a priori port. Every one of them
+checks its LLRs and status beats against the model as above, and its
+counters, ERR bits and ERR_COUNT against the ingest and a priori views.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - what it does and covers
+     - requirement or review finding
+   * - ``soft.test_soft_modes``
+     - a soft and a hard allocation for each of 1 to 4 layers and QPSK to
+       256-QAM, interleaved, across every radius code in both output
+       modes, orders 0 to 2, FA and F 0 to 3, group sizes 4, 6 and 12,
+       some unlimited, two a priori bytes of -128, with gaps on both input
+       streams and random sink readiness
+     - soft and hard allocations interleaved, every mode
+   * - ``soft.test_apr_skip``
+     - a flagged a priori beat that matches the third soft descriptor,
+       with a hard one between, skips the first two
+     - AMISORDER per skipped allocation, erased REs
+   * - ``soft.test_apr_close_by_flag``
+     - the next allocation's flagged beat after five beats of an open one
+     - close with one event, REs with all bytes in still searched
+   * - ``soft.test_apr_flag_matches_nothing``
+     - flagged beats with an unknown number and with a hard descriptor's
+       number, each with beats behind it, then the right allocation
+     - drop until the next flagged beat, hard descriptors never pending
+   * - ``soft.test_apr_early_tlast``
+     - ``tlast`` on the fifth beat of a 24-RE allocation, three beats of
+       the same allocation after it, then the next allocation
+     - ASHORT, ZAPR, ZAPR_COUNT, drop without an event
+   * - ``soft.test_apr_missing_tlast``
+     - the last beat without ``tlast``, then the next allocation
+     - ANOTLAST, close by count
+   * - ``soft.test_apr_ahead_window``
+     - a priori bytes of a 60-RE and a 96-RE allocation with no received
+       vector. The first is taken whole and the second up to its last
+       beat whose REs lie below sequence number 64, then the stream must
+       stay stalled for 1,000 cycles until the received vectors come.
+     - window of 64 REs, a source that holds its received vectors stalls
+   * - ``soft.test_apr_behind_limit``
+     - received vectors of a 96-RE allocation with no a priori bytes.
+       Exactly 32 are taken and the stream stays stalled for 1,000 cycles
+       until the a priori bytes come.
+     - 32-RE limit, a source that holds its a priori bytes stalls
+   * - ``soft.test_decoder_stall``
+     - a pause of 1,000 cycles a third into the a priori bytes of a cap-128
+       soft allocation, with a hard cap-128 allocation behind it whose
+       input has all arrived
+     - no RE cut, every RE timed from the later beats
+   * - ``soft.test_skip_on_input_stream``, ``soft.test_skip_on_apr_stream``
+     - a soft allocation skipped on one stream and sent whole on the other
+     - erased REs, MISORDER or AMISORDER, the other stream keeps going
+   * - ``soft.test_erased_soft_re``
+     - ``tlast`` on a received vector in the first symbol of two soft
+       allocations, POST 0 and 1, with the a priori bytes 600 cycles late
+     - erased soft REs leave zeros and wait for their bytes
+   * - ``soft.test_reset_apr_traffic``
+     - reset while both streams carry a soft allocation. A read of
+       ZAPR_COUNT and a priori beats are presented in the first cycle
+       after ``rst_n`` rises. No beat may be taken before ENABLE and a
+       push, and the stale beats of the old allocation are dropped
+       without an event.
+     - reset under traffic on the a priori port, access in the first
+       cycle after reset
+   * - ``soft.test_sign_rules``
+     - 4-layer 16-QAM at 6 dB with a priori LLRs at mutual information
+       0.9, POST 1 and 0, and a hard allocation. Every a posteriori LLR
+       must agree with HARD, and some extrinsic ones must not.
+     - sign rule on L_D and on the hard bits in both modes
+   * - ``soft.test_post_without_soft``
+     - a push with POST and without SOFT, then DESC1 read back with SOFT,
+       POST and FA, then a soft allocation with POST
+     - push check, BADDESC, DESC1 fields
+
 Measurements
 ------------
 
@@ -620,6 +732,31 @@ run says so, and the test fails when a target is missed.
      - 4 layers, 64-QAM, 20 dB, two symbols of 84 PRBs (2,016 REs),
        reduced 16 PRBs. Unlimited BER comes from the model on the same
        REs with the same settings.
+     - within 15% of unlimited
+   * - ``test_soft_throughput``
+     - the throughput runs with SOFT set, FA 3 and a priori LLRs at mutual
+       information 0.5, both input streams always valid. The figure is
+       taken from the first beats on the input stream as in
+       ``test_throughput``.
+     - 4.19 cycles per RE
+   * - ``test_soft_latency``
+     - every RE of the soft throughput runs, from the later of its own last
+       beats on the two streams and the last a priori beat of every RE
+       ahead of it
+     - 4 x cap + 200 cycles
+   * - ``test_soft_exactness``
+     - the exactness runs with SOFT and POST set and a priori LLRs at
+       mutual information 0.5. Hard decisions (HARD and the LLR signs) are
+       compared with the exhaustive max-log a posteriori point of the
+       quantized inputs and a priori LLRs, where only an exact tie passes,
+       and the LLRs with ``maxlog_apriori_float`` scaled by 2^F and
+       clipped.
+     - every RE, 99% within one LSB
+   * - ``test_soft_ber``
+     - the budgeted BER run with SOFT set, extrinsic output and a priori
+       LLRs at mutual information 0.5. The a posteriori BER is taken from
+       HARD, the unlimited one from the model with the same a priori
+       bytes, and the extrinsic mutual information of both is logged.
      - within 15% of unlimited
 
 Cover points
@@ -682,6 +819,33 @@ asserts it.
   top-up request waits (``tail_switch_topup_asked_cover``) and a tail node
   below the base that the tail turns away (``tail_failed_node_cover``), in
   the engine's tail checker (``make unit-engine``).
+
+Soft input adds these cover points, all in ``test_soft.py`` unless named:
+
+* Soft and hard allocations interleaved at every layer count and
+  modulation, every radius code with POST 0 and 1, orders 0 to 2 and FA
+  0 to 3 (``test_soft_modes``).
+* An a priori byte of -128 (``test_soft_modes``).
+* A skipped soft allocation, two at once with a hard one between
+  (``test_apr_skip``), and a skip on each stream alone
+  (``test_skip_on_input_stream``, ``test_skip_on_apr_stream``).
+* A close by a flagged beat with an RE split across the last beat taken
+  (``test_apr_close_by_flag``).
+* A flagged beat that matches no pending soft descriptor, and one that
+  matches a hard descriptor (``test_apr_flag_matches_nothing``).
+* ASHORT with ZAPR REs and beats dropped while nothing is open
+  (``test_apr_early_tlast``), ANOTLAST (``test_apr_missing_tlast``).
+* The a priori stream held at the window, and the input stream held at
+  32 REs (``test_apr_ahead_window``, ``test_apr_behind_limit``).
+* Time stopped by an RE that waits for a priori bytes alone, with a hard
+  allocation behind it (``test_decoder_stall``).
+* A soft RE erased on the input stream that waits for its bytes
+  (``test_erased_soft_re``).
+* Reset with both streams busy, and an a priori beat and an APB access
+  in the first cycle after it (``test_reset_apr_traffic``).
+* An extrinsic LLR whose sign differs from the hard bit
+  (``test_sign_rules``).
+* A refused push of POST without SOFT (``test_post_without_soft``).
 
 The engine's checker adds cover properties on the search. The engine
 testbench (``make unit-engine``) hits every one of them. The third column
@@ -970,6 +1134,22 @@ below.
   granted in cycle t and an older offer is raised in cycle t + 1, the second
   rule of the completion order gives the grant of cycle t + 2 to the offer
   raised in cycle t + 1, and the first one waits for the grant after it.
+
+* Sequence numbers of the a priori window start at the first RE pushed
+  after reset, so with nothing else pushed the oldest unreleased RE of
+  the first soft allocation has the number 0.
+* An RE erased on either stream has ZAPR 0, also when its a priori
+  allocation ended early, because ZAPR marks a soft RE that ran.
+* A ZAPR RE has no last a priori beat of its own, so its bytes count as
+  settled by the beat with the early ``tlast``, and so do the bytes of
+  REs skipped or closed by a flagged beat, for the latency of the REs
+  behind them.
+* The hard bits of a hard RE are its ML bits, as for a soft RE, and
+  appear in HARD of every status beat.
+* A received vector that ingest took for an RE later erased on the a
+  priori stream still counts as the first received vector of its group
+  for the minimum-residual order. The tests that erase REs on the a
+  priori stream use natural order, so they do not depend on this.
 
 Not covered
 -----------
