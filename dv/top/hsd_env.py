@@ -1139,7 +1139,7 @@ class Scoreboard:
             pass
         elif latency is None:
             self.latency_unknown += 1
-        elif self.check_latency and alloc.rx_cycle[index] < self.ready_since:
+        elif self.check_latency and arrival < self.ready_since:
             self.latency_stalled += 1
         elif self.check_latency:
             self.latency_max = max(self.latency_max, latency)

@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles, Event
 
 from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_BADDESC, ERR_MISORDER, ERR_SHORT, ID_VALUE,
                      REG_CTRL, REG_CUT_COUNT, REG_DESC1, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_STATUS,
-                     REG_ZAPR_COUNT, AprBeat, Desc, Env, apply_view, apr_stream_beats, bounded)
+                     REG_ZAPR_COUNT, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, set_arrivals)
 
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 ERR_ALL = (1 << 10) - 1
@@ -51,6 +51,16 @@ async def send_inputs(env, allocs):
         await env.send(alloc)
 
 
+async def send_beats(env, allocs, beats):
+    """Sends an input beat sequence as one and times each RE from the beat that the ingest view says ingest took
+    for it. Returns the view."""
+    view = apply_view(allocs, beats)
+    collector = Alloc(desc=allocs[0].desc, res=[])
+    await env.driver.send(beats, collector)
+    set_arrivals(allocs, view, collector.beat_cycles)
+    return view
+
+
 async def run_apr(env, allocs, apr_beats, input_beats=None):
     """Pushes the allocations, sends their input beats (or the given sequence) and the given a priori beats at the
     same time, drains and checks. Returns the a priori view, whose events must match the registers."""
@@ -59,8 +69,7 @@ async def run_apr(env, allocs, apr_beats, input_beats=None):
     if input_beats is None:
         inputs = env.spawn(send_inputs(env, allocs))
     else:
-        apply_view(allocs, input_beats)
-        inputs = env.spawn(env.driver.send(input_beats))
+        inputs = env.spawn(send_beats(env, allocs, input_beats))
     await env.apr.send(apr_beats)
     await inputs
     await env.drain()
@@ -350,12 +359,11 @@ async def test_erased_soft_re(dut):
             input_beats += beats
         for alloc in allocs:
             await env.submit(alloc)
-        input_view = apply_view(allocs, input_beats)
-        inputs = env.spawn(env.driver.send(input_beats))
+        inputs = env.spawn(send_beats(env, allocs, input_beats))
         await ClockCycles(dut.clk, 600)
         for alloc in allocs:
             await env.send_apr(alloc)
-        await inputs
+        input_view = await inputs
         await env.drain()
         env.finish()
         for alloc in allocs:
