@@ -5,7 +5,9 @@ from multiprocessing import Pool as Workers
 
 import numpy as np
 
+import hsd_lookahead
 import soft_model as s
+from hsd_model import search
 from budget_study import AVG, CAP, CLIP, FRAC, RADIUS, draw, prepare, run_schedule
 
 MI_A = 0.5
@@ -19,6 +21,7 @@ VARIANTS = {
     "seed-mean": dict(estimator="mean", use="seed", tight=True),
     "none": dict(estimator=None, use=None, tight=True),
     "path": dict(estimator="variance", use="path", tight=True),
+    "path-int": dict(estimator="integer", use="path", tight=True),
     "path-mean": dict(estimator="mean", use="path", tight=True),
     "path-greedy": dict(estimator="greedy", use="path", tight=True),
     "seed-greedy": dict(estimator="greedy", use="seed", tight=True),
@@ -43,7 +46,10 @@ def setup(H, y, nv, pilot, qm, la):
 def options(variant, qr, rot, qm, la_level, costs, prefer):
     design = VARIANTS[variant]
     out = dict(tight=design["tight"])
-    if design["estimator"] is not None:
+    if design["estimator"] == "integer":
+        path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+        out["seed" if design["use"] == "seed" else "first_path"] = path
+    elif design["estimator"] is not None:
         tables = s.cost_tables(costs, prefer, qm, LAYERS)
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, design["estimator"])
         out["seed" if design["use"] == "seed" else "first_path"] = path
@@ -57,11 +63,11 @@ def first_pass(args):
     done = {}
     for variant in variants:
         opts = options(variant, qr, rot, qm, la_level, costs, prefer)
-        res = s.soft_search(qr, rot, qm, RADIUS, costs, prefer, CAP, AVG, **opts)
+        res = search(qr, rot, qm, RADIUS, CAP, AVG, costs=costs, prefer=prefer, **opts)
         done[variant] = res.nodes if res.ending == "done" else None
     unlimited = None
     if want_unlimited:
-        res = s.soft_search(qr, rot, qm, RADIUS, costs, prefer)
+        res = search(qr, rot, qm, RADIUS, costs=costs, prefer=prefer)
         assert res.ending == "done"
         llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
         unlimited = (res.nodes, s.from_levels(qr, res.ml_bits, qm), llr, starts(qr, rot, qm, la_level, costs, prefer,
@@ -79,6 +85,8 @@ def starts(qr, rot, qm, la_level, costs, prefer, d_ml):
                             ("greedy with costs", "greedy")):
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, estimator)
         hits[name] = s.path_metric(qr, rot, path, tables, qm) == d_ml
+    path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+    hits["look-ahead, integer"] = s.path_metric(qr, rot, path, tables, qm) == d_ml
     return hits
 
 
@@ -86,7 +94,7 @@ def replay(args):
     H, y, nv, pilot, qm, la, variant, nodes = args
     qr, rot, la_level, costs, prefer = setup(H, y, nv, pilot, qm, la)
     opts = options(variant, qr, rot, qm, la_level, costs, prefer)
-    res = s.soft_search(qr, rot, qm, RADIUS, costs, prefer, nodes, AVG, **opts)
+    res = search(qr, rot, qm, RADIUS, nodes, AVG, costs=costs, prefer=prefer, **opts)
     llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
     return s.from_levels(qr, res.ml_bits, qm), llr
 
