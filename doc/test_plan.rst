@@ -52,7 +52,8 @@ The parts of the testbench are:
   from the model's generator at a chosen mutual information (0.5 unless
   a test says otherwise), as bytes with FA fraction bits. They are packed
   in LLR-stream order on ``s_axis_apr``, with the flag and the allocation
-  number on the first beat and ``tlast`` on the last. The decoder model
+  number on the first beat, the beat index modulo 256 on the others and
+  ``tlast`` on the last. The decoder model
   has its own ``tvalid`` gaps and pauses, independent of the source. The
   environment drives the port only when the design has it, so the hard
   tests run unchanged on a design without soft input, and a soft test
@@ -63,8 +64,8 @@ The parts of the testbench are:
   early ``tlast`` (ZAPR) or whether it leaves erased, with the bytes taken
   and the cycle of the beat that settled it. It follows skips, closes by
   a flagged beat, flagged beats that match no pending soft descriptor,
-  beats while nothing is open, and a missing ``tlast``, and counts the
-  AMISORDER, ASHORT and ANOTLAST events.
+  beats while nothing is open, wrong beat indices, an early and a missing
+  ``tlast``, and counts the AMISORDER, ASHORT and ANOTLAST events.
 * Scoreboard. Allocations must leave in push order with the predicted
   tag. Each RE is replayed in the model with the node limit taken from
   its status beat, as listed below, and its LLRs, node count, ending
@@ -115,7 +116,7 @@ On a design with soft input the scoreboard also checks:
   view marks, and bits 127:97 are zero;
 * every nonzero a posteriori LLR, and every LLR of a hard RE, has the
   sign of its HARD bit as well as that of the model;
-* no soft RE leaves before the a priori beat that settled it;
+* no soft RE leaves before the a priori beat that completed its bytes;
 * ZAPR_COUNT equals the ZAPR REs that were searched.
 
 The pool register is read at quiet points and every 7 to 300 cycles in
@@ -639,11 +640,19 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
    * - ``soft.test_apr_flag_matches_nothing``
      - flagged beats with an unknown number and with a hard descriptor's
        number, each with beats behind it, then the right allocation
-     - drop until the next flagged beat, hard descriptors never pending
+     - drop until the next flagged beat, one event a beat, hard
+       descriptors never pending
    * - ``soft.test_apr_early_tlast``
      - ``tlast`` on the fifth beat of a 24-RE allocation, three beats of
        the same allocation after it, then the next allocation
-     - ASHORT, ZAPR, ZAPR_COUNT, drop without an event
+     - ASHORT, ZAPR, ZAPR_COUNT, drop with one event a beat
+   * - ``soft.test_apr_lost_and_repeated_beat``
+     - the fourth beat of one allocation lost and the third of the next
+       sent twice, then a third allocation
+     - wrong beat index, ZAPR, drop with one event a beat
+   * - ``soft.test_apr_index_wrap``
+     - one allocation of 300 a priori beats
+     - beat index modulo 256
    * - ``soft.test_apr_missing_tlast``
      - the last beat without ``tlast``, then the next allocation
      - ANOTLAST, close by count
@@ -674,8 +683,8 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
      - reset while both streams carry a soft allocation. A read of
        ZAPR_COUNT and a priori beats are presented in the first cycle
        after ``rst_n`` rises. No beat may be taken before ENABLE and a
-       push, and the stale beats of the old allocation are dropped
-       without an event.
+       push, and the stale beats of the old allocation are dropped, one
+       AMISORDER event each.
      - reset under traffic on the a priori port, access in the first
        cycle after reset
    * - ``soft.test_sign_rules``
@@ -835,6 +844,8 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
   matches a hard descriptor (``test_apr_flag_matches_nothing``).
 * ASHORT with ZAPR REs and beats dropped while nothing is open
   (``test_apr_early_tlast``), ANOTLAST (``test_apr_missing_tlast``).
+* A lost and a repeated a priori beat, and a beat index past 255
+  (``test_apr_lost_and_repeated_beat``, ``test_apr_index_wrap``).
 * The a priori stream held at the window, and the input stream held at
   32 REs (``test_apr_ahead_window``, ``test_apr_behind_limit``).
 * Time stopped by an RE that waits for a priori bytes alone, with a hard
@@ -1138,12 +1149,13 @@ below.
 * Sequence numbers of the a priori window start at the first RE pushed
   after reset, so with nothing else pushed the oldest unreleased RE of
   the first soft allocation has the number 0.
-* An RE erased on either stream has ZAPR 0, also when its a priori
-  allocation ended early, because ZAPR marks a soft RE that ran.
-* A ZAPR RE has no last a priori beat of its own, so its bytes count as
-  settled by the beat with the early ``tlast``, and so do the bytes of
-  REs skipped or closed by a flagged beat, for the latency of the REs
-  behind them.
+* A ZAPR RE has no last a priori beat of its own, so the beat with the
+  early ``tlast`` or the wrong index counts as its last a priori beat,
+  and the flagged beat that skips or closes an allocation counts as the
+  last a priori beat of the REs it erases. Each is timed when it is
+  taken, which can be later than when it was matched, so the latency
+  bound of the REs behind them is never tighter than the
+  specification's.
 * The hard bits of a hard RE are its ML bits, as for a soft RE, and
   appear in HARD of every status beat.
 * A received vector that ingest took for an RE later erased on the a

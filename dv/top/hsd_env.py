@@ -380,7 +380,7 @@ class AprBeat:
 
 def apr_stream_beats(desc, la):
     """A priori beats of one allocation: bytes in LLR-stream order, densely packed, flag and number on the first
-    beat and tlast on the last."""
+    beat, the beat index modulo 256 on the others and tlast on the last."""
     nbytes = desc.re_bytes
     flat = [value for values in la for value in values]
     beats = []
@@ -393,7 +393,8 @@ def apr_stream_beats(desc, la):
         completes = tuple(index for index in range(start // nbytes, end // nbytes + 1)
                           if start <= (index + 1) * nbytes - 1 < end)
         carries = tuple(range(start // nbytes, (end - 1) // nbytes + 1))
-        beats.append(AprBeat(data, APR_FLAG | desc.alloc_num if start == 0 else 0, 0, completes, carries))
+        user = APR_FLAG | desc.alloc_num if start == 0 else (start // 16) % 256
+        beats.append(AprBeat(data, user, 0, completes, carries))
     beats[-1].last = 1
     return beats
 
@@ -421,7 +422,9 @@ class AprView:
 
 def apr_view(descs, beats):
     """Replays the a priori stream rules on the beats taken, with every descriptor pending from the start. Hard
-    descriptors are never pending on this stream."""
+    descriptors are never pending on this stream. A beat without the flag is dropped as an AMISORDER event while
+    no allocation is open, and a wrong beat index ends the open allocation like an early tlast but with an
+    AMISORDER event."""
     view = AprView([[None] * d.num_re if d.soft else None for d in descs],
                    [[None] * d.num_re if d.soft else None for d in descs], [False] * len(descs),
                    [[] for _ in descs])
@@ -429,6 +432,7 @@ def apr_view(descs, beats):
     nxt = 0
     cur = None
     taken = 0
+    beat_index = 0  # of the next beat of the open allocation
 
     def settle(index, state, position, only_open=True):
         for re_index in range(descs[index].num_re):
@@ -457,8 +461,16 @@ def apr_view(descs, beats):
             nxt = match + 1
             view.started[cur] = True
             taken = 0
+            beat_index = 0
         elif cur is None:
+            view.amisorder += 1
             continue
+        elif beat.user & 0xFF != beat_index % 256:
+            view.amisorder += 1
+            settle(cur, "zapr", position)
+            cur = None
+            continue
+        beat_index += 1
 
         # Bytes of the open allocation
         desc = descs[cur]
@@ -1044,9 +1056,9 @@ class Scoreboard:
                 self.error(f"{where}: left before its a priori input was settled")
         erased = used is None or state == "erased"
         zapr = state == "zapr" and not erased
-        settle = alloc.apr_settle[index] if desc.soft and alloc.apr_settle is not None else None
+        settle = alloc.apr_settle[index] if state == "in" else None
         if settle is not None and last_cycle <= settle:
-            self.error(f"{where}: left at cycle {last_cycle}, before its a priori input settled at {settle}")
+            self.error(f"{where}: left at cycle {last_cycle}, before its a priori bytes came in at {settle}")
         self.counts["zapr"] += zapr
         self.counts["res"] += 1
         if stat is not None and self.env.stat_wide:

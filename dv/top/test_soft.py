@@ -9,7 +9,6 @@ from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_BADDESC, ERR_M
 
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 ERR_ALL = (1 << 10) - 1
-APR_ERRORS = ERR_AMISORDER | ERR_ASHORT | ERR_ANOTLAST
 
 
 # HELPERS
@@ -165,7 +164,7 @@ async def test_apr_close_by_flag(dut):
 @cocotb.test()
 async def test_apr_flag_matches_nothing(dut):
     """Flagged a priori beats whose numbers match no pending soft descriptor, one of them a hard descriptor's, are
-    dropped with the beats behind them, one AMISORDER each."""
+    dropped with the beats behind them, each beat one AMISORDER event."""
     async def body():
         env = await soft_env(dut)
         hard = env.make(Desc(nprb=1, layers=2, qm=4, avg=16, cap=64, alloc_num=11))
@@ -173,7 +172,7 @@ async def test_apr_flag_matches_nothing(dut):
         stray = apr_stream_beats(replace(wanted.desc, alloc_num=13), wanted.la)
         as_hard = apr_stream_beats(replace(wanted.desc, alloc_num=11), wanted.la)
         view = await run_apr(env, [hard, wanted], stray[:3] + as_hard[:2] + wanted.apr_beats)
-        assert view.amisorder == 2 and view.events == 2, f"view counts {view}"
+        assert view.amisorder == 5 and view.events == 5, f"view counts {view}"
         assert not erased_res(env, wanted)
         await check_registers(env, view)
     await bounded(dut, body(), 100_000)
@@ -182,7 +181,8 @@ async def test_apr_flag_matches_nothing(dut):
 @cocotb.test()
 async def test_apr_early_tlast(dut):
     """tlast before the a priori allocation's last beat sets ASHORT. The REs without all their bytes run with zero a
-    priori and carry ZAPR, the beats after it are dropped without an event, and the next allocation starts."""
+    priori and carry ZAPR, the beats after it are dropped as one AMISORDER event each, and the next allocation
+    starts."""
     async def body():
         env = await soft_env(dut)
         first = env.make(soft(nprb=2, layers=2, qm=6, avg=24, cap=96, apr_frac=2, alloc_num=21))
@@ -191,12 +191,48 @@ async def test_apr_early_tlast(dut):
         beats = list(first.apr_beats)
         beats[cut] = replace(beats[cut], last=1)
         view = await run_apr(env, [first, second], beats[:cut + 1] + beats[cut + 1:cut + 4] + second.apr_beats)
-        assert view.ashort == 1 and view.events == 1, f"view counts {view}"
+        assert view.ashort == 1 and view.amisorder == 3, f"view counts {view}"
         complete = (cut + 1) * 16 // first.desc.re_bytes
         zapr = [record.index for record in env.sb.records if record.alloc is first and record.stat["zapr"]]
         assert zapr == list(range(complete, first.desc.num_re)), f"ZAPR on REs {zapr}"
         await check_registers(env, view)
         assert await env.apb.read(REG_ZAPR_COUNT) == len(zapr)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_apr_lost_and_repeated_beat(dut):
+    """A lost a priori beat and a repeated one each give a wrong beat index. The allocation ends on the a priori
+    stream with one AMISORDER event, its REs without all their bytes carry ZAPR, and every beat after it up to the
+    next flagged beat is dropped as one event, so no byte lands on the wrong bit."""
+    async def body():
+        env = await soft_env(dut)
+        lost = env.make(soft(nprb=2, layers=2, qm=4, avg=16, cap=64, apr_frac=1, alloc_num=35))
+        repeated = env.make(soft(nprb=1, layers=3, qm=6, avg=24, cap=96, post=True, alloc_num=36))
+        last = env.make(soft(nprb=1, layers=1, qm=2, avg=4, cap=16, alloc_num=37))
+        beats = (lost.apr_beats[:3] + lost.apr_beats[4:] + repeated.apr_beats[:3] + repeated.apr_beats[2:]
+                 + last.apr_beats)
+        view = await run_apr(env, [lost, repeated, last], beats)
+        events = len(lost.apr_beats) - 4 + len(repeated.apr_beats) - 2
+        assert view.amisorder == events and view.events == events, f"view counts {view}, {events} expected"
+        for alloc in (lost, repeated):
+            complete = 3 * 16 // alloc.desc.re_bytes
+            zapr = [record.index for record in env.sb.records if record.alloc is alloc and record.stat["zapr"]]
+            assert zapr == list(range(complete, alloc.desc.num_re)), f"allocation {alloc.tag}: ZAPR on REs {zapr}"
+        await check_registers(env, view)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_apr_index_wrap(dut):
+    """An a priori allocation of 300 beats, whose beat index wraps at 256, runs without an event."""
+    async def body():
+        env = await soft_env(dut)
+        alloc = env.make(soft(nprb=25, layers=4, qm=4, avg=16, cap=64, apr_frac=2, alloc_num=38), snr_db=25)
+        assert len(alloc.apr_beats) == 300 and alloc.apr_beats[257].user == 1
+        await env.run([alloc])
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
     await bounded(dut, body(), 100_000)
 
 
@@ -377,8 +413,8 @@ async def test_erased_soft_re(dut):
 @cocotb.test()
 async def test_reset_apr_traffic(dut):
     """Reset while both streams carry a soft allocation. The a priori port is not ready in reset, an APB read and an
-    a priori beat are presented in the first cycle after it, and the tail of the old allocation is dropped without
-    an event before the new one runs."""
+    a priori beat are presented in the first cycle after it, and the tail of the old allocation is dropped, one
+    AMISORDER event a beat, before the new one runs."""
     async def body():
         env = await soft_env(dut)
         old = env.make(soft(nprb=8, nsym=2, layers=4, qm=4, avg=32, cap=128, alloc_num=101), snr_db=15)
@@ -416,8 +452,8 @@ async def test_reset_apr_traffic(dut):
         await env.drain()
         env.finish()
         view = env.sb.apr_view()
-        assert view.events == 0
-        await env.check_counters(err_events=0, err_bits=0)
+        assert view.amisorder == len(stale) and view.events == len(stale), f"view counts {view}"
+        await env.check_counters(err_events=view.events, err_bits=ERR_AMISORDER)
     await bounded(dut, body(), 100_000)
 
 
