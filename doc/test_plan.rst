@@ -669,29 +669,39 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
      - 32-RE limit, a source that holds its a priori bytes stalls
    * - ``soft.test_decoder_stall``
      - a pause of 1,000 cycles a third into the a priori bytes of a cap-128
-       soft allocation, with a hard cap-128 allocation behind it whose
-       input has all arrived
-     - no RE cut, every RE timed from the later beats
+       soft allocation, with 36 REs of a cap-64 hard allocation behind it
+       whose input has all arrived
+     - SI3: no RE cut, every RE timed from the later beats
+   * - ``soft.test_extrinsic_clip``
+     - a priori bytes of 127 at CLIP 127 and of 80 at CLIP 64, F = FA = 3,
+       all agreeing with the sent bits. Some extrinsic LLRs below the clip
+       level must agree with L_A while ``|L_A| + |L_E|`` passes the clip.
+     - SI1: the clip acts on L_E, not on L_D
    * - ``soft.test_skip_on_input_stream``, ``soft.test_skip_on_apr_stream``
-     - a soft allocation skipped on one stream and sent whole on the other
-     - erased REs, MISORDER or AMISORDER, the other stream keeps going
+     - the first of three equal soft allocations skipped on the input
+       stream, and a soft allocation skipped on the a priori stream, each
+       sent whole on the other stream
+     - SI2: erased REs, MISORDER or AMISORDER, the other stream keeps
+       going
    * - ``soft.test_erased_soft_re``
-     - ``tlast`` on a received vector in the first symbol of two soft
-       allocations, POST 0 and 1, with the a priori bytes 600 cycles late
-     - erased soft REs leave zeros and wait for their bytes
+     - 528 soft REs with strong a priori LLRs, then ``tlast`` on a received
+       vector in the first symbol of two soft allocations, POST 0 and 1,
+       with the a priori bytes 600 cycles late
+     - SI4: erased soft REs leave zeros, also in reorder slots that held
+       a priori bytes, and wait for their bytes
    * - ``soft.test_reset_apr_traffic``
      - reset while both streams carry a soft allocation. A read of
        ZAPR_COUNT and a priori beats are presented in the first cycle
        after ``rst_n`` rises. No beat may be taken before ENABLE and a
        push, and the stale beats of the old allocation are dropped, one
        AMISORDER event each.
-     - reset under traffic on the a priori port, access in the first
-       cycle after reset
+     - SI2: reset under traffic on the a priori port, access in the
+       first cycle after reset
    * - ``soft.test_sign_rules``
      - 4-layer 16-QAM at 6 dB with a priori LLRs at mutual information
        0.9, POST 1 and 0, and a hard allocation. Every a posteriori LLR
        must agree with HARD, and some extrinsic ones must not.
-     - sign rule on L_D and on the hard bits in both modes
+     - SI5: sign rule on L_D and on the hard bits in both modes
    * - ``soft.test_post_without_soft``
      - a push with POST and without SOFT, then DESC1 read back with SOFT,
        POST and FA, then a soft allocation with POST

@@ -321,13 +321,13 @@ async def test_apr_behind_limit(dut):
 
 @cocotb.test()
 async def test_decoder_stall(dut):
-    """A decoder stall of 1,000 cycles inside a soft allocation with a hard allocation queued behind it. Time stops
-    while the oldest RE waits for a priori bytes alone, so no RE is cut, and every latency counts from the later
-    beats."""
+    """A decoder stall of 1,000 cycles inside a soft allocation with 36 REs of a cap-64 hard allocation queued
+    behind it. Ingest's time base stops while its oldest RE waits for a priori bytes alone, so no RE is cut, and
+    every latency counts from the later beats."""
     async def body():
         env = await soft_env(dut)
         soft_alloc = env.make(soft(nprb=2, layers=4, qm=6, avg=64, cap=128, apr_frac=3, alloc_num=61), snr_db=14)
-        hard = env.make(Desc(nprb=2, layers=4, qm=6, avg=64, cap=128, radius=4, order=2, alloc_num=62), snr_db=14)
+        hard = env.make(Desc(nprb=3, layers=4, qm=6, avg=64, cap=64, radius=4, order=2, alloc_num=62), snr_db=14)
         await env.submit(soft_alloc)
         await env.submit(hard)
         stall_after = len(soft_alloc.apr_beats) // 3
@@ -348,16 +348,50 @@ async def test_decoder_stall(dut):
 
 
 @cocotb.test()
-async def test_skip_on_input_stream(dut):
-    """A soft allocation skipped on the input stream still takes its a priori bytes, and its REs leave erased."""
+async def test_extrinsic_clip(dut):
+    """Extrinsic LLRs are formed from the unclipped L_D. With a priori bytes of 127 and 80 (FA = F = 3) agreeing with
+    the sent bits, at CLIP 127 and 64, extrinsic LLRs below the clip level keep the sign of L_A although
+    |L_A| + |L_E| passes the clip, which a clipped L_D cannot give."""
     async def body():
         env = await soft_env(dut)
-        skipped = env.make(soft(nprb=1, layers=2, qm=4, avg=16, cap=64, alloc_num=71))
-        kept = env.make(soft(nprb=1, layers=3, qm=4, avg=24, cap=96, post=True, alloc_num=72))
-        allocs = [skipped, kept]
-        view = await run_apr(env, allocs, skipped.apr_beats + kept.apr_beats, input_beats=kept.beats)
+        allocs = []
+        for number, (strength, clip) in enumerate(((127, 127), (80, 64))):
+            desc = soft(nprb=1, layers=2, qm=4, avg=32, cap=128, frac=3, apr_frac=3, clip=clip, radius=4,
+                        alloc_num=131 + number)
+            alloc = env.make(desc, snr_db=10)
+            alloc.la = [[-strength if bit else strength for bit in re_rec.bits] for re_rec in alloc.res]
+            alloc.apr_beats = apr_stream_beats(desc, alloc.la)
+            allocs.append(alloc)
+        await env.run(allocs)
+        env.finish()
+        for alloc in allocs:
+            past = 0
+            for record in env.sb.records:
+                if record.alloc is not alloc:
+                    continue
+                for value, prior in zip(record.llr, alloc.la[record.index]):
+                    below = 0 < abs(value) < alloc.desc.clip
+                    past += below and value * prior > 0 and abs(value) + abs(prior) > alloc.desc.clip
+            env.log.info(f"CLIP {alloc.desc.clip}: {past} extrinsic LLRs agree with L_A past the clip")
+            assert past, f"CLIP {alloc.desc.clip}: no extrinsic LLR agrees with L_A past the clip"
+        await env.check_counters(err_events=0, err_bits=0)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_skip_on_input_stream(dut):
+    """Of three equal soft allocations the first is skipped on the input stream. It still takes its own a priori
+    bytes and its REs leave erased, and the other two run with their own bytes."""
+    async def body():
+        env = await soft_env(dut)
+        allocs = [env.make(soft(nprb=1, layers=3, qm=4, avg=24, cap=96, apr_frac=2, alloc_num=71 + index))
+                  for index in range(3)]
+        skipped, kept = allocs[0], allocs[1:]
+        view = await run_apr(env, allocs, [beat for alloc in allocs for beat in alloc.apr_beats],
+                             input_beats=kept[0].beats + kept[1].beats)
         assert view.events == 0
-        assert len(erased_res(env, skipped)) == skipped.desc.num_re and not erased_res(env, kept)
+        assert len(erased_res(env, skipped)) == skipped.desc.num_re
+        assert not erased_res(env, kept[0]) and not erased_res(env, kept[1])
         await check_registers(env, view, input_events=1, input_bits=ERR_MISORDER)
     await bounded(dut, body(), 100_000)
 
@@ -380,9 +414,16 @@ async def test_skip_on_apr_stream(dut):
 @cocotb.test()
 async def test_erased_soft_re(dut):
     """Soft REs erased on the input stream by an early tlast leave all-zero LLRs in both output modes, and still
-    wait for their a priori bytes, which come late."""
+    wait for their a priori bytes, which come late. 528 soft REs with strong a priori LLRs go first, so every
+    reorder slot of an erased RE held nonzero a priori bytes before."""
     async def body():
         env = await soft_env(dut)
+        filler = env.make(soft(nprb=44, layers=1, qm=2, avg=4, cap=16, apr_frac=3, alloc_num=90), mi=0.9)
+        await env.submit(filler)
+        apr_task = env.spawn(env.send_apr(filler))
+        await env.send(filler)
+        await apr_task
+
         allocs = [env.make(soft(nprb=1, nsym=2, layers=2, qm=6, avg=24, cap=96, post=post, apr_frac=2,
                                 alloc_num=91 + post)) for post in (False, True)]
         input_beats = []
