@@ -294,9 +294,62 @@ def natural_apriori(la, apr_frac):
     return np.array([max(-127, value) for value in la], dtype=float) / (1 << apr_frac)
 
 
+def posterior_points(qr, rot, qm, la, frac_a, cost_width=None):
+    """Every lattice point of a soft RE in the integer metric with the a priori costs, from the QR and rotation of
+    its quantized inputs. Returns the smallest metric and the points that reach it, as bits in LLR stream order.
+    With cost_width the symbol cost of every level above the leaf wraps modulo 2^cost_width."""
+    size = qr.layers
+    amps = np.array(model.amplitudes(qm), dtype=np.int64)
+    side = len(amps)
+    unit = rot.nv_m << (rot.nv_e + 2 * qr.sh)
+    shift = 16 + frac_a
+    by_level = [max(-127, value) for value in model.to_levels(qr, list(la), qm)]
+    costs = [min((1 << 24) - 1, (abs(value) * unit + (1 << (shift - 1))) >> shift) for value in by_level]
+    labels = np.array([model.symbol_bits(qm, amp, amp)[0::2] for amp in model.amplitudes(qm)], dtype=np.int64)
+
+    # Points as level-indexed amplitude columns, grown from the top level down
+    t_sym = np.zeros((1, size), dtype=np.int64)
+    u_sym = np.zeros((1, size), dtype=np.int64)
+    metric = np.zeros(1, dtype=np.int64)
+    for k in range(size - 1, -1, -1):
+        e_re = np.full(len(metric), rot.yh[k][0], dtype=np.int64)
+        e_im = np.full(len(metric), rot.yh[k][1], dtype=np.int64)
+        for j in range(k + 1, size):
+            r_re, r_im = qr.R[k][j]
+            e_re -= r_re * t_sym[:, j] - r_im * u_sym[:, j]
+            e_im -= r_re * u_sym[:, j] + r_im * t_sym[:, j]
+        r = qr.R[k][k][0]
+        cost_t = np.zeros(side, dtype=np.int64)
+        cost_u = np.zeros(side, dtype=np.int64)
+        for q in range(qm):
+            bit = k * qm + q
+            against = labels[:, q // 2] != (1 if by_level[bit] < 0 else 0)
+            (cost_t if q % 2 == 0 else cost_u)[against] += costs[bit]
+        dist_t = (e_re[:, None] - r * amps[None, :]) ** 2 >> 16
+        dist_u = (e_im[:, None] - r * amps[None, :]) ** 2 >> 16
+        symbol = cost_t[:, None] + cost_u[None, :]
+        if cost_width is not None and k > 0:
+            symbol = symbol % (1 << cost_width)
+        step = dist_t[:, :, None] + dist_u[:, None, :] + symbol[None, :, :]
+        metric = (metric[:, None, None] + step).reshape(-1)
+        t_sym = np.repeat(t_sym, side * side, axis=0)
+        u_sym = np.repeat(u_sym, side * side, axis=0)
+        t_sym[:, k] = np.tile(np.repeat(amps, side), len(metric) // (side * side))
+        u_sym[:, k] = np.tile(np.tile(amps, side), len(metric) // (side * side))
+    metric = np.minimum(model.DMAX, metric)
+    best = metric.min()
+    points = []
+    for row in np.flatnonzero(metric == best):
+        bits = []
+        for k in range(size):
+            bits += model.symbol_bits(qm, int(t_sym[row, k]), int(u_sym[row, k]))
+        points.append(model.from_levels(qr, bits, qm))
+    return int(best), points
+
+
 async def check_soft_exactness(dut, nprb):
     """Unlimited search with radius 0 and a posteriori output: hard decisions equal the exhaustive max-log a
-    posteriori point of the quantized inputs and a priori LLRs on every RE, and 99% of the LLRs are within one LSB
+    posteriori point of the quantized inputs and a priori costs on every RE, and 99% of the LLRs are within one LSB
     of floating-point max-log with a priori."""
     note = size_note(nprb, FULL["exact_prb"])
     env = Env(dut)
@@ -308,20 +361,28 @@ async def check_soft_exactness(dut, nprb):
               for index, (layers, qm, snr) in enumerate(EXACT_PLAN)]
     await env.run(allocs)
     env.finish()
+    records = {(id(record.alloc), record.index): record for record in env.sb.records}
     missed = []
     for alloc in allocs:
         desc = alloc.desc
         wrong = near = total = 0
         for index, re_rec in enumerate(alloc.res):
             llr = alloc.llr[index * desc.re_bytes:(index + 1) * desc.re_bytes]
-            hard = alloc.stat[index]["hard"]
+            hard = status_bits(alloc.stat[index], desc.re_bytes)
+
+            # Hard decisions against every point of smallest integer metric; a zero LLR passes only on a tie
+            det = records[(id(alloc), index)].det
+            assert det is not None, f"RE {index} of allocation {alloc.tag} was not replayed"
+            _, points = posterior_points(det.qr, det.rot, desc.qm, alloc.apr_taken[index], desc.apr_frac)
+            closest = min(points, key=lambda point: sum(a != b for a, b in zip(point, hard)))
+            for bit, value in enumerate(llr):
+                tie = any(point[bit] != closest[bit] for point in points)
+                if hard[bit] != closest[bit] or value == 0 and not tie or value != 0 and (value < 0) != hard[bit]:
+                    wrong += 1
+
+            # LLRs against floating-point max-log with the same a priori LLRs
             exact = soft_model.maxlog_apriori_float(re_rec.H, re_rec.y, decode_nv(re_rec.nv), desc.qm, desc.layers,
                                                     natural_apriori(alloc.la[index], desc.apr_frac))
-            for bit, value in enumerate(llr):
-                if abs(exact[bit]) < 1e-9:
-                    continue
-                if int(exact[bit] < 0) != (hard >> bit) & 1 or value == 0 or (value < 0) != (exact[bit] < 0):
-                    wrong += 1
             expected = np.clip(exact * (1 << desc.frac), -desc.clip, desc.clip)
             near += int((np.abs(np.array(llr) - expected) <= 1).sum())
             total += len(llr)
