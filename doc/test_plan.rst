@@ -707,6 +707,85 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
        POST and FA, then a soft allocation with POST
      - push check, BADDESC, DESC1 fields
 
+The second review of the soft-input rules has one test per finding in
+``test_soft_review.py``, checked like the soft tests above. The sizes are
+the smallest at which each case still holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - what it does and covers
+     - requirement or review finding
+   * - ``soft_review.test_apr_skip_behind_window``
+     - a soft allocation of 144 REs (L = 1, QPSK) lost on the a priori
+       stream, whose next soft allocation's flagged beat carries RE 144
+       while RE 0 is the oldest unreleased one. Expects one AMISORDER,
+       every RE of the lost allocation erased, the next one correct, and
+       the drain within the cycle watchdog.
+     - a skip behind the window must not deadlock
+   * - ``soft_review.test_apr_close_behind_window``
+     - a soft allocation of 204 REs whose a priori beats stop after the
+       one that completes RE 50, then the next allocation's flagged beat
+       (RE 204). Expects one AMISORDER, REs 56 on erased, REs 0 to 55
+       and the next allocation correct.
+     - a close behind the window must not deadlock
+   * - ``soft_review.test_apr_skip_on_both_streams``
+     - the 144-RE case with the lost allocation skipped on the input
+       stream too, so its erased REs still wait for their bytes. Expects
+       one MISORDER and one AMISORDER.
+     - the same deadlock with erased REs
+   * - ``soft_review.test_released_res_keep_finish_by``
+     - 96 hard REs at A = C = 128 and 10 dB, 4 layers, 256-QAM, then a
+       soft allocation whose a priori bytes come 3,000 cycles after its
+       first received vector, with hard REs still in flight when the wait
+       begins. Every hard RE must leave within 712 cycles of its last
+       beat.
+     - released REs keep their finish-by time during an a priori wait
+   * - ``soft_review.test_one_apr_beat_completes_many_res``
+     - 60 scrambled hard REs at A = C = 512 and 0 dB keep the contexts
+       busy, then a soft allocation of 36 REs at L = 1 and QPSK (cap 64)
+       has its a priori bytes held until 31 received vectors wait and sent
+       back to back, eight REs to a beat. Every RE is timed from the later
+       of its own beats and the a priori beats ahead of it.
+     - REs completed by one a priori beat keep the latency bound
+   * - ``soft_review.test_zero_diagonal_soft``
+     - twin channel columns in soft allocations with POST 0 and 1 and
+       random a priori LLRs, and with POST 1 and every a priori LLR at
+       zero. Every RE must match the model, ZDIAG must be set, and some
+       zero-diagonal layers must have nonzero LLRs.
+     - zero-diagonal layers of a soft RE follow the LLR rules
+   * - ``soft_review.test_apr_lost_run_of_beats``
+     - L = 4 and 256-QAM with a priori beats 10 to 25 lost, so the next
+       beat's index matches the expected one in its low four bits.
+       Expects one AMISORDER for the wrong index, ZAPR from RE 5 on, one
+       AMISORDER for each later beat, and the next allocation correct.
+     - beat index, compared on all eight bits
+   * - ``soft_review.test_symbol_cost_width``
+     - 2-layer 256-QAM REs, unlimited, every a priori byte at +-127, FA 0,
+       ``nv_m`` 4,095, ``nv_e`` 15 and channel columns that give a group
+       exponent of 4, so every bit costs 2^24 - 1. HARD must be a point of
+       smallest integer metric found by exhaustive enumeration, and at
+       least one RE must change its point when the symbol cost wraps at
+       26 bits.
+     - 27-bit symbol cost
+   * - ``soft_review.test_single_soft_allocation``
+     - one soft allocation of 12 a priori beats alone in the queue, its a
+       priori beats sent before its received vectors. Every beat must be
+       taken, and ``s_axis_apr_tready`` must stay low from the cycle after
+       the last one.
+     - a soft descriptor stays pending until its last a priori beat
+   * - ``soft_review.test_apr_lost_flag``
+     - the flag of a soft allocation's first a priori beat cleared, then
+       two hard allocations. While they are held, no LLR beat may leave,
+       ERR must read AMISORDER alone, ERR_COUNT one event per dropped beat
+       and ``irq`` high. A later soft allocation's flagged beat then skips
+       the lost one, whose REs leave erased, and everything else leaves
+       correct.
+     - a lost flagged beat is reported and holds the block until a later
+       flagged beat matches
+
 Measurements
 ------------
 
@@ -765,10 +844,12 @@ run says so, and the test fails when a target is missed.
      - 4 x cap + 200 cycles
    * - ``test_soft_exactness``
      - the exactness runs with SOFT and POST set and a priori LLRs at
-       mutual information 0.5. Hard decisions (HARD and the LLR signs) are
-       compared with the exhaustive max-log a posteriori point of the
-       quantized inputs and a priori LLRs, where only an exact tie passes,
-       and the LLRs with ``maxlog_apriori_float`` scaled by 2^F and
+       mutual information 0.5. HARD must be a point of smallest integer
+       metric, with the a priori costs of the detection algorithm note,
+       over an exhaustive enumeration of the RE's quantized R and ``yh``.
+       A nonzero LLR must have the sign of HARD, and a zero LLR passes only
+       where the points of smallest metric differ in that bit. The LLRs
+       are compared with ``maxlog_apriori_float`` scaled by 2^F and
        clipped.
      - every RE, 99% within one LSB
    * - ``test_soft_ber``
