@@ -78,7 +78,7 @@ top-%: run-top-%
 model-test:
 	mkdir -p $(BUILD)/model
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider \
-	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py test_soft_model.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
+	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py test_soft_model.py test_lookahead.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
 
 test: $(addprefix run-soak-seed-,$(SOAK_SEEDS)) $(addprefix run-top-,$(TEST_TOP)) model-test \

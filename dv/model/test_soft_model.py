@@ -629,17 +629,26 @@ def test_zero_apriori_gives_the_hard_llrs():
             assert all(b == h for b, h, v in zip(soft.hard, hard.hard, hard.llr) if v != 0)
 
 
-def test_zero_apriori_re_runs_the_hard_search():
-    # With every a priori LLR at zero the soft RE, first descent included, is the hard RE node for node
+def test_zero_apriori_re_searches_as_hard_from_the_lookahead_path():
+    # With every a priori LLR at zero the costs vanish, so a soft RE searches node for node as the hard search
+    # would from the same first descent, which is the look-ahead descent and not the Babai point
     rng = np.random.default_rng(23)
+    differs = 0
     for i in range(30):
         layers, qm = [(4, 4), (4, 6), (2, 8)][i % 3]
         H, _, y, nv, _ = random_re(rng, layers, qm, (10, 20, 30)[i % 3])
         radius = i % 8
-        hard = m.detect(H, y, nv, m.Config(layers, qm, i % 2, radius, FRAC, 127, 64), 512)
         soft = m.detect(H, y, nv, _cfg(layers, qm, radius, order_mode=i % 2, avg=64), 512, la=[0] * (layers * qm))
-        assert soft.res.trace == hard.res.trace, i
-        assert (soft.llr, soft.hard) == (hard.llr, hard.hard), i
+        la_level, costs, prefer = m.apriori_inputs(soft.qr, soft.rot, [0] * (layers * qm), qm, 0)
+        assert not any(costs) and not any(prefer), i
+        path = m.first_descent(soft.qr, soft.rot, qm, la_level, 0, costs, prefer)
+        assert path == soft.first_path, i
+        plain = m.search(soft.qr, soft.rot, qm, radius, 512, 64, first_path=path)
+        assert soft.res.trace == plain.trace, i
+        assert (soft.res.d_ml, soft.res.ml_bits, soft.res.lam) == (plain.d_ml, plain.ml_bits, plain.lam), i
+        hard = m.detect(H, y, nv, m.Config(layers, qm, i % 2, radius, FRAC, 127, 64), 512)
+        differs += soft.res.trace != hard.res.trace
+    assert differs, "the look-ahead path never differed from the first descent of the hard search"
 
 
 def test_zero_diagonal_layer_keeps_its_llrs():
