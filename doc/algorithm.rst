@@ -482,12 +482,8 @@ Soft input
 
 An allocation with SOFT searches the same tree with a metric that adds an a
 priori cost for every decided bit to the Euclidean partial distance. Every
-rule above holds unless this section changes it. With every a priori LLR at
-zero the costs vanish and these rules reduce to the hard ones, so such an RE
-searches node for node as a hard RE would from the same first descent. Its
-first descent is still the look-ahead descent of the next section, which
-then differs from the Babai point, so its nodes and LLRs can differ from a
-hard RE's.
+rule above holds unless this section changes it, and with every a priori
+LLR at zero the search is the hard search node for node.
 
 A priori costs
    The RE's byte ``L_A`` of bit b (-128 read as -127) gives the preferred
@@ -540,14 +536,14 @@ Leaf
    and of a quadrature bit the same with the dimensions exchanged. The
    leaf update is otherwise unchanged.
 
-Excluded symbol
-   At each level of rotation's first descent above the leaf, the soft
-   search takes the descent's own symbol out of the level at its start in
-   place of the slice: every ``c_i`` starts at 0, a column whose first row
-   not given out is the excluded symbol passes over it, and a row leaves
-   it out of its columns. Levels that the search starts itself take out
-   the slice, as in the hard search. The first descent of a soft RE is the
-   look-ahead descent of the next section.
+First descent
+   Rotation's first descent of a soft RE slices every level above the leaf
+   as for a hard RE, adds the symbol costs to its partial distances and
+   ends in the soft leaf above. At each of those levels the engine takes
+   the descent's own symbol out at the start: every ``c_i`` starts at 0, a
+   column whose first row not given out is that symbol passes over it, and
+   a row leaves it out of its columns. For the slice this is the hard rule.
+   Levels that the search starts itself take out the slice.
 
 Radius in extrinsic mode
    With POST at 0 the clip acts on the extrinsic LLR. A bit whose ML bit
@@ -575,180 +571,6 @@ LLRs of a soft RE
 
    Because ``|LA_F| <= 1024``, the saturation of ``L_D`` at 2,047 never
    changes an extrinsic LLR.
-
-Look-ahead descent
-------------------
-
-The first descent of a soft RE is greedy, one level at a time from the
-root, but each level is chosen on the look-ahead metric. For a path decided
-down to level k this metric is the partial distance with costs plus the
-residual of the unconstrained linear MMSE estimate of levels 0 to k-1,
-given their a priori means and variances. Rotation computes it per RE from
-R, ``yh``, the noise variance and the RE's a priori bytes, all in integers
-as below. Complex products and sums are exact unless a rounding or
-saturation is named, and every bit is indexed by level.
-
-Bit moments
-   For bit b with byte ``L_A`` (-128 read as -127) the table index is
-   ``x = min(127, |L_A| 2^(3 - FA))``, in eighths of a natural LLR unit.
-   Two tables of 128 entries, evaluated once with rounding half up, give
-
-   * ``TANH[x] = round(2^16 tanh(x / 16))``, 65,536 from ``x = 100`` on;
-   * ``SECH2[x] = round(2^16 / cosh^2(x / 16))``, 0 from ``x = 106`` on.
-
-   ``tau_b = TANH[x]`` when ``L_A >= 0`` and ``-TANH[x]`` otherwise
-   (18-bit signed), and ``rho_b = SECH2[x]`` (17-bit unsigned). They stand
-   for the mean of ``1 - 2 b`` and for ``1 - tau_b^2``. The second is read
-   from its own table because ``1 - tau^2`` would cancel to nothing for a
-   near-certain bit.
-
-Dimension moments
-   One dimension of a level has ``h = Qm/2`` bits, b0, b2, ... in-phase and
-   b1, b3, ... in quadrature, and ``x_i = 1 - 2 b_i`` for its i-th bit. The
-   NR Gray labels of the section on the constellation are exactly
-   ``a = x_0 M_1`` with ``M_i = 2^(h-i) - x_i M_(i+1)`` and ``M_h = 1``
-   (for 64-QAM ``a = x_0 (4 - x_1 (2 - x_2))``). The bits are taken as
-   independent, so the mean and variance follow with 16 fraction bits:
-
-   * ``mu_h = 2^16`` and, for i from h-1 down to 1,
-     ``mu_i = 2^(h-i+16) - ((tau_i mu_(i+1) + 2^15) >> 16)`` (20-bit
-     unsigned);
-   * ``mean = (tau_0 mu_1 + 2^15) >> 16`` (21-bit signed);
-   * ``sq_j = (mu_j^2 + 2^15) >> 16`` for j from 1 to h-1 and
-     ``sq_h = 2^16`` (24-bit unsigned);
-   * ``var = (rho_0 sq_1 + rho_1 sq_2 + ... + rho_(h-1) sq_h + 2^15) >> 16``
-     (25-bit unsigned), because each step adds
-     ``(1 - tau_i^2) E[M_(i+1)]^2`` to the variance.
-
-   For QPSK this gives ``mean = tau_0`` and ``var = rho_0``. Level k has the
-   mean ``m_k = (mean_I, mean_Q)`` and the variance
-   ``v_k = max(64, var_I + var_Q)``. The floor of 2^-10 squared lattice
-   steps keeps the prior weight of a near-certain symbol finite.
-
-Prior weights
-   ``g_k = sigma^2 2^(2 sh) / v_k`` is in squared ``yh`` units per squared
-   lattice step, the units of ``R^H R``. With ``bv`` the bit length of
-   ``v_k``, ``Mv = 2^(bv + 17) // v_k`` (the normalized reciprocal, formed as
-   ``M_k`` of QR), ``p = nv_m Mv`` with ``nv_m = 0`` taken as 1, and
-   ``E = nv_e + 2 sh - bv - 1``:
-
-   * ``g_k = min(2^40 - 1, p 2^E)`` when ``E >= 0``;
-   * ``g_k = min(2^40 - 1, (p + 2^(-E-1)) >> -E)`` otherwise.
-
-   At the ceiling a level's prior outweighs its channel column
-   (``K_kk < 2^36``, below) at least 16 times.
-
-Products
-   ``K_kj = sum_{i<=k} conj(R[i][k]) R[i][j]`` for ``k <= j``, which depends
-   on R alone and is formed once per group (37-bit signed parts, ``K_kk``
-   real and below 2^36). Per RE,
-   ``Y_k = sum_{i<=k} conj(R[i][k]) yh[i]`` (46-bit signed parts).
-
-Augmented rows, for k = 0 to L-2 in order
-   These are the rows of the Cholesky factor ``Ra`` of ``K + diag(g)`` and
-   the forward substitution ``ya`` of ``Y + g m``. In exact arithmetic
-   this is the QR of R stacked with the prior rows ``sqrt(g_k)``, applied
-   to ``yh`` stacked with ``sqrt(g_k) m_k``. The Cholesky form is the smaller one in hardware,
-   because its rows need one square root and one reciprocal each and no
-   rotations. With the rows above already rounded:
-
-   * ``T_k = sum_{i<k} |Ra[i][k]|^2``;
-   * ``N[k][j] = K_kj - sum_{i<k} conj(Ra[i][k]) Ra[i][j]`` for j > k
-     (38-bit signed parts);
-   * ``V_k = Y_k - sum_{i<k} conj(Ra[i][k]) ya[i]`` (47-bit signed parts);
-   * ``Da_k = max(2^20, K_kk + g_k - T_k)`` (41-bit unsigned),
-     ``ra_k = isqrt(Da_k)`` (21 bits), ``ba_k`` its bit length and
-     ``Ma_k = 2^(ba_k + 17) // ra_k``;
-   * each part of ``Ra[k][j] = sat_20((N[k][j] Ma_k + 2^(ba_k+16)) >> (ba_k+17))``
-     for j > k;
-   * each part of ``gm_k = (g_k m_k + 2^15) >> 16`` (45-bit signed) and of
-     ``ya[k] = sat_28(((V_k + gm_k) Ma_k + 2^(ba_k+16)) >> (ba_k+17))``,
-     where ``V_k + gm_k`` is 47-bit signed.
-
-   The floor on ``Da_k`` is QR's zero-diagonal threshold. It acts only when
-   a layer has almost no channel weight left and almost no prior, and then
-   keeps a rounding residue from being used as a divisor. The sum of
-   ``|Ra[i][j]|^2`` over i < j is at most ``K_jj``, and ``|ya|`` stays below
-   2^27, so the two saturations are there for safety and never act.
-
-Look-ahead terms, for k = 1 to L-1
-   ``alpha_k = max(0, K_kk - T_k)`` (36-bit unsigned), with ``N[k][j]`` and
-   ``V_k`` as above, also for k = L-1. They are the Schur complement of the
-   levels below k without the prior of level k itself. In the augmented
-   system the look-ahead metric of one dimension is
-   ``(ea - ra_k t)^2 - g_k (t - m_k)^2``, the distance to the augmented
-   center ``ea`` with the level's Gaussian prior term taken out, and this
-   is exactly ``alpha_k t^2 - 2 beta_k t`` plus a constant. The level's own
-   prior therefore never enters its choice, and nothing cancels.
-
-Descent, for k = L-1 down to 1
-   ``beta_k = V_k - sum_{j>k} N[k][j] s_j`` (47-bit signed parts). The
-   in-phase amplitude ``t_k`` is the amplitude of smallest
-
-   ``F(t) = alpha_k t^2 - 2 beta_k.re t + 2^16 cI_k(t)``
-
-   (exact, 52-bit signed), ties to the smaller amplitude, and ``u_k`` is
-   the same with ``beta_k.im`` and ``cQ_k``. The factor 2^16 takes the cost
-   from metric units to squared ``yh`` units. With ``s_j`` odd and at most
-   15, ``N[k][j] s_j`` and ``alpha_k t^2`` need only shifts and adds.
-
-Leaf
-   ``e_0 = yh[0] - sum_{j>0} R[0][j] s_j`` and the leaf is the leaf
-   processor's choice of the section on soft input. In exact arithmetic the
-   look-ahead metric of level 0 is the Euclidean one plus a constant, so
-   the leaf rule is the look-ahead choice there.
-
-Outputs
-   The path ``s_k`` for k = L-1 to 1 gives the excluded symbols of the
-   initial levels, and ``s_0`` is the pending leaf. Along the path
-   ``e_k = yh[k] - sum_{j>k} R[k][j] s_j`` (30-bit signed, as in the first
-   descent) and ``PED_k = PED_(k+1) + DI_k(s_k) + cI_k(t_k) + cQ_k(u_k)``,
-   saturating at DMAX, with ``PED_L = 0``. They take the place of the
-   first descent's centers and partial distances, and the descent still
-   counts ``L - 1`` nodes.
-
-Special cases
-   * With L = 1 there are no augmented rows, and the path is the leaf on
-     ``e_0 = yh[0]``.
-   * With every ``L_A`` at zero, ``m_k = 0``, ``v_k`` is the constellation's
-     energy (2, 10, 42 or 170 squared lattice steps) and the costs are zero.
-     Each level then takes the amplitude nearest ``beta_k / alpha_k``, the
-     unbiased MMSE estimate of its layer given the levels above and with
-     the levels below as Gaussian. This is an MMSE decision-feedback
-     descent. It is not the first descent (the Babai point), whose centers
-     leave the levels below out. Ties fall to the smaller amplitude, as in
-     the slice.
-   * A zero-diagonal level k >= 1 can have ``alpha_k = 0``. F is then
-     linear in t apart from the cost, and the choice can be an end of the
-     constellation. A zero diagonal at level 0 takes the leaf rule
-     with ``r = 0``.
-   * A near-certain symbol has ``v_k`` at its floor, so ``g_k`` is 1,024
-     times ``sigma^2 2^(2 sh)`` or the ceiling, and the levels above see it
-     close to its mean.
-
-Hardware
-   We assume the look-ahead adds about 50 cycles to rotation's latency for
-   a soft RE at L = 4, at the rate of one RE every 2 cycles. That is 8 for
-   the moments and weights, 10 for each augmented row and 3 for each level
-   of the descent, leaf included. A hard RE does not use it. At L = 4 the
-   products per RE are:
-
-   =================== ======================================== ============
-   step                products                                 bits
-   =================== ======================================== ============
-   dimension moments   9 per dimension at 256-QAM, 72 in all    20 x 24
-   prior weights       4 reciprocals, 4 products                12 x 18
-   ``Y``               10 complex                               20 x 26
-   row numerators      10 complex, 6 squared magnitudes         20 x 28
-   row scalings        6 for ``Ra``, 3 for ``ya``, complex by   47 x 18
-                       real
-   prior terms         3 complex by real (``g_k m_k``)          40 x 21
-   diagonals           3 square roots, 3 reciprocals            41, 21
-   =================== ======================================== ============
-
-   The descent itself uses adders only. The products of ``Y`` can come
-   before the moments are known, and the rows follow one after the other
-   because row k needs the rounded rows above it.
 
 Budget pool
 -----------

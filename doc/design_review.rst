@@ -354,7 +354,7 @@ the README.
 Review of soft input
 --------------------
 
-Soft input (detection algorithm note, Soft input and Look-ahead descent;
+Soft input (detection algorithm note, Soft input;
 interface note, A priori stream) adds a second input stream, a priori costs
 in the metric and an extrinsic output. The plan's own review found the
 faults SI1 to SI5 before the specification was written, and their fixes are

@@ -417,9 +417,20 @@ def cost_tables(costs, prefer, qm, layers):
 
 
 def first_descent(qr, rot, qm, la_level, frac_a, costs, prefer):
-    # Look-ahead descent of a soft RE, one symbol per level
-    from hsd_lookahead import lookahead_path
-    return lookahead_path(qr, rot, qm, la_level, frac_a, costs, prefer)
+    # First descent of a soft RE, one symbol per level: the slice of every level above the leaf and the soft
+    # leaf. hsd_lookahead.lookahead_path takes the same arguments and gives the look-ahead descent.
+    del la_level, frac_a
+    side = 1 << (qm // 2)
+    amps = amplitudes(qm)
+    cost_i, cost_q = cost_tables(costs, prefer, qm, qr.layers)
+    path = [None] * qr.layers
+    for k in range(qr.layers - 1, 0, -1):
+        e = _center(qr, rot.yh, path, k)
+        r = qr.R[k][k][0]
+        path[k] = (slice_amp(e[0], r, side), slice_amp(e[1], r, side))
+    e = _center(qr, rot.yh, path, 0)
+    path[0] = _leaf_choice(e, qr.R[0][0][0], amps, cost_i[0], cost_q[0]).sym
+    return path
 
 
 # SEARCH
@@ -1105,7 +1116,7 @@ class Detection:
     rot: RotResult
     hard: list = None  # ML bits in output order, the HARD field of the status beat
     posterior: list = None  # L_D of a soft RE in output order, None for a bit that was never reached
-    first_path: list = None  # look-ahead descent of a soft RE, one symbol per level
+    first_path: list = None  # first descent of a soft RE, one symbol per level
 
 
 _OPTIONAL = {"avg": None, "soft": False, "post": False, "apr_frac": 0}

@@ -9,7 +9,6 @@ import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-import hsd_lookahead  # noqa: E402
 import hsd_model as m  # noqa: E402
 import soft_model as s  # noqa: E402
 from hsd_channel import random_re  # noqa: E402
@@ -401,7 +400,7 @@ def test_first_path_and_seed_keep_the_answer(layers, qm, radius):
             assert got == want, i
 
 
-def test_first_turn_is_the_lookahead_leaf():
+def test_first_turn_is_the_first_descent_leaf():
     rng = np.random.default_rng(16)
     for i in range(30):
         layers, qm = [(4, 6), (2, 8), (3, 4)][i % 3]
@@ -411,7 +410,12 @@ def test_first_turn_is_the_lookahead_leaf():
         path = det.first_path
         tables = m.cost_tables(case.costs, case.prefer, qm, layers)
 
-        # Leaf of the look-ahead path by the leaf rule, and its metric summed level by level
+        # Slices above the leaf, the leaf by the leaf rule, and the metric summed level by level
+        for k in range(layers - 1, 0, -1):
+            e = m._center(case.qr, case.rot.yh, path, k)
+            side = 1 << (qm // 2)
+            assert path[k] == (m.slice_amp(e[0], case.qr.R[k][k][0], side),
+                               m.slice_amp(e[1], case.qr.R[k][k][0], side)), i
         center = m._center(case.qr, case.rot.yh, path, 0)
         amps = m.amplitudes(qm)
         side = len(amps)
@@ -428,9 +432,6 @@ def test_first_turn_is_the_lookahead_leaf():
         first = det.res.trace[0]
         assert (first.level, first.rule, first.sym, first.ped) == (0, "leaf", syms[0], min(m.DMAX, metric)), i
 
-        # The look-ahead's own leaf and partial distance
-        ahead = hsd_lookahead.lookahead(case.qr, case.rot, qm, case.la_level, FRAC, case.costs, case.prefer)
-        assert ahead.path == path and (ahead.path[0], ahead.peds[0]) == (first.sym, first.ped), i
         assert len(det.res.trace) == det.res.nodes - (layers - 1)
 
 
@@ -629,26 +630,17 @@ def test_zero_apriori_gives_the_hard_llrs():
             assert all(b == h for b, h, v in zip(soft.hard, hard.hard, hard.llr) if v != 0)
 
 
-def test_zero_apriori_re_searches_as_hard_from_the_lookahead_path():
-    # With every a priori LLR at zero the costs vanish, so a soft RE searches node for node as the hard search
-    # would from the same first descent, which is the look-ahead descent and not the Babai point
+def test_zero_apriori_re_runs_the_hard_search():
+    # With every a priori LLR at zero the soft RE, first descent included, is the hard RE node for node
     rng = np.random.default_rng(23)
-    differs = 0
     for i in range(30):
         layers, qm = [(4, 4), (4, 6), (2, 8)][i % 3]
         H, _, y, nv, _ = random_re(rng, layers, qm, (10, 20, 30)[i % 3])
         radius = i % 8
-        soft = m.detect(H, y, nv, _cfg(layers, qm, radius, order_mode=i % 2, avg=64), 512, la=[0] * (layers * qm))
-        la_level, costs, prefer = m.apriori_inputs(soft.qr, soft.rot, [0] * (layers * qm), qm, 0)
-        assert not any(costs) and not any(prefer), i
-        path = m.first_descent(soft.qr, soft.rot, qm, la_level, 0, costs, prefer)
-        assert path == soft.first_path, i
-        plain = m.search(soft.qr, soft.rot, qm, radius, 512, 64, first_path=path)
-        assert soft.res.trace == plain.trace, i
-        assert (soft.res.d_ml, soft.res.ml_bits, soft.res.lam) == (plain.d_ml, plain.ml_bits, plain.lam), i
         hard = m.detect(H, y, nv, m.Config(layers, qm, i % 2, radius, FRAC, 127, 64), 512)
-        differs += soft.res.trace != hard.res.trace
-    assert differs, "the look-ahead path never differed from the first descent of the hard search"
+        soft = m.detect(H, y, nv, _cfg(layers, qm, radius, order_mode=i % 2, avg=64), 512, la=[0] * (layers * qm))
+        assert soft.res.trace == hard.res.trace, i
+        assert (soft.llr, soft.hard) == (hard.llr, hard.hard), i
 
 
 def test_zero_diagonal_layer_keeps_its_llrs():
