@@ -16,9 +16,12 @@ hsd_qr_wchain.sv
 hsd_qr_tree.sv
 hsd_qr_select.sv
 hsd_qr.sv
+hsd_rotate_pkg.sv
 hsd_rotate_slice.sv
 hsd_rotate_sqdist.sv
 hsd_rotate_recip.sv
+hsd_rotate_cost.sv
+hsd_rotate_leaf.sv
 hsd_rotate.sv
 hsd_rstore.sv
 hsd_dispatch.sv

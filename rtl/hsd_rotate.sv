@@ -1,6 +1,7 @@
-// Rotation of each RE, first descent and LLR scale.
+// Rotation of each RE, first descent, a priori costs and LLR scale.
 module hsd_rotate
   import hsd_pkg::*;
+  import hsd_rotate_pkg::*;
 (
     input  logic     clk,
     input  logic     rst_n,
@@ -10,7 +11,7 @@ module hsd_rotate
     input  logic     qr_rotate_valid,
     output logic     rotate_qr_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Rotation needs neither the order, the zero-diagonal flags nor the lower triangle of R.
+    // Rotation needs neither the zero-diagonal flags nor the lower triangle of R.
     input  qr_out_t  qr_rotate_group,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     rotate_dispatch_valid,
@@ -35,13 +36,16 @@ module hsd_rotate
   localparam int unsigned SCALED_W = 64;
   localparam int unsigned RECIP_STEPS = 3;
   localparam int unsigned NUM_PARTS = 4;  // rr, ii, ri, ir products of W y
+  localparam int unsigned BYTE_W = $clog2(MAX_BITS);
 
   // STAGES
   localparam int unsigned ST_PROD = 1;
   localparam int unsigned ST_SUM = 2;
   localparam int unsigned ST_ROUND = 3;
   localparam int unsigned ST_YH = 4;
-  localparam int unsigned ST_OUT = ST_YH + 2 * MAX_LAYERS + 3;
+  localparam int unsigned ST_LEAF = ST_YH + 2 * MAX_LAYERS - 2;  // leaf center final
+  localparam int unsigned LEAF_STAGES = 4;
+  localparam int unsigned ST_OUT = ST_LEAF + LEAF_STAGES + 1;
   localparam int unsigned ST_LSH = 1;
   localparam int unsigned ST_RCLIP = 3;
   localparam int unsigned ST_INVN = INVN_W / RECIP_STEPS + 1;
@@ -56,9 +60,16 @@ module hsd_rotate
     return st_slice(k) + 4;
   endfunction
 
+  // The bytes of level k are picked in this stage, and its costs are ready
+  // three stages later, as the level is sliced.
+  function automatic int unsigned st_cost(input int unsigned k);
+    return st_slice(k) - 3;
+  endfunction
+
   localparam int unsigned ST_SLICE_TOP = st_slice(MAX_LAYERS - 1);
   localparam int unsigned ST_PED_TOP = st_ped(MAX_LAYERS - 1);
   localparam int unsigned ST_READ_LAST = st_slice(0);
+  localparam int unsigned ST_SCALE_LAST = st_cost(0) + 1;
 
   typedef logic [THR_HALF-1:0][THR_W-1:0] thr_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -125,6 +136,7 @@ module hsd_rotate
   w_mat_t grp_w_q[GROUP_DEPTH];
   r_part_t [MAX_LAYERS-1:0] grp_diag_q[GROUP_DEPTH];
   r_cplx_t [NUM_OFF-1:0] grp_off_q[GROUP_DEPTH];
+  order_t grp_order_q[GROUP_DEPTH];
 
   // HANDSHAKE AND CONTROL
   logic run_q;
@@ -141,6 +153,8 @@ module hsd_rotate
   logic [PTR_W-1:0] ptr_q[ST_READ_LAST+1];
   ant_vec_t y_q0;
   logic [15:0] nv_q0;
+  llr_bytes_t la_q[ST_OUT];
+  cost_scale_t scale_q[1:ST_SCALE_LAST];
   logic signed [PROD_W-1:0] prod_q1[MAX_LAYERS][NUM_ANT][NUM_PARTS];
   logic signed [HALF_W-1:0] half_q2[MAX_LAYERS][NUM_PARTS];
   sum_t sum_q3[MAX_LAYERS][2];
@@ -155,15 +169,29 @@ module hsd_rotate
   logic [SCALED_W-1:0] scaled_q2;
   dist_t rclip_q[ST_RCLIP:ST_OUT-1];
   logic [INVN_W-1:0] invn_q[ST_INVN+1:ST_OUT-1];
+  logic [SYM_COST_W-1:0] sym_cost_q[1:MAX_LAYERS-1];
   rot_out_t out_q;
 
   // LEVEL RESULTS
   e_cplx_t [MAX_LAYERS-1:0] num_upd[MAX_LAYERS-1];
-  sym_t sym_upd[MAX_LAYERS];
-  dist_t dist_re[MAX_LAYERS];
-  dist_t dist_im[MAX_LAYERS];
-  dist_t ped_upd[MAX_LAYERS];
+  sym_t sym_upd[1:MAX_LAYERS-1];
+  dist_t dist_re[1:MAX_LAYERS-1];
+  dist_t dist_im[1:MAX_LAYERS-1];
+  dist_t ped_upd[1:MAX_LAYERS-1];
   logic [INVN_W-1:0] recip_invn;
+  level_cost_t level_cost[MAX_LAYERS];  // one stage after the slice, the leaf's at it
+  logic [LEVEL_BITS-1:0] level_prefer[MAX_LAYERS];
+  level_cost_t level_cost_out[MAX_LAYERS];  // at the output
+  logic [LEVEL_BITS-1:0] level_prefer_out[MAX_LAYERS];
+  amp_t leaf_amp_i;
+  amp_t leaf_amp_q;
+  logic [D_W:0] leaf_full_i;
+  logic [D_W:0] leaf_full_q;
+  logic [D_W+2:0] leaf_sum;
+  dist_t leaf_ped;
+  logic apr_active;
+  cost_t [MAX_BITS-1:0] cost_flat;
+  logic [MAX_BITS-1:0] prefer_flat;
 
   logic [MANT_W-1:0] nv_mant_q0;
   logic [MANT_W-1:0] nv_mant_nonzero;
@@ -218,7 +246,8 @@ module hsd_rotate
   always_ff @(posedge clk) begin
     if (qr_fire) begin
       grp_sh_q[grp_wr_ptr_q[PTR_W-1:0]] <= qr_rotate_group.rent.sh;
-      grp_w_q[grp_wr_ptr_q[PTR_W-1:0]]  <= qr_rotate_group.w;
+      grp_w_q[grp_wr_ptr_q[PTR_W-1:0]] <= qr_rotate_group.w;
+      grp_order_q[grp_wr_ptr_q[PTR_W-1:0]] <= qr_rotate_group.rent.order;
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         grp_diag_q[grp_wr_ptr_q[PTR_W-1:0]][k] <= qr_rotate_group.rent.r[k][k].re;
         for (int unsigned j = k + 1; j < MAX_LAYERS; j++) begin
@@ -229,12 +258,23 @@ module hsd_rotate
   end
 
   // TAG AND GROUP POINTER
+  // A priori bytes count only for a soft RE that has them, so every other RE
+  // carries zero costs from here on.
+  assign apr_active = ingest_rotate_re.tag.cfg.soft_en && !ingest_rotate_re.tag.zapr
+      && !ingest_rotate_re.tag.erased;
+
   always_ff @(posedge clk) begin
     if (ingest_fire) begin
       tag_q[0] <= ingest_rotate_re.tag;
       ptr_q[0] <= grp_use_ptr_q[PTR_W-1:0];
       y_q0 <= ingest_rotate_re.y;
       nv_q0 <= ingest_rotate_re.nv;
+      la_q[0] <= apr_active ? ingest_rotate_re.la : '0;
+    end
+    for (int unsigned n = 1; n < ST_OUT; n++) begin
+      if (advance && valid_q[n-1]) begin
+        la_q[n] <= la_q[n-1];
+      end
     end
     for (int unsigned n = 1; n < ST_OUT; n++) begin
       if (advance && valid_q[n-1]) begin
@@ -345,7 +385,8 @@ module hsd_rotate
     end
   end
 
-  for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_level
+  // Levels 1 and up take the slice, level 0 the leaf below
+  for (genvar k = 1; k < MAX_LAYERS; k++) begin : g_level
     localparam int unsigned ST = st_slice(k);
     amp_t amp_i;
     amp_t amp_q;
@@ -395,14 +436,32 @@ module hsd_rotate
         .sq_dist(dist_im[k])
     );
 
+    // Symbol cost
+    logic [DIM_COST_W-1:0] cost_i_q;
+    logic [DIM_COST_W-1:0] cost_q_q;
+
+    always_ff @(posedge clk) begin
+      if (advance && valid_q[ST+1]) begin
+        cost_i_q <= dim_cost(
+            tag_q[ST+1].cfg.qm, sym_q[ST+1][k].i, 0, level_cost[k], level_prefer[k]
+        );
+        cost_q_q <= dim_cost(
+            tag_q[ST+1].cfg.qm, sym_q[ST+1][k].q, 1, level_cost[k], level_prefer[k]
+        );
+      end
+      if (advance && valid_q[ST+2]) begin
+        sym_cost_q[k] <= SYM_COST_W'(cost_i_q) + SYM_COST_W'(cost_q_q);
+      end
+    end
+
     // Partial distance, saturating
     logic [D_W+1:0] ped_sum;
     if (k == MAX_LAYERS - 1) begin : g_top
-      assign ped_sum = (D_W + 2)'(dist_re[k]) + (D_W + 2)'(dist_im[k]);
+      assign ped_sum = (D_W + 2)'(dist_re[k]) + (D_W + 2)'(dist_im[k]) + (D_W + 2)'(sym_cost_q[k]);
     end else begin : g_below
       assign ped_sum = (D_W + 2)'(ped_q[st_ped(
           k
-      )-1][k+1]) + (D_W + 2)'(dist_re[k]) + (D_W + 2)'(dist_im[k]);
+      )-1][k+1]) + (D_W + 2)'(dist_re[k]) + (D_W + 2)'(dist_im[k]) + (D_W + 2)'(sym_cost_q[k]);
     end
 
     always_comb begin
@@ -424,7 +483,7 @@ module hsd_rotate
     for (int unsigned n = ST_SLICE_TOP + 1; n < ST_OUT; n++) begin
       if (advance && valid_q[n-1]) begin
         sym_q[n] <= sym_q[n-1];
-        for (int unsigned k = 0; k < MAX_LAYERS - 1; k++) begin
+        for (int unsigned k = 1; k < MAX_LAYERS - 1; k++) begin
           if (n == st_slice(k)) begin
             sym_q[n][k] <= sym_upd[k];
           end
@@ -448,6 +507,126 @@ module hsd_rotate
         end
       end
     end
+  end
+
+  // LEAF
+  // The leaf takes, per dimension, the amplitude of smallest distance plus
+  // cost. With zero costs this is the slice.
+  hsd_rotate_leaf #(
+      .PART(0)
+  ) u_leaf_i (
+      .clk     (clk),
+      .en      (advance),
+      .num     (num_q[ST_LEAF][0].re),
+      .diag    (grp_diag_q[ptr_q[ST_LEAF]][0]),
+      .thr     (thr_q[0]),
+      .qm      (tag_q[ST_LEAF].cfg.qm),
+      .cost    (level_cost[0]),
+      .prefer  (level_prefer[0]),
+      .amp     (leaf_amp_i),
+      .full_min(leaf_full_i)
+  );
+
+  hsd_rotate_leaf #(
+      .PART(1)
+  ) u_leaf_q (
+      .clk     (clk),
+      .en      (advance),
+      .num     (num_q[ST_LEAF][0].im),
+      .diag    (grp_diag_q[ptr_q[ST_LEAF]][0]),
+      .thr     (thr_q[0]),
+      .qm      (tag_q[ST_LEAF].cfg.qm),
+      .cost    (level_cost[0]),
+      .prefer  (level_prefer[0]),
+      .amp     (leaf_amp_q),
+      .full_min(leaf_full_q)
+  );
+
+  assign leaf_sum = (D_W + 3)'(ped_q[ST_OUT-1][1]) + (D_W + 3)'(leaf_full_i) + (D_W + 3)'(leaf_full_q);
+  assign leaf_ped = (leaf_sum > (D_W + 3)'(DMAX)) ? DMAX : leaf_sum[D_W-1:0];
+
+  // A PRIORI COSTS
+  // Each level takes its layer's bytes from the output order by the group's
+  // order and gets its costs as it is sliced. They then travel with the RE
+  // to the output.
+  always_ff @(posedge clk) begin
+    if (advance && valid_q[0]) begin
+      scale_q[1].mant <= nv_mant_nonzero;
+      scale_q[1].shift <= COST_SHIFT_W'(nv_exp_q0) + COST_SHIFT_W'({sh_q0, 1'b0})
+          + COST_SHIFT_W'(4) - COST_SHIFT_W'(tag_q[0].cfg.apr_frac);
+    end
+    for (int unsigned n = 2; n <= ST_SCALE_LAST; n++) begin
+      if (advance && valid_q[n-1]) begin
+        scale_q[n] <= scale_q[n-1];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_cost
+    localparam int unsigned ST_MAP = st_cost(k);
+    localparam int unsigned ST_READY = st_slice(k);
+    level_apr_t apr;
+    level_apr_t apr_q;
+    level_cost_t cost_new;
+    logic [LEVEL_BITS-1:0] prefer_new;
+    level_cost_t cost_q[ST_READY+1:ST_OUT-1];
+    logic [LEVEL_BITS-1:0] prefer_q[ST_READY+1:ST_OUT-1];
+
+    // Bytes of the layer at level k
+    // The byte number is cut to five bits, which holds every legal one and
+    // keeps the select inside the bytes for any other modulation code.
+    logic [BYTE_W-1:0] first_byte;
+    logic [BYTE_W-1:0] byte_index[LEVEL_BITS];
+
+    assign first_byte = BYTE_W'(grp_order_q[ptr_q[ST_MAP]][k]) * BYTE_W'(tag_q[ST_MAP].cfg.qm);
+
+    always_comb begin
+      apr = '0;
+      for (int unsigned q = 0; q < LEVEL_BITS; q++) begin
+        byte_index[q] = first_byte + BYTE_W'(q);
+        if (q < int'(tag_q[ST_MAP].cfg.qm) && k < int'(tag_q[ST_MAP].cfg.layers)) begin
+          apr[q] = la_q[ST_MAP][LLR_W*int'(byte_index[q])+:LLR_W];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        apr_q <= apr;
+      end
+    end
+
+    hsd_rotate_cost u_cost (
+        .clk   (clk),
+        .en    (advance),
+        .apr   (apr_q),
+        .scale (scale_q[ST_MAP+1]),
+        .cost  (cost_new),
+        .prefer(prefer_new)
+    );
+
+    always_ff @(posedge clk) begin
+      if (advance && valid_q[ST_READY]) begin
+        cost_q[ST_READY+1]   <= cost_new;
+        prefer_q[ST_READY+1] <= prefer_new;
+      end
+      for (int unsigned n = ST_READY + 2; n < ST_OUT; n++) begin
+        if (advance && valid_q[n-1]) begin
+          cost_q[n]   <= cost_q[n-1];
+          prefer_q[n] <= prefer_q[n-1];
+        end
+      end
+    end
+
+    if (k == 0) begin : g_leaf_level
+      assign level_cost[k]   = cost_new;
+      assign level_prefer[k] = prefer_new;
+    end else begin : g_upper_level
+      assign level_cost[k]   = cost_q[ST_READY+1];
+      assign level_prefer[k] = prefer_q[ST_READY+1];
+    end
+    assign level_cost_out[k]   = cost_q[ST_OUT-1];
+    assign level_prefer_out[k] = prefer_q[ST_OUT-1];
   end
 
   // LLR SCALE AND CLIP RADIUS
@@ -507,6 +686,20 @@ module hsd_rotate
   end
 
   // OUTPUT
+  // Costs leave indexed by level, bit q of level k at k Qm + q
+  always_comb begin
+    cost_flat   = '0;
+    prefer_flat = '0;
+    for (int unsigned b = 0; b < MAX_BITS; b++) begin
+      for (int unsigned half = 1; half <= LEVEL_BITS / 2; half++) begin
+        if (tag_q[ST_OUT-1].cfg.qm == 4'(2 * half) && b / (2 * half) < MAX_LAYERS) begin
+          cost_flat[b]   = level_cost_out[b/(2*half)][b%(2*half)];
+          prefer_flat[b] = level_prefer_out[b/(2*half)][b%(2*half)];
+        end
+      end
+    end
+  end
+
   // Levels above the RE's layers and every field of an erased RE leave as
   // zero, so no value from an unused queue entry reaches the dispatcher.
   always_ff @(posedge clk) begin
@@ -515,9 +708,15 @@ module hsd_rotate
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         if (k < tag_q[ST_OUT-1].cfg.layers && !tag_q[ST_OUT-1].erased) begin
           out_q.yh[k] <= yh_q[ST_OUT-1][k];
-          out_q.babai[k] <= sym_q[ST_OUT-1][k];
-          out_q.e[k] <= num_q[ST_OUT-1][k];
-          out_q.ped[k] <= (k == 0) ? ped_upd[0] : ped_q[ST_OUT-1][k];
+          out_q.e[k]  <= num_q[ST_OUT-1][k];
+          if (k == 0) begin
+            out_q.babai[k].i <= leaf_amp_i;
+            out_q.babai[k].q <= leaf_amp_q;
+            out_q.ped[k] <= leaf_ped;
+          end else begin
+            out_q.babai[k] <= sym_q[ST_OUT-1][k];
+            out_q.ped[k]   <= ped_q[ST_OUT-1][k];
+          end
         end else begin
           out_q.yh[k] <= '0;
           out_q.babai[k] <= '0;
@@ -534,6 +733,9 @@ module hsd_rotate
         out_q.lsh   <= lsh_q[ST_OUT-1];
         out_q.rclip <= rclip_q[ST_OUT-1];
       end
+      out_q.cost   <= cost_flat;
+      out_q.prefer <= prefer_flat;
+      out_q.la     <= la_q[ST_OUT-1];
     end
   end
 

@@ -1,4 +1,4 @@
-// Handshake and group-queue assertions for rotation.
+// Handshake, group-queue and a priori cost assertions for rotation.
 module hsd_rotate_chk
   import hsd_pkg::*;
 #(
@@ -31,6 +31,9 @@ module hsd_rotate_chk
   logic [2:0] grp_layers_q[GROUP_DEPTH];
   logic [GRP_W-1:0] use_grp_id;
   logic [2:0] use_grp_layers;
+  logic out_apr_active;
+  logic [MAX_BITS-1:0] out_bit_used;
+  logic [MAX_BITS-1:0] out_cost_nonzero;
 
   assign ingest_fire = ingest_rotate_valid && rotate_ingest_ready;
   assign qr_fire = qr_rotate_valid && rotate_qr_ready;
@@ -48,10 +51,23 @@ module hsd_rotate_chk
   assign use_grp_id = grp_id_q[grp_use_ptr_q[PTR_W-1:0]];
   assign use_grp_layers = grp_layers_q[grp_use_ptr_q[PTR_W-1:0]];
 
+  // A priori bytes of the output RE
+  assign out_apr_active = rotate_dispatch_re.tag.cfg.soft_en && !rotate_dispatch_re.tag.zapr
+      && !rotate_dispatch_re.tag.erased;
+
+  always_comb begin
+    for (int unsigned b = 0; b < MAX_BITS; b++) begin
+      out_bit_used[b] = b < int'(rotate_dispatch_re.tag.cfg.layers) * int'(rotate_dispatch_re.tag.cfg.qm);
+      out_cost_nonzero[b] = rotate_dispatch_re.cost[b] != '0;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1);
+  default disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1);
 
   // HANDSHAKES
   re_held_until_ready :
@@ -98,6 +114,19 @@ module hsd_rotate_chk
 
   no_release_when_unused :
   assert property (grp_release |-> in_use != '0);
+
+  // A PRIORI COSTS
+  no_apr_without_soft :
+  assert property (rotate_dispatch_valid && !out_apr_active |-> rotate_dispatch_re.la == '0
+                   && rotate_dispatch_re.prefer == '0 && out_cost_nonzero == '0);
+
+  no_cost_past_bits :
+  assert property (rotate_dispatch_valid |-> (rotate_dispatch_re.prefer & ~out_bit_used) == '0
+                   && (out_cost_nonzero & ~out_bit_used) == '0);
+
+  soft_cost_cover :
+  cover property (rotate_dispatch_valid && dispatch_rotate_ready && out_apr_active
+                  && out_cost_nonzero != '0);
 
   queue_full_cover :
   cover property (held == (PTR_W + 1)'(GROUP_DEPTH));

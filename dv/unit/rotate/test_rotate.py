@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 import hsd_model as model
 import hsd_pack as hp
+import soft_model as soft
 from hsd_channel import noise_variance, random_channel, random_symbols, received
 
 PERIOD_NS = 2.604
@@ -18,6 +19,8 @@ GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
 QMS = (2, 4, 6, 8)
 LATENCY_MAX = 16
 RATE_CYCLES = 2
+COST_MAX = (1 << hp.param("COST_W")) - 1
+LLR_BYTES = hp.param("MAX_BITS")
 
 
 # STIMULUS
@@ -39,6 +42,7 @@ class Re:
     expected: dict
     accepted: int = -1
     waited: int = 0
+    group: Group = None
 
 
 def rand_signed(rng, width):
@@ -113,6 +117,38 @@ def random_y(rng, nrng, H, layers, qm, nv):
     return received(nrng, H, random_symbols(nrng, layers, qm), min(sigma2, 1e9))
 
 
+def random_la(rng, nbytes, junk):
+    """A priori bytes in output order, byte 0 first; with junk, the bytes past the RE's count are random too."""
+    kind = rng.random()
+    values = []
+    for _ in range(nbytes):
+        if kind < 0.15:
+            values.append(rng.choice([-128, -127, 127, 0, 1, -1]))
+        else:
+            values.append(rng.randint(-128, 127))
+    values += [rng.randint(-128, 127) if junk else 0 for _ in range(LLR_BYTES - nbytes)]
+    return sum((v & 0xFF) << (8 * n) for n, v in enumerate(values))
+
+
+def la_bytes(la):
+    return [((la >> (8 * n)) & 0xFF) - (256 if (la >> (8 * n)) & 0x80 else 0) for n in range(LLR_BYTES)]
+
+
+def make_soft(rng, value, soft_rate, zapr_rate, junk_rate):
+    """Turns an RE soft at soft_rate; every other RE may carry junk a priori bytes that rotation must ignore."""
+    tag = value["tag"]
+    cfg = tag["cfg"]
+    nbytes = cfg["layers"] * cfg["qm"]
+    if rng.random() < soft_rate:
+        cfg["soft_en"] = 1
+        cfg["post"] = rng.randint(0, 1)
+        cfg["apr_frac"] = rng.randint(0, 3)
+        tag["zapr"] = int(rng.random() < zapr_rate)
+        value["la"] = random_la(rng, nbytes, rng.random() < junk_rate)
+    elif rng.random() < junk_rate:
+        value["la"] = random_la(rng, nbytes, True)
+
+
 def re_value(rng, seq, grp, layers, qm, first, last, erased, y, nv):
     value = hp.zero("rx_re_t")
     tag = value["tag"]
@@ -144,6 +180,49 @@ def re_value(rng, seq, grp, layers, qm, first, last, erased, y, nv):
     return value
 
 
+def apriori_costs(qr, la, qm, nv, frac_a):
+    """Cost a_b and preferred bit p_b of every bit, indexed by level, by the specification's formula."""
+    nv_m = (nv & 0xFFF) or 1
+    nv_e = (nv >> 12) & 0xF
+    level_la = soft.to_levels(qr, la[:qr.layers * qm], qm)
+    costs = []
+    prefer = []
+    for value in level_la:
+        magnitude = min(127, abs(value))
+        scaled = (magnitude * nv_m * (1 << (nv_e + 2 * qr.sh)) + (1 << (15 + frac_a))) >> (16 + frac_a)
+        costs.append(min(COST_MAX, scaled))
+        prefer.append(int(value < 0))
+    return costs, prefer
+
+
+def leaf_pick(x, r, qm, table):
+    """Amplitude of smallest A(t) + c(t), ties to the earlier one in zigzag order, and that sum."""
+    amps = model.amplitudes(qm)
+    best = None
+    for amp in model.zigzag(x, r, len(amps)):
+        full = model.dist1(x, r, amp) + table[amps.index(amp)]
+        if best is None or full < best[1]:
+            best = (amp, full)
+    return best
+
+
+def soft_descent(qr, rot, qm, costs, prefer):
+    """The first descent with symbol costs in the partial distances and the soft leaf at level 0."""
+    tables = soft.cost_tables(costs, prefer, qm, qr.layers)
+    syms = list(rot.babai)
+    peds = [0] * (qr.layers + 1)
+    for k in range(qr.layers - 1, 0, -1):
+        r = qr.R[k][k][0]
+        cost = soft.symbol_cost(syms[k], k, tables, qm)
+        peds[k] = min(model.DMAX, peds[k + 1] + model.increment(rot.e[k], r, *syms[k]) + cost)
+    r = qr.R[0][0][0]
+    amp_i, full_i = leaf_pick(rot.e[0][0], r, qm, tables[0][0])
+    amp_q, full_q = leaf_pick(rot.e[0][1], r, qm, tables[1][0])
+    syms[0] = (amp_i, amp_q)
+    peds[0] = min(model.DMAX, peds[1] + full_i + full_q)
+    return syms, peds[:qr.layers]
+
+
 def expected_out(group, re):
     """Rotation output predicted by the reference model; erased REs leave only their tag."""
     tag = re["tag"]
@@ -153,12 +232,20 @@ def expected_out(group, re):
         return out
     cfg = tag["cfg"]
     y = [(ant["re"], ant["im"]) for ant in re["y"]]
-    rot = model.rotate(group.qr, y, re["nv"], cfg["qm"], cfg["frac"], cfg["clip"])
+    qm = cfg["qm"]
+    rot = model.rotate(group.qr, y, re["nv"], qm, cfg["frac"], cfg["clip"])
+    babai, ped = rot.babai, rot.ped
+    if cfg["soft_en"] and not tag["zapr"]:
+        costs, prefer = apriori_costs(group.qr, la_bytes(re["la"]), qm, re["nv"], cfg["apr_frac"])
+        babai, ped = soft_descent(group.qr, rot, qm, costs, prefer)
+        out["cost"][:len(costs)] = costs
+        out["prefer"] = sum(bit << b for b, bit in enumerate(prefer))
+        out["la"] = re["la"]
     for k in range(group.layers):
         out["yh"][k] = {"re": rot.yh[k][0], "im": rot.yh[k][1]}
-        out["babai"][k] = {"i": rot.babai[k][0], "q": rot.babai[k][1]}
+        out["babai"][k] = {"i": babai[k][0], "q": babai[k][1]}
         out["e"][k] = {"re": rot.e[k][0], "im": rot.e[k][1]}
-        out["ped"][k] = rot.ped[k]
+        out["ped"][k] = ped[k]
     out["invn"] = rot.invn
     out["lsh"] = rot.lsh
     out["rclip"] = rot.rclip
@@ -166,8 +253,12 @@ def expected_out(group, re):
 
 
 def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=None, erase_rate=0.0,
-                 stray_rate=0.0, junk_rate=0.5):
-    """Groups with their REs in input order; stray erased REs belong to groups that never got W."""
+                 stray_rate=0.0, junk_rate=0.5, soft_rng=None, soft_rate=0.5, zapr_rate=0.1):
+    """Groups with their REs in input order; stray erased REs belong to groups that never got W.
+
+    With soft_rng, REs turn soft and the others carry junk a priori bytes, drawn from soft_rng so that the
+    rest of the traffic is the same as without it.
+    """
     nrng = np.random.default_rng(rng.randrange(1 << 32))
     groups = []
     res = []
@@ -185,6 +276,8 @@ def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=Non
                 y = [(rand_signed(rng, 16), rand_signed(rng, 16)) for _ in range(NUM_ANT)]
                 value = re_value(rng, seq, rng.randrange(GRP_ENTRIES), size_l, size_q, False, False, True, y,
                                  rng.randrange(1 << 16))
+                if soft_rng:
+                    make_soft(soft_rng, value, soft_rate, zapr_rate, junk_rate)
                 res.append(Re(value, expected_out(None, value)))
                 seq += 1
         count = rng.choice(sizes)
@@ -193,7 +286,9 @@ def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=Non
             y = random_y(rng, nrng, H, size_l, size_q, nv)
             erased = rng.random() < erase_rate
             value = re_value(rng, seq, group.grp, size_l, size_q, index == 0, index == count - 1, erased, y, nv)
-            res.append(Re(value, expected_out(group, value)))
+            if soft_rng:
+                make_soft(soft_rng, value, soft_rate, zapr_rate, junk_rate)
+            res.append(Re(value, expected_out(group, value), group=group))
             seq += 1
     return groups, res
 
@@ -367,10 +462,12 @@ async def modulations_and_layers(dut):
 async def rate_and_latency(dut):
     """One RE every 2 cycles at 4 layers and 256-QAM is taken without a stall and leaves within 16 cycles."""
     rng = random.Random(cocotb.RANDOM_SEED + 2)
-    for size in (4, 12):
-        groups, res = make_traffic(rng, 24, sizes=(size,), layers=4, qm=8, junk_rate=0.0)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 12)
+    for size, soft_rate in ((4, 0.0), (12, 0.0), (4, 1.0), (12, 0.5)):
+        groups, res = make_traffic(rng, 24, sizes=(size,), layers=4, qm=8, junk_rate=0.0,
+                                   soft_rng=soft_rng if soft_rate else None, soft_rate=soft_rate, zapr_rate=0.0)
         harness = Harness(dut, rng)
-        await harness.start(clock=size == 4)
+        await harness.start(clock=size == 4 and soft_rate == 0.0)
         monitor = cocotb.start_soon(harness.monitor())
         cocotb.start_soon(harness.drive_groups(groups))
         # Let the first group reach rotation before the REs start
@@ -380,8 +477,8 @@ async def rate_and_latency(dut):
         stalls = sum(1 for re in res if re.waited)
         span = res[-1].accepted - res[0].accepted
         gaps = {b - a for a, b in zip(harness.out_cycles, harness.out_cycles[1:])}
-        dut._log.info("group size %d: %d REs accepted in %d cycles, latency %d to %d, output gaps %s", size,
-                      len(res), span, min(harness.latencies), max(harness.latencies), sorted(gaps))
+        dut._log.info("group size %d, soft share %.1f: %d REs accepted in %d cycles, latency %d to %d, output gaps %s",
+                      size, soft_rate, len(res), span, min(harness.latencies), max(harness.latencies), sorted(gaps))
         assert stalls == 0, f"{stalls} REs waited for rotation"
         assert span == RATE_CYCLES * (len(res) - 1)
         assert gaps == {RATE_CYCLES}, f"output spacing {sorted(gaps)}"
@@ -448,5 +545,180 @@ async def rclip_floor(dut):
     await harness.start()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups([group]))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+
+
+# SOFT INPUT
+
+
+def refresh(re):
+    re.expected = expected_out(re.group, re.value)
+
+
+@cocotb.test()
+async def soft_random_traffic(dut):
+    """Soft, ZAPR, hard and erased REs mixed, hard REs with junk a priori bytes, with backpressure on every port."""
+    rng = random.Random(cocotb.RANDOM_SEED + 5)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 15)
+    groups, res = make_traffic(rng, 300, erase_rate=0.05, stray_rate=0.05, soft_rng=soft_rng)
+    kinds = {(re.value["tag"]["cfg"]["soft_en"], re.value["tag"]["zapr"], re.value["tag"]["erased"]) for re in res}
+    assert {(1, 0, 0), (1, 1, 0), (0, 0, 0), (1, 0, 1)} <= kinds, f"missing kinds of RE: {sorted(kinds)}"
+    harness = Harness(dut, rng, in_gap=0.3, qr_gap=0.5, out_stall=0.3)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+
+
+@cocotb.test()
+async def soft_every_mode(dut):
+    """Costs, preferred bits and the soft descent for every layer count, modulation and FA."""
+    rng = random.Random(cocotb.RANDOM_SEED + 6)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 16)
+    groups = []
+    res = []
+    for layers in range(1, MAX_LAYERS + 1):
+        for qm in QMS:
+            part_groups, part_res = make_traffic(rng, 4, sizes=(4, 6), layers=layers, qm=qm, soft_rng=soft_rng,
+                                                 soft_rate=1.0, zapr_rate=0.0)
+            for index, re in enumerate(part_res):
+                re.value["tag"]["cfg"]["apr_frac"] = index % 4
+                refresh(re)
+            groups += part_groups
+            res += part_res
+    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.3)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+
+
+def tiny_group(rng, grp, layers, qm):
+    """A group whose largest channel part is 1, so its exponent sh is 15."""
+    H = [[(rng.choice([-1, 0, 1]), rng.choice([-1, 0, 1])) for _ in range(layers)] for _ in range(NUM_ANT)]
+    H[0][0] = (1, 0)
+    group = Group(grp=grp, layers=layers, qm=qm)
+    group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
+    group.value = group_value(rng, grp, group.qr, False)
+    return group, H
+
+
+@cocotb.test()
+async def cost_extremes(dut):
+    """Costs at saturation, -128, nv_m = 0, every FA, and the rounding of the smallest costs."""
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    nrng = np.random.default_rng(rng.randrange(1 << 32))
+    groups = []
+    res = []
+    seq = 0
+    cases = []
+    # Largest scale: sh = 15 and nv_e = 15
+    for frac_a in range(4):
+        cases.append(("tiny", 4, 8, 15 << 12 | 4095, frac_a, [127, -128, -127, 1, -1, 0, 64, -64]))
+    # nv_m = 0 is taken as 1, and small scales round to 0 or 1
+    for nv in (0, 1, 15 << 12, 1 << 12 | 3):
+        for frac_a in range(4):
+            cases.append(("normal", 2, 4, nv, frac_a, [1, -1, 2, -2, 3, -128, 127, 0]))
+    # A cost of exactly one half unit rounds up: |L_A| 2^(nv_e + 2 sh) = 2^(15 + FA)
+    for frac_a in range(4):
+        cases.append(("half", 1, 2, (11 + frac_a) << 12 | 1, frac_a, [1, -1]))
+    for number, (kind, layers, qm, nv, frac_a, pattern) in enumerate(cases):
+        grp = number % GRP_ENTRIES
+        if kind == "tiny":
+            group, H = tiny_group(rng, grp, layers, qm)
+            assert group.qr.sh == 15
+        else:
+            H = random_h(rng, nrng, layers, qm) if kind == "normal" else [[(8192, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
+            group = Group(grp=grp, layers=layers, qm=qm)
+            group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
+            group.value = group_value(rng, grp, group.qr, False)
+            if kind == "half":
+                assert group.qr.sh == 2, group.qr.sh
+        groups.append(group)
+        count = 4
+        for index in range(count):
+            y = random_y(rng, nrng, H, layers, qm, 1 if nv == 0 else nv)
+            value = re_value(rng, seq, grp, layers, qm, index == 0, index == count - 1, False, y, nv)
+            tag = value["tag"]
+            tag["cfg"].update(soft_en=1, apr_frac=frac_a)
+            la = [pattern[(n + index) % len(pattern)] for n in range(layers * qm)]
+            value["la"] = sum((v & 0xFF) << (8 * n) for n, v in enumerate(la))
+            res.append(Re(value, expected_out(group, value), group=group))
+            seq += 1
+
+    costs = [c for re in res for c in re.expected["cost"]]
+    assert COST_MAX in costs, "no cost saturates"
+    half_res = [re for re in res if re.group.layers == 1 and re.group.qr.sh == 2]
+    assert half_res and all(1 in re.expected["cost"][:2] for re in half_res), "half a unit does not round up"
+    harness = Harness(dut, rng, out_stall=0.2)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+
+
+def leaf_tie(group, re):
+    """True when the leaf's smallest distance plus cost is shared by two amplitudes of one dimension."""
+    value = re.value
+    cfg = value["tag"]["cfg"]
+    qm = cfg["qm"]
+    y = [(ant["re"], ant["im"]) for ant in value["y"]]
+    rot = model.rotate(group.qr, y, value["nv"], qm, cfg["frac"], cfg["clip"])
+    costs, prefer = apriori_costs(group.qr, la_bytes(value["la"]), qm, value["nv"], cfg["apr_frac"])
+    tables = soft.cost_tables(costs, prefer, qm, group.layers)
+    r = group.qr.R[0][0][0]
+    amps = model.amplitudes(qm)
+    for part in (0, 1):
+        fulls = sorted(model.dist1(rot.e[0][part], r, a) + tables[part][0][n] for n, a in enumerate(amps))
+        if fulls[0] == fulls[1] and any(tables[part][0]):
+            return True
+    return False
+
+
+@cocotb.test()
+async def leaf_ties(dut):
+    """Leaves where two amplitudes tie on distance plus cost take the earlier one in zigzag order."""
+    rng = random.Random(cocotb.RANDOM_SEED + 8)
+    groups = []
+    res = []
+    seq = 0
+    # With nv_m 2^(nv_e + 2 sh) = 2^(16 + FA) a cost equals |L_A|. This channel gives r = 2^15 and x = 4 y.re,
+    # so two amplitudes beside a midpoint differ by 8 |y - y_mid| in distance, which a cost can close exactly.
+    for number, qm in enumerate((2, 4, 2, 4)):
+        H = [[(8192, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
+        group = Group(grp=number, layers=1, qm=qm)
+        group.qr = model.qr_group(H, 1, model.ORDER_NATURAL)
+        group.value = group_value(rng, number, group.qr, False)
+        sh = group.qr.sh
+        nv = (16 - 2 * sh) << 12 | 1
+        candidates = []
+        for _ in range(4000):
+            mid = 0 if qm == 2 else rng.choice([0, 1 << 14, -(1 << 14)])
+            y = [(mid + rng.randint(-15, 15), rng.randint(-15, 15))] + [(0, 0)] * (NUM_ANT - 1)
+            value = re_value(rng, 0, number, 1, qm, False, False, False, y, nv)
+            value["tag"]["cfg"].update(soft_en=1, apr_frac=0)
+            value["la"] = sum((8 * rng.randint(-15, 15) & 0xFF) << (8 * n) for n in range(qm))
+            re = Re(value, None, group=group)
+            if leaf_tie(group, re):
+                candidates.append(re)
+            if len(candidates) == 12:
+                break
+        assert candidates, f"no tie found for Qm {qm}"
+        groups.append(group)
+        for index, re in enumerate(candidates):
+            tag = re.value["tag"]
+            tag.update(seq=seq, first_in_group=int(index == 0), last_in_group=int(index == len(candidates) - 1))
+            refresh(re)
+            res.append(re)
+            seq += 1
+    dut._log.info("%d leaves with a tie", len(res))
+    harness = Harness(dut, rng)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
     cocotb.start_soon(harness.drive_res(res))
     await harness.wait_done(len(res), 40 * len(res))
