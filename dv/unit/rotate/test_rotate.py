@@ -9,7 +9,6 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 import hsd_model as model
 import hsd_pack as hp
-import soft_model as soft
 from hsd_channel import noise_variance, random_channel, random_symbols, received
 
 PERIOD_NS = 2.604
@@ -184,7 +183,7 @@ def apriori_costs(qr, la, qm, nv, frac_a):
     """Cost a_b and preferred bit p_b of every bit, indexed by level, by the specification's formula."""
     nv_m = (nv & 0xFFF) or 1
     nv_e = (nv >> 12) & 0xF
-    level_la = soft.to_levels(qr, la[:qr.layers * qm], qm)
+    level_la = [la[qr.order[k] * qm + q] for k in range(qr.layers) for q in range(qm)]
     costs = []
     prefer = []
     for value in level_la:
@@ -193,6 +192,20 @@ def apriori_costs(qr, la, qm, nv, frac_a):
         costs.append(min(COST_MAX, scaled))
         prefer.append(int(value < 0))
     return costs, prefer
+
+
+def cost_tables(costs, prefer, qm, layers):
+    """cI_k and cQ_k of every amplitude, indexed like model.amplitudes(), from the NR labels of the model."""
+    amps = model.amplitudes(qm)
+    tables = ([], [])
+    for k in range(layers):
+        for part in (0, 1):
+            table = []
+            for amp in amps:
+                bits = model.symbol_bits(qm, amp, amp)
+                table.append(sum(costs[k * qm + q] for q in range(part, qm, 2) if bits[q] != prefer[k * qm + q]))
+            tables[part].append(table)
+    return tables
 
 
 def leaf_pick(x, r, qm, table):
@@ -208,12 +221,13 @@ def leaf_pick(x, r, qm, table):
 
 def soft_descent(qr, rot, qm, costs, prefer):
     """The first descent with symbol costs in the partial distances and the soft leaf at level 0."""
-    tables = soft.cost_tables(costs, prefer, qm, qr.layers)
+    tables = cost_tables(costs, prefer, qm, qr.layers)
+    amps = model.amplitudes(qm)
     syms = list(rot.babai)
     peds = [0] * (qr.layers + 1)
     for k in range(qr.layers - 1, 0, -1):
         r = qr.R[k][k][0]
-        cost = soft.symbol_cost(syms[k], k, tables, qm)
+        cost = tables[0][k][amps.index(syms[k][0])] + tables[1][k][amps.index(syms[k][1])]
         peds[k] = min(model.DMAX, peds[k + 1] + model.increment(rot.e[k], r, *syms[k]) + cost)
     r = qr.R[0][0][0]
     amp_i, full_i = leaf_pick(rot.e[0][0], r, qm, tables[0][0])
@@ -669,7 +683,7 @@ def leaf_tie(group, re):
     y = [(ant["re"], ant["im"]) for ant in value["y"]]
     rot = model.rotate(group.qr, y, value["nv"], qm, cfg["frac"], cfg["clip"])
     costs, prefer = apriori_costs(group.qr, la_bytes(value["la"]), qm, value["nv"], cfg["apr_frac"])
-    tables = soft.cost_tables(costs, prefer, qm, group.layers)
+    tables = cost_tables(costs, prefer, qm, group.layers)
     r = group.qr.R[0][0][0]
     amps = model.amplitudes(qm)
     for part in (0, 1):
