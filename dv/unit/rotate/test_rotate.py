@@ -736,3 +736,44 @@ async def leaf_ties(dut):
     cocotb.start_soon(harness.drive_groups(groups))
     cocotb.start_soon(harness.drive_res(res))
     await harness.wait_done(len(res), 40 * len(res))
+
+
+@cocotb.test()
+async def soft_lookahead_descent(dut):
+    """The path, centers and partial distances of soft REs follow the look-ahead descent of the reference model."""
+    import hsd_lookahead
+
+    rng = random.Random(cocotb.RANDOM_SEED + 9)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 19)
+    groups = []
+    res = []
+    for layers in range(1, MAX_LAYERS + 1):
+        for qm in QMS:
+            part_groups, part_res = make_traffic(rng, 3, sizes=(4,), layers=layers, qm=qm, soft_rng=soft_rng,
+                                                 soft_rate=1.0, zapr_rate=0.0)
+            groups += part_groups
+            res += part_res
+
+    # Only the descent fields change, so the rest of each expected record stays as formed
+    for re in res:
+        value = re.value
+        cfg = value["tag"]["cfg"]
+        qm = cfg["qm"]
+        qr = re.group.qr
+        y = [(ant["re"], ant["im"]) for ant in value["y"]]
+        rot = model.rotate(qr, y, value["nv"], qm, cfg["frac"], cfg["clip"])
+        la = la_bytes(value["la"])
+        costs, prefer = apriori_costs(qr, la, qm, value["nv"], cfg["apr_frac"])
+        la_levels = [max(-127, la[qr.order[k] * qm + q]) for k in range(qr.layers) for q in range(qm)]
+        ahead = hsd_lookahead.lookahead(qr, rot, qm, la_levels, cfg["apr_frac"], costs, prefer)
+        for k in range(qr.layers):
+            re.expected["babai"][k] = {"i": ahead.path[k][0], "q": ahead.path[k][1]}
+            re.expected["e"][k] = {"re": ahead.centers[k][0], "im": ahead.centers[k][1]}
+            re.expected["ped"][k] = ahead.peds[k]
+
+    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.2)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
