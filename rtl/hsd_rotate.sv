@@ -60,16 +60,11 @@ module hsd_rotate
     return st_slice(k) + 4;
   endfunction
 
-  // The bytes of level k are picked in this stage, and its costs are ready
-  // three stages later, as the level is sliced.
-  function automatic int unsigned st_cost(input int unsigned k);
-    return st_slice(k) - 3;
-  endfunction
-
   localparam int unsigned ST_SLICE_TOP = st_slice(MAX_LAYERS - 1);
   localparam int unsigned ST_PED_TOP = st_ped(MAX_LAYERS - 1);
   localparam int unsigned ST_READ_LAST = st_slice(0);
-  localparam int unsigned ST_SCALE_LAST = st_cost(0) + 1;
+  localparam int unsigned COST_LEAD = 3;  // byte pick to costs, ready as the level is sliced
+  localparam int unsigned ST_SCALE_LAST = st_slice(0) - COST_LEAD + 1;
 
   typedef logic [THR_HALF-1:0][THR_W-1:0] thr_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -563,7 +558,7 @@ module hsd_rotate
   end
 
   for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_cost
-    localparam int unsigned ST_MAP = st_cost(k);
+    localparam int unsigned ST_MAP = st_slice(k) - COST_LEAD;
     localparam int unsigned ST_READY = st_slice(k);
     level_apr_t apr;
     level_apr_t apr_q;
