@@ -720,17 +720,19 @@ module hsd_rotate
         end
       end
       if (tag_q[ST_OUT-1].erased) begin
-        out_q.invn  <= '0;
-        out_q.lsh   <= '0;
-        out_q.rclip <= '0;
+        out_q.invn   <= '0;
+        out_q.lsh    <= '0;
+        out_q.rclip  <= '0;
+        out_q.cost   <= '0;
+        out_q.prefer <= '0;
       end else begin
-        out_q.invn  <= invn_q[ST_OUT-1];
-        out_q.lsh   <= lsh_q[ST_OUT-1];
-        out_q.rclip <= rclip_q[ST_OUT-1];
+        out_q.invn   <= invn_q[ST_OUT-1];
+        out_q.lsh    <= lsh_q[ST_OUT-1];
+        out_q.rclip  <= rclip_q[ST_OUT-1];
+        out_q.cost   <= cost_flat;
+        out_q.prefer <= prefer_flat;
       end
-      out_q.cost   <= cost_flat;
-      out_q.prefer <= prefer_flat;
-      out_q.la     <= la_q[ST_OUT-1];
+      out_q.la <= la_q[ST_OUT-1];
     end
   end
 

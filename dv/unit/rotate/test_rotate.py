@@ -738,6 +738,35 @@ async def leaf_ties(dut):
     await harness.wait_done(len(res), 40 * len(res))
 
 
+
+@cocotb.test()
+async def soft_reset_in_traffic(dut):
+    """A reset in mid-traffic of soft REs empties rotation, and soft REs from the first cycle after it go through."""
+    rng = random.Random(cocotb.RANDOM_SEED + 10)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 20)
+    groups, res = make_traffic(rng, 20, soft_rng=soft_rng, soft_rate=0.8)
+    harness = Harness(dut, rng, in_gap=0.2, qr_gap=0.3, out_stall=0.2)
+    await harness.start()
+    monitor = cocotb.start_soon(harness.monitor())
+    group_task = cocotb.start_soon(harness.drive_groups(groups))
+    re_task = cocotb.start_soon(harness.drive_res(res))
+    await ClockCycles(dut.clk, 60)
+    group_task.cancel()
+    re_task.cancel()
+    monitor.cancel()
+    dut.ingest_rotate_valid.value = 0
+    dut.qr_rotate_valid.value = 0
+    assert harness.received > 0 and harness.pending, "reset did not fall in mid-traffic"
+    await harness.reset(cycles=4)
+
+    groups, res = make_traffic(rng, 30, erase_rate=0.05, soft_rng=soft_rng, soft_rate=0.8)
+    after = Harness(dut, rng, in_gap=0.2, qr_gap=0.2, out_stall=0.2)
+    cocotb.start_soon(after._count())
+    cocotb.start_soon(after.monitor())
+    cocotb.start_soon(after.drive_groups(groups))
+    cocotb.start_soon(after.drive_res(res))
+    await after.wait_done(len(res), 40 * len(res))
+
 @cocotb.test()
 async def soft_lookahead_descent(dut):
     """The path, centers and partial distances of soft REs follow the look-ahead descent of the reference model."""
