@@ -19,14 +19,17 @@ module hsd_rob
   localparam int unsigned BANK_DEPTH = ROB_SLOTS / NUM_BANKS;
   localparam int unsigned ADDR_W = SLOT_W - 1;
   localparam int unsigned LLR_BITS = MAX_BITS * LLR_W;
-  localparam int unsigned META_USED_W = 6 + 2 + $bits(stat_beat_t);
+  localparam int unsigned STAT_ZERO_W = 31;  // zero bits above ZAPR
+  localparam int unsigned STAT_USED_W = $bits(stat_beat_t) - STAT_ZERO_W;
+  localparam int unsigned META_USED_W = 6 + 2 + STAT_USED_W;
   localparam int unsigned META_W = 128;  // padded to whole 64-bit macro columns
 
+  // The zero bits of the status beat are not stored
   typedef struct packed {
     logic [5:0] nbytes;
     logic last_in_alloc;
     logic stat_en;
-    stat_beat_t stat;
+    logic [STAT_USED_W-1:0] stat;
   } rob_meta_t;
 
   // SLOT STATE
@@ -91,7 +94,7 @@ module hsd_rob
   assign write_meta.nbytes = llr_rob_rec.nbytes;
   assign write_meta.last_in_alloc = llr_rob_rec.last_in_alloc;
   assign write_meta.stat_en = llr_rob_rec.stat_en;
-  assign write_meta.stat = llr_rob_rec.stat;
+  assign write_meta.stat = llr_rob_rec.stat[STAT_USED_W-1:0];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic              bank_write;
@@ -141,7 +144,7 @@ module hsd_rob
     rob_egress_rd_data.nbytes = read_meta.nbytes;
     rob_egress_rd_data.last_in_alloc = read_meta.last_in_alloc;
     rob_egress_rd_data.stat_en = read_meta.stat_en;
-    rob_egress_rd_data.stat = read_meta.stat;
+    rob_egress_rd_data.stat = stat_beat_t'(read_meta.stat);
   end
 
 endmodule

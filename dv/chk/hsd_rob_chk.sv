@@ -47,6 +47,13 @@ module hsd_rob_chk
   ) !== 1'b1) llr_rob_valid && egress_rob_free |-> llr_rob_rec.slot != egress_rob_free_slot)
   else fail("a_write_free_apart");
 
+  // The status RAM leaves out the zero bits of the beat
+  a_stat_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) llr_rob_valid |-> llr_rob_rec.stat.zero == '0)
+  else fail("a_stat_zero");
+
   // READS
   a_one_answer :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(

@@ -12,6 +12,8 @@ ROB_SLOTS = 512
 def random_record(rng, slot):
     rec = hp.unpack("rob_rec_t", rng.getrandbits(hp.width("rob_rec_t")))
     rec["slot"] = slot
+    # The zero bits of the status beat are not stored, so a record carries them as zero
+    rec["stat"]["zero"] = 0
     return rec
 
 
