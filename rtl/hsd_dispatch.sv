@@ -22,6 +22,10 @@ module hsd_dispatch
     input  topup_t       [NUM_ENGINES-1:0] engine_dispatch_topup_need,
     output logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid,
     output topup_t                         dispatch_engine_topup_nodes,
+    // A priori RAM
+    output logic                           dispatch_apr_wr_en,
+    output logic         [     SLOT_W-1:0] dispatch_apr_wr_slot,
+    output llr_bytes_t                     dispatch_apr_wr_bytes,
     // Erasures to the LLR unit
     output logic                           dispatch_llr_erase_valid,
     input  logic                           llr_dispatch_erase_ready,
@@ -95,6 +99,23 @@ module hsd_dispatch
       slots_used_q <= slots_used_q + USED_W'(in_take) - USED_W'(egress_dispatch_free);
     end
   end
+
+  // A PRIORI BYTES
+  // The slot's entry is written from the input register in the cycle after
+  // the reservation, which keeps the RAM off the handshake path.
+  logic apr_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apr_write_q <= 1'b0;
+    end else begin
+      apr_write_q <= in_take;
+    end
+  end
+
+  assign dispatch_apr_wr_en = apr_write_q;
+  assign dispatch_apr_wr_slot = s1_re_q.tag.seq[SLOT_W-1:0];
+  assign dispatch_apr_wr_bytes = s1_re_q.tag.erased ? '0 : s1_re_q.la;
 
   // CAP BROADCASTS
   // Every broadcast after an RE's arrival lowers its C'. The table keeps the
@@ -419,9 +440,11 @@ module hsd_dispatch
     end
   end
 
-  // A broadcast in the cycle of the load reaches the loaded RE too
+  // A broadcast in the cycle of the load reaches the loaded RE too. The a
+  // priori bytes went to the a priori RAM, so the engine gets none.
   always_comb begin
     dispatch_engine_load = s2_load_q;
+    dispatch_engine_load.rot.la = '0;
     if (s2_cap_lower) begin
       dispatch_engine_load.cap_eff   = ingest_cap;
       dispatch_engine_load.finish_by = finish_time(s2_base_q, ingest_cap);

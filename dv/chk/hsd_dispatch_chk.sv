@@ -26,6 +26,8 @@ module hsd_dispatch_chk
     input budget_t                        ingest_cap,
     input logic                           llr_dispatch_credit_valid,
     input pool_credit_t                   llr_dispatch_credit,
+    input logic                           dispatch_apr_wr_en,
+    input logic         [     SLOT_W-1:0] dispatch_apr_wr_slot,
     input logic                           s1_move,
     input logic                           s1_erased,
     input re_cfg_t                        s1_cfg,
@@ -558,6 +560,46 @@ module hsd_dispatch_chk
       rst_n
   ) !== 1'b1) short_q != '0 && short_minus > short_plus);
 
+  // A PRIORI WRITES
+  // Every reservation writes its slot's entry in the next cycle, and the
+  // slots of consecutive writes are consecutive, so they alternate banks.
+  logic              reserve_q;
+  logic [SLOT_W-1:0] reserve_slot_q;
+  logic              written_q;
+  logic [SLOT_W-1:0] written_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q <= 1'b0;
+      written_q <= 1'b0;
+    end else begin
+      reserve_q <= rotate_dispatch_valid && dispatch_rotate_ready;
+      written_q <= written_q || dispatch_apr_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reserve_slot_q <= rotate_dispatch_re.tag.seq[SLOT_W-1:0];
+    if (dispatch_apr_wr_en) begin
+      written_slot_q <= dispatch_apr_wr_slot;
+    end
+  end
+
+  a_apr_write_reserved :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      dispatch_apr_wr_en == reserve_q)
+  else fail("a_apr_write_reserved");
+
+  a_apr_write_slot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      dispatch_apr_wr_en |-> dispatch_apr_wr_slot == reserve_slot_q)
+  else fail("a_apr_write_slot");
+
+  a_apr_slots_in_order :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      dispatch_apr_wr_en && written_q |-> dispatch_apr_wr_slot == written_slot_q + SLOT_W'(1))
+  else fail("a_apr_slots_in_order");
+
   c_grant_trimmed :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) trimmed);
 
@@ -588,6 +630,8 @@ bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
     .ingest_cap                 (ingest_cap),
     .llr_dispatch_credit_valid  (llr_dispatch_credit_valid),
     .llr_dispatch_credit        (llr_dispatch_credit),
+    .dispatch_apr_wr_en         (dispatch_apr_wr_en),
+    .dispatch_apr_wr_slot       (dispatch_apr_wr_slot),
     .s1_move                    (s1_move),
     .s1_erased                  (s1_re_q.tag.erased),
     .s1_cfg                     (s1_re_q.tag.cfg),

@@ -50,6 +50,8 @@ class Bench:
         self.credit_cycles = []
         self.move_cycles = []
         self.taken = []  # REs taken and not yet past the input register
+        self.apr_due = []  # (cycle of the write, RE) for every reserved slot
+        self.apr_writes = 0
         self.moved = None  # RE that left the input register this cycle, and its grant
         self.topup_req = {}  # engine: need
         self.topup_cycles = []  # (cycle, engine, nodes)
@@ -167,9 +169,11 @@ class Bench:
 
             # Sample the handshakes of this cycle
             await ReadOnly()
+            self.check_apr_write()
             if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
                 re = self.source.pop(0)
                 self.taken.append(re)
+                self.apr_due.append((self.cycle + 1, re))
                 self.slot_counts["take"] += 1
                 self.take_now[re["tag"]["seq"]] = self.now
                 self.take_cycle[re["tag"]["seq"]] = self.cycle
@@ -200,6 +204,28 @@ class Bench:
             self.cycle += 1
             self.now = (self.now + 1) & TIME_MASK
 
+    def check_apr_write(self):
+        """The a priori entry of a reserved slot is written in the cycle after the reservation, with the
+        RE's bytes, or zeros for an erased RE."""
+        dut = self.dut
+        write = int(dut.dispatch_apr_wr_en.value)
+        due = self.apr_due and self.apr_due[0][0] == self.cycle
+        if write and not due:
+            self.errors.append(f"cycle {self.cycle}: a priori write without a reservation")
+        elif due and not write:
+            self.errors.append(f"cycle {self.cycle}: reservation of seq {self.apr_due[0][1]['tag']['seq']} not written")
+            self.apr_due.pop(0)
+        elif write:
+            _, re = self.apr_due.pop(0)
+            tag = re["tag"]
+            want = 0 if tag["erased"] else re["la"]
+            if int(dut.dispatch_apr_wr_slot.value) != tag["seq"] % 512:
+                self.errors.append(f"seq {tag['seq']}: a priori entry written to slot "
+                                   f"{int(dut.dispatch_apr_wr_slot.value)}")
+            if int(dut.dispatch_apr_wr_bytes.value) != want:
+                self.errors.append(f"seq {tag['seq']}: wrong a priori bytes written")
+            self.apr_writes += 1
+
     def on_leave(self, kind, tag, load):
         self.left.append((self.cycle, kind, tag, load, self.now))
         self.slot_counts["left"] += 1
@@ -228,7 +254,8 @@ class Bench:
             if kind == "erase":
                 continue
             cfg = exp_tag["cfg"]
-            if load["rot"] != re:
+            # The a priori bytes stay behind in the a priori RAM
+            if load["rot"] != dict(re, la=0):
                 errors.append(f"RE {exp_tag['seq']}: rotation data changed")
             if load["rent"] != self.entries[exp_tag["grp"]]:
                 errors.append(f"RE {exp_tag['seq']}: wrong R store entry")
@@ -270,6 +297,8 @@ class Bench:
 
     def finish(self):
         assert not self.errors, "\n".join(self.errors[:20])
+        assert not self.apr_due, f"{len(self.apr_due)} reserved slots without an a priori write"
+        assert self.apr_writes == self.slot_counts["take"], "a priori writes and reservations differ"
         failures = int(self.dut.u_hsd_dispatch_chk.failures.value) - self.failures_before
         assert failures == 0, f"{failures} assertion failures"
 
