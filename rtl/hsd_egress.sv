@@ -22,7 +22,7 @@ module hsd_egress
     output logic       [ TAG_W-1:0] m_axis_llr_tuser,
     output logic                    m_axis_stat_tvalid,
     input  logic                    m_axis_stat_tready,
-    output logic       [      63:0] m_axis_stat_tdata,
+    output stat_beat_t              m_axis_stat_tdata,
     output logic                    m_axis_stat_tlast,
     output logic                    egress_dispatch_free,
     output logic                    egress_ctrl_re_valid,
@@ -46,6 +46,8 @@ module hsd_egress
   localparam int unsigned COUNTER_W = 8;  // beat and status counters, compared by difference
   localparam int unsigned WAIT_W = $clog2(FLUSH_WAIT + 1);
 
+  localparam int unsigned COUNTED_W = 64;  // status bits below HARD
+
   typedef logic [COUNTER_W-1:0] beat_seq_t;
 
   // An RE whose bytes or status beat may still be in flight
@@ -55,7 +57,8 @@ module hsd_egress
     logic stat_en;
     beat_seq_t stat_beat;
     logic last_in_alloc;
-    stat_beat_t stat;
+    logic zapr;
+    logic [COUNTED_W-1:0] counted;
   } leave_t;
 
   // ROB READS
@@ -286,7 +289,8 @@ module hsd_egress
 
   // LEAVE QUEUE
   // An RE leaves once the beat with its last byte and its status beat have
-  // been taken by the sinks; the slot is freed only then.
+  // been taken by the sinks; the slot is freed only then. The queue keeps
+  // what allocation control counts, so the hard bits reach it as zero.
   leave_t    [LEAVE_DEPTH-1:0] leave_mem_q;
   logic      [LEAVE_PTR_W-1:0] leave_wr_ptr_q;
   logic      [LEAVE_PTR_W-1:0] leave_rd_ptr_q;
@@ -305,7 +309,8 @@ module hsd_egress
     leave_new.stat_en = rec_head.stat_en;
     leave_new.stat_beat = stats_formed_q;
     leave_new.last_in_alloc = rec_head.last_in_alloc;
-    leave_new.stat = rec_head.stat;
+    leave_new.zapr = rec_head.stat.zapr;
+    leave_new.counted = rec_head.stat[COUNTED_W-1:0];
   end
 
   assign leave_head = leave_mem_q[leave_rd_ptr_q];
@@ -338,6 +343,10 @@ module hsd_egress
   end
 
   // SLOT FREE AND REPORTS
+  stat_beat_t leave_stat;
+
+  assign leave_stat = stat_beat_t'({leave_head.zapr, MAX_BITS'(0), leave_head.counted});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_rob_free <= 1'b0;
@@ -355,8 +364,8 @@ module hsd_egress
   always_ff @(posedge clk) begin
     if (leave) begin
       egress_rob_free_slot  <= leave_head.slot;
-      egress_ctrl_re_stat   <= leave_head.stat;
-      egress_ctrl_alloc_tag <= leave_head.stat.alloc;
+      egress_ctrl_re_stat   <= leave_stat;
+      egress_ctrl_alloc_tag <= leave_stat.alloc;
     end
   end
 

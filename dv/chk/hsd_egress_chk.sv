@@ -17,7 +17,7 @@ module hsd_egress_chk
     input logic [ TAG_W-1:0] m_axis_llr_tuser,
     input logic              m_axis_stat_tvalid,
     input logic              m_axis_stat_tready,
-    input logic [      63:0] m_axis_stat_tdata,
+    input logic [STAT_W-1:0] m_axis_stat_tdata,
     input logic              m_axis_stat_tlast,
     input logic              egress_ingest_stall,
     input logic [       2:0] rec_count_q,

@@ -21,6 +21,8 @@ def make_re(rng, seq, alloc, index, last, layers, qm, stat_en):
         grant=rng.randint(0, 512),
         exh=rng.randint(0, 1),
         done=rng.randint(0, 1),
+        hard=rng.getrandbits(count),
+        zapr=rng.randint(0, 1),
     )
     # Bytes past nbytes are filled with noise that egress must drop
     padded = [v & 0xFF for v in llr] + [rng.randint(0, 255) for _ in range(32 - count)]
@@ -170,7 +172,9 @@ class Bench:
             if int(dut.egress_ctrl_re_valid.value):
                 self.re_reports += 1
                 report = hp.unpack("stat_beat_t", dut.egress_ctrl_re_stat.value)
-                if report != self.expected_stream[self.re_reports - 1]["rec"]["stat"]:
+                # Allocation control counts from the report, which leaves out the hard bits
+                counted = dict(self.expected_stream[self.re_reports - 1]["rec"]["stat"], hard=0)
+                if report != counted:
                     self.errors.append(f"RE report {self.re_reports - 1} carries the wrong status")
             if int(dut.egress_ctrl_alloc_done.value):
                 self.alloc_done.append(int(dut.egress_ctrl_alloc_tag.value))
