@@ -40,8 +40,10 @@ module hsd_rob_formal
 
   // ENVIRONMENT
   // Writes go to free slots only, and never meet a free of the same slot.
+  // The LLR unit writes the zero bits of the status beat as zero.
   always_comb begin
     if (rst_n) begin
+      assume (!llr_rob_valid || llr_rob_rec.stat.zero == '0);
       assume (!llr_rob_valid || !u_dut.slot_valid_q[llr_rob_rec.slot]);
       assume (!(llr_rob_valid && egress_rob_free && llr_rob_rec.slot == egress_rob_free_slot));
     end
@@ -97,8 +99,12 @@ module hsd_rob_formal
                               : u_dut.g_bank[0].u_llr_ram.g_model.mem[slot_addr];
   assign stored_meta = slot[0] ? u_dut.g_bank[1].u_meta_ram.g_model.mem[slot_addr]
                                : u_dut.g_bank[0].u_meta_ram.g_model.mem[slot_addr];
+  // The status RAM leaves out the zero bits at the top of the beat
   assign record_meta = META_W'({
-    record_q.nbytes, record_q.last_in_alloc, record_q.stat_en, record_q.stat
+    record_q.nbytes,
+    record_q.last_in_alloc,
+    record_q.stat_en,
+    record_q.stat[$bits(stat_beat_t)-$bits(record_q.stat.zero)-1:0]
   });
   assign slot_ram_write = slot[0]
       ? u_dut.g_bank[1].bank_write && u_dut.g_bank[1].bank_addr == slot_addr
@@ -140,7 +146,7 @@ module hsd_rob_formal
     if (rst_n) begin
       h_word_kept :
       assert (!held_q || (record_q.slot == slot && stored_llr == record_q.llr
-                          && stored_meta == record_meta));
+                          && stored_meta == record_meta && record_q.stat.zero == '0));
     end
   end
 
