@@ -11,6 +11,11 @@ module hsd_llr
     input  logic                           dispatch_llr_erase_valid,
     output logic                           llr_dispatch_erase_ready,
     input  re_tag_t                        dispatch_llr_erase_tag,
+    output logic                           llr_apr_rd_en,
+    output logic         [     SLOT_W-1:0] llr_apr_rd_slot,
+    input  logic                           apr_llr_rd_valid,
+    input  logic                           apr_llr_rd_retry,
+    input  llr_bytes_t                     apr_llr_rd_bytes,
     output logic                           llr_rob_valid,
     output rob_rec_t                       llr_rob_rec,
     output logic                           llr_dispatch_credit_valid,
@@ -25,14 +30,21 @@ module hsd_llr
   localparam int unsigned PROD_W = D_W + INVN_W;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned MAG_W = 7;
+  localparam int unsigned ROUND_W = LD_W + 1;
+  localparam int unsigned WIDE_W = D_W + 3;  // signed sums of distances and costs
+  localparam int unsigned LA_F_W = LLR_W + 3;  // a priori LLR aligned to F
+  localparam int unsigned OUT_W = LD_W + 1;  // L_D - LA_F before the clip
 
   typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic signed [LD_W-1:0] ld_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
 
   // Scalars shared by all lanes of one half
   typedef struct packed {
     logic phase;
     logic erased;
     logic fixed;
+    logic extrinsic;
     logic [MAG_W-1:0] clip;
     logic signed [LSH_W-1:0] lsh;
     logic [INVN_W-1:0] invn;
@@ -46,7 +58,11 @@ module hsd_llr
     logic [2:0] layers;
     logic [3:0] qm;
     order_t order;
-    stat_beat_t stat;
+    logic extrinsic;
+    logic [1:0] frac;
+    logic [1:0] apr_frac;
+    logic [MAG_W-1:0] clip;
+    stat_beat_t stat;  // hard bits in level order until the record
   } rec_meta_t;
 
   // ARBITER
@@ -157,26 +173,45 @@ module hsd_llr
   half_ctl_t                  hold_ctl_q0;
   rec_meta_t                  hold_meta_q0;
   logic      [MAX_LAYERS-1:0] hold_level_mask_q0;
+  logic                       hold_soft_q0;
+  logic      [  MAX_BITS-1:0] hold_zero_bits_q0;
 
   logic                       half_valid_q1;
   half_ctl_t                  half_ctl_q1;
   rec_meta_t                  half_meta_q1;
   dist_t     [     LANES-1:0] lane_delta_q1;
   logic      [     LANES-1:0] lane_reached_q1;
+  logic      [     LANES-1:0] lane_zero_q1;
   logic      [     LANES-1:0] lane_ml_q1;
 
   always_comb begin
     hold_ctl_q0.phase = hold_phase_q0;
     hold_ctl_q0.erased = hold_done_q0.tag.erased;
     hold_ctl_q0.fixed = (hold_done_q0.tag.cfg.radius_mode != RADIUS_NONE);
+    hold_ctl_q0.extrinsic = hold_soft_q0 && !hold_done_q0.tag.cfg.post;
     hold_ctl_q0.clip = hold_done_q0.tag.cfg.clip;
     hold_ctl_q0.lsh = hold_done_q0.lsh;
     hold_ctl_q0.invn = hold_done_q0.invn;
   end
 
+  assign hold_soft_q0 = hold_done_q0.tag.cfg.soft_en && !hold_done_q0.tag.erased;
+
   always_comb begin
     for (int level = 0; level < MAX_LAYERS; level++) begin
       hold_level_mask_q0[level] = (level < int'(hold_done_q0.tag.cfg.layers));
+    end
+  end
+
+  // Bits of a soft RE's zero-diagonal layers leave as zeros
+  always_comb begin
+    hold_zero_bits_q0 = '0;
+    for (int bit_index = 0; bit_index < MAX_BITS; bit_index++) begin
+      for (int half_qm = 1; half_qm <= MAX_LAYERS; half_qm++) begin
+        if ((hold_done_q0.tag.cfg.qm == 4'(2 * half_qm))
+            && (bit_index / (2 * half_qm) < MAX_LAYERS)) begin
+          hold_zero_bits_q0[bit_index] = hold_soft_q0 && hold_done_q0.zdiag[bit_index/(2*half_qm)];
+        end
+      end
     end
   end
 
@@ -187,6 +222,13 @@ module hsd_llr
     hold_meta_q0.layers = hold_done_q0.tag.cfg.layers;
     hold_meta_q0.qm = hold_done_q0.tag.cfg.qm;
     hold_meta_q0.order = hold_done_q0.order;
+    hold_meta_q0.extrinsic = hold_ctl_q0.extrinsic;
+    hold_meta_q0.frac = hold_done_q0.tag.cfg.frac;
+    hold_meta_q0.apr_frac = hold_done_q0.tag.cfg.apr_frac;
+    hold_meta_q0.clip = hold_done_q0.tag.cfg.clip;
+    hold_meta_q0.stat.zero = '0;
+    hold_meta_q0.stat.zapr = hold_soft_q0 && hold_done_q0.tag.zapr;
+    hold_meta_q0.stat.hard = hold_done_q0.tag.erased ? '0 : hold_done_q0.ml_bits;
     hold_meta_q0.stat.index = hold_done_q0.tag.index;
     hold_meta_q0.stat.tail = hold_done_q0.tail;
     hold_meta_q0.stat.done = hold_done_q0.done;
@@ -210,28 +252,60 @@ module hsd_llr
   end
 
   // The clip radius limits the difference directly: min(lam, D + RCLIP) - D
-  // equals min(lam - D, RCLIP), also where D + RCLIP saturates.
+  // equals min(lam - D, RCLIP), also where D + RCLIP saturates. In extrinsic
+  // mode the radius of each bit moves by its cost, up where the ML bit is
+  // the preferred one and down otherwise, and a radius at or below zero
+  // clips the bit to D.
+  wide_t hold_d_ml_q0;
+  wide_t hold_rclip_q0;
+
+  assign hold_d_ml_q0  = wide_t'(hold_done_q0.d_ml);
+  assign hold_rclip_q0 = wide_t'(hold_done_q0.rclip);
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_diff
-    dist_t                 lam;
-    logic signed [D_W+1:0] diff;
-    logic signed [D_W+1:0] over_clip;
-    logic                  ml;
+    dist_t lam;
+    cost_t cost;
+    logic  ml;
+    logic  prefer;
+    logic  zero;
+    wide_t shift;
+    wide_t diff;
+    wide_t bound;
+    wide_t over_clip;
 
     assign lam = hold_phase_q0 ? hold_done_q0.lam[lane+LANES] : hold_done_q0.lam[lane];
     assign ml = hold_phase_q0 ? hold_done_q0.ml_bits[lane+LANES] : hold_done_q0.ml_bits[lane];
-    assign diff = $signed({2'b00, lam}) - $signed({2'b00, hold_done_q0.d_ml});
-    assign over_clip = diff - $signed({2'b00, hold_done_q0.rclip});
+    assign cost = hold_phase_q0 ? hold_done_q0.cost[lane+LANES] : hold_done_q0.cost[lane];
+    assign prefer = hold_phase_q0 ? hold_done_q0.prefer[lane+LANES] : hold_done_q0.prefer[lane];
+    assign zero = hold_phase_q0 ? hold_zero_bits_q0[lane+LANES] : hold_zero_bits_q0[lane];
+
+    always_comb begin
+      if (!hold_ctl_q0.extrinsic) begin
+        shift = '0;
+      end else if (ml == prefer) begin
+        shift = wide_t'(cost);
+      end else begin
+        shift = -wide_t'(cost);
+      end
+    end
+
+    assign diff = wide_t'(lam) - hold_d_ml_q0;
+    assign bound = hold_rclip_q0 + shift;
+    assign over_clip = wide_t'(lam) - hold_d_ml_q0 - hold_rclip_q0 - shift;
 
     always_ff @(posedge clk) begin
       if (hold_valid_q0) begin
         if (diff < 0) begin
           lane_delta_q1[lane] <= '0;
+        end else if (hold_ctl_q0.fixed && bound <= 0) begin
+          lane_delta_q1[lane] <= '0;
         end else if (hold_ctl_q0.fixed && over_clip > 0) begin
-          lane_delta_q1[lane] <= hold_done_q0.rclip;
+          lane_delta_q1[lane] <= bound[D_W-1:0];
         end else begin
           lane_delta_q1[lane] <= diff[D_W-1:0];
         end
         lane_reached_q1[lane] <= (lam != DMAX);
+        lane_zero_q1[lane] <= zero;
         lane_ml_q1[lane] <= ml;
       end
     end
@@ -252,6 +326,7 @@ module hsd_llr
   logic      [LANES-1:0][PART_W-1:0] lane_prod_hi_q2;
   logic      [LANES-1:0]             lane_nonzero_q2;
   logic      [LANES-1:0]             lane_reached_q2;
+  logic      [LANES-1:0]             lane_zero_q2;
   logic      [LANES-1:0]             lane_ml_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,6 +347,7 @@ module hsd_llr
         lane_nonzero_q2[lane] <= |lane_delta_q1[lane];
       end
       lane_reached_q2 <= lane_reached_q1;
+      lane_zero_q2 <= lane_zero_q1;
       lane_ml_q2 <= lane_ml_q1;
     end
   end
@@ -283,6 +359,7 @@ module hsd_llr
   logic      [LANES-1:0][PROD_W-1:0] lane_prod_q3;
   logic      [LANES-1:0]             lane_nonzero_q3;
   logic      [LANES-1:0]             lane_reached_q3;
+  logic      [LANES-1:0]             lane_zero_q3;
   logic      [LANES-1:0]             lane_ml_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -303,25 +380,27 @@ module hsd_llr
       end
       lane_nonzero_q3 <= lane_nonzero_q2;
       lane_reached_q3 <= lane_reached_q2;
+      lane_zero_q3 <= lane_zero_q2;
       lane_ml_q3 <= lane_ml_q2;
     end
   end
 
   // SCALE SHIFT
-  // The product is shifted by LSH - 1 and saturated to 8 bits. Rounding then
+  // The product is shifted by LSH - 1 and saturated to 12 bits. Rounding then
   // adds one and drops a bit, which equals adding 2^(LSH-1) before an LSH shift.
-  logic                               half_valid_q4;
+  logic                              half_valid_q4;
   // The last lane stage needs only part of the carried control
   /* verilator lint_off UNUSEDSIGNAL */
-  half_ctl_t                          half_ctl_q4;
+  half_ctl_t                         half_ctl_q4;
   /* verilator lint_on UNUSEDSIGNAL */
-  rec_meta_t                          half_meta_q4;
-  logic        [LANES-1:0][LLR_W-1:0] lane_scaled_q4;
-  logic        [LANES-1:0]            lane_nonzero_q4;
-  logic        [LANES-1:0]            lane_reached_q4;
-  logic        [LANES-1:0]            lane_ml_q4;
-  logic signed [LSH_W-1:0]            scale_shift;
-  logic                               scale_shift_out;
+  rec_meta_t                         half_meta_q4;
+  logic        [LANES-1:0][LD_W-1:0] lane_scaled_q4;
+  logic        [LANES-1:0]           lane_nonzero_q4;
+  logic        [LANES-1:0]           lane_reached_q4;
+  logic        [LANES-1:0]           lane_zero_q4;
+  logic        [LANES-1:0]           lane_ml_q4;
+  logic signed [LSH_W-1:0]           scale_shift;
+  logic                              scale_shift_out;
 
   assign scale_shift = half_ctl_q3.lsh - LSH_W'(1);
   assign scale_shift_out = (scale_shift > $signed(LSH_W'((1 << SHIFT_W) - 1)));
@@ -341,19 +420,24 @@ module hsd_llr
       for (int lane = 0; lane < LANES; lane++) begin
         logic [PROD_W-1:0] shifted;
         shifted = scale_shift_out ? '0 : (lane_prod_q3[lane] >> scale_shift[SHIFT_W-1:0]);
-        lane_scaled_q4[lane] <= (|shifted[PROD_W-1:LLR_W]) ? '1 : shifted[LLR_W-1:0];
+        lane_scaled_q4[lane] <= (|shifted[PROD_W-1:LD_W]) ? '1 : shifted[LD_W-1:0];
       end
       lane_nonzero_q4 <= lane_nonzero_q3;
       lane_reached_q4 <= lane_reached_q3;
+      lane_zero_q4 <= lane_zero_q3;
       lane_ml_q4 <= lane_ml_q3;
     end
   end
 
   // MAGNITUDE AND SIGN
+  // A lane leaves L_D, or its final LLR where the bit is erased, on a zero
+  // diagonal or never reached. A final LLR is within the clip level and
+  // takes no a priori part, so the record stage passes it unchanged.
   logic                  half_valid_q5;
   logic                  half_phase_q5;
   rec_meta_t             half_meta_q5;
-  llr_t      [LANES-1:0] lane_llr_q5;
+  ld_t       [LANES-1:0] lane_ld_q5;
+  logic      [LANES-1:0] lane_final_q5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,48 +452,80 @@ module hsd_llr
       half_phase_q5 <= half_ctl_q4.phase;
       half_meta_q5  <= half_meta_q4;
       for (int lane = 0; lane < LANES; lane++) begin
-        logic [  LLR_W:0] rounded;
-        logic [MAG_W-1:0] mag;
+        logic [ROUND_W-1:0] rounded;
+        logic [   LD_W-1:0] mag;
+        logic               final_value;
         rounded = ({1'b0, lane_scaled_q4[lane]} + (LLR_W + 1)'(1)) >> 1;
-        if (half_ctl_q4.erased) begin
+        final_value = half_ctl_q4.erased || lane_zero_q4[lane] || !lane_reached_q4[lane];
+        if (half_ctl_q4.erased || lane_zero_q4[lane]) begin
           mag = '0;
         end else if (!lane_reached_q4[lane]) begin
-          mag = half_ctl_q4.clip;
+          mag = LD_W'(half_ctl_q4.clip);
         end else if (!lane_nonzero_q4[lane]) begin
           mag = '0;
         end else if (half_ctl_q4.lsh < 1) begin
-          mag = half_ctl_q4.clip;
-        end else if (rounded > (LLR_W + 1)'(half_ctl_q4.clip)) begin
-          mag = half_ctl_q4.clip;
+          mag = LD_W'(LD_MAX);
+        end else if (rounded > ROUND_W'(LD_MAX)) begin
+          mag = LD_W'(LD_MAX);
         end else if (rounded == '0) begin
-          mag = MAG_W'(1);
+          mag = LD_W'(1);
         end else begin
-          mag = rounded[MAG_W-1:0];
+          mag = rounded[LD_W-1:0];
         end
-        lane_llr_q5[lane] <= lane_ml_q4[lane] ? -$signed({1'b0, mag}) : $signed({1'b0, mag});
+        lane_ld_q5[lane] <= lane_ml_q4[lane] ? -$signed(mag) : $signed(mag);
+        lane_final_q5[lane] <= final_value;
       end
+    end
+  end
+
+  // A PRIORI BYTES
+  // The RE's entry is read while its second half passes stage 2 and again at
+  // stage 3 when the read was retried, so it is held here before the record.
+  logic       apr_read_first;
+  logic       apr_read_again;
+  llr_bytes_t record_apr_q;
+
+  assign apr_read_first = half_valid_q2 && half_ctl_q2.phase && half_meta_q2.extrinsic;
+  assign apr_read_again = half_valid_q3 && half_ctl_q3.phase && half_meta_q3.extrinsic
+                          && apr_llr_rd_retry;
+  assign llr_apr_rd_en = apr_read_first || apr_read_again;
+  assign llr_apr_rd_slot = apr_read_again ? half_meta_q3.slot : half_meta_q2.slot;
+
+  always_ff @(posedge clk) begin
+    if (apr_llr_rd_valid) begin
+      record_apr_q <= apr_llr_rd_bytes;
     end
   end
 
   // RECORD
   // The first half waits one cycle here and meets the second at the output.
-  llr_t [LANES-1:0] low_llr_q6;
-  llr_t [MAX_BITS-1:0] level_llr;
+  ld_t [LANES-1:0] low_ld_q6;
+  logic [LANES-1:0] low_final_q6;
+  ld_t [MAX_BITS-1:0] level_ld;
+  logic [MAX_BITS-1:0] level_final;
+  ld_t [MAX_BITS-1:0] out_ld;
+  logic [MAX_BITS-1:0] out_final;
+  logic [MAX_BITS-1:0] out_hard;
   llr_t [MAX_BITS-1:0] out_llr;
+  stat_beat_t record_stat;
   logic record_ready;
 
   always_ff @(posedge clk) begin
     if (half_valid_q5 && !half_phase_q5) begin
-      low_llr_q6 <= lane_llr_q5;
+      low_ld_q6 <= lane_ld_q5;
+      low_final_q6 <= lane_final_q5;
     end
   end
 
-  assign level_llr = {lane_llr_q5, low_llr_q6};
+  assign level_ld = {lane_ld_q5, low_ld_q6};
+  assign level_final = {lane_final_q5, low_final_q6};
   assign record_ready = half_valid_q5 && half_phase_q5;
 
   // Original layer l = order[k] takes level k's bits; qm and L pick the source
   always_comb begin
-    out_llr = '0;
+    out_ld = '0;
+    out_final = '0;
+    out_hard = '0;
     for (int out_bit = 0; out_bit < MAX_BITS; out_bit++) begin
       for (int half_qm = 1; half_qm <= MAX_LAYERS; half_qm++) begin
         for (int level = 0; level < MAX_LAYERS; level++) begin
@@ -419,11 +535,48 @@ module hsd_llr
               && (level < int'(half_meta_q5.layers))
               && (out_bit / (2 * half_qm) < int'(half_meta_q5.layers))
               && (int'(half_meta_q5.order[level]) == out_bit / (2 * half_qm))) begin
-            out_llr[out_bit] = level_llr[level*2*half_qm+out_bit%(2*half_qm)];
+            out_ld[out_bit] = level_ld[level*2*half_qm+out_bit%(2*half_qm)];
+            out_final[out_bit] = level_final[level*2*half_qm+out_bit%(2*half_qm)];
+            out_hard[out_bit] = half_meta_q5.stat.hard[level*2*half_qm+out_bit%(2*half_qm)];
           end
         end
       end
     end
+  end
+
+  // Extrinsic LLR L_D - LA_F, or L_D alone, clipped to the clip level
+  always_comb begin
+    for (int out_bit = 0; out_bit < MAX_BITS; out_bit++) begin
+      logic signed [ LLR_W-1:0] apr;
+      logic signed [LA_F_W-1:0] apr_aligned;
+      logic signed [ OUT_W-1:0] value;
+      apr = record_apr_q[out_bit*LLR_W+:LLR_W];
+      if (apr == llr_t'(-128)) begin
+        apr = llr_t'(-127);
+      end
+      if (half_meta_q5.frac >= half_meta_q5.apr_frac) begin
+        apr_aligned = LA_F_W'(apr) <<< (half_meta_q5.frac - half_meta_q5.apr_frac);
+      end else begin
+        apr_aligned = (LA_F_W'(apr) + (LA_F_W'(1) <<< (half_meta_q5.apr_frac - half_meta_q5.frac - 2'd1)))
+                      >>> (half_meta_q5.apr_frac - half_meta_q5.frac);
+      end
+      if (!half_meta_q5.extrinsic || out_final[out_bit]) begin
+        apr_aligned = '0;
+      end
+      value = OUT_W'(out_ld[out_bit]) - OUT_W'(apr_aligned);
+      if (value > $signed(OUT_W'(half_meta_q5.clip))) begin
+        out_llr[out_bit] = $signed({1'b0, half_meta_q5.clip});
+      end else if (value < -$signed(OUT_W'(half_meta_q5.clip))) begin
+        out_llr[out_bit] = -$signed({1'b0, half_meta_q5.clip});
+      end else begin
+        out_llr[out_bit] = value[LLR_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    record_stat = half_meta_q5.stat;
+    record_stat.hard = out_hard;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -441,7 +594,7 @@ module hsd_llr
       llr_rob_rec.nbytes <= re_bytes(half_meta_q5.layers, half_meta_q5.qm);
       llr_rob_rec.last_in_alloc <= half_meta_q5.last_in_alloc;
       llr_rob_rec.stat_en <= half_meta_q5.stat_en;
-      llr_rob_rec.stat <= half_meta_q5.stat;
+      llr_rob_rec.stat <= record_stat;
     end
   end
 

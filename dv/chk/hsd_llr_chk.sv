@@ -11,6 +11,12 @@ module hsd_llr_chk
     input logic                        dispatch_llr_erase_valid,
     input logic                        llr_dispatch_erase_ready,
     input re_tag_t                     dispatch_llr_erase_tag,
+    input logic                        llr_apr_rd_en,
+    input logic      [     SLOT_W-1:0] llr_apr_rd_slot,
+    input logic                        apr_llr_rd_valid,
+    input logic                        apr_llr_rd_retry,
+    input logic                        record_ready,
+    input logic                        record_extrinsic,
     input logic                        llr_rob_valid,
     input rob_rec_t                    llr_rob_rec,
     input logic                        llr_dispatch_credit_valid
@@ -104,6 +110,67 @@ module hsd_llr_chk
     else fail("a_no_minus_128");
   end
 
+  // Every LLR that is not extrinsic carries the sign of its hard bit, and an
+  // erased RE leaves zeros. Hard bits past the RE's count are zero.
+  logic record_extrinsic_q;
+
+  always_ff @(posedge clk) begin
+    if (record_ready) begin
+      record_extrinsic_q <= record_extrinsic;
+    end
+  end
+
+  function automatic logic signs_follow_hard(input rob_rec_t rec);
+    signs_follow_hard = 1'b1;
+    for (int b = 0; b < MAX_BITS; b++) begin
+      if (6'(b) < rec.nbytes && rec.llr[b*LLR_W+:LLR_W] != '0
+          && rec.llr[b*LLR_W+LLR_W-1] != rec.stat.hard[b]) begin
+        signs_follow_hard = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic logic hard_in_count(input rob_rec_t rec);
+    hard_in_count = 1'b1;
+    for (int b = 0; b < MAX_BITS; b++) begin
+      if (6'(b) >= rec.nbytes && rec.stat.hard[b]) hard_in_count = 1'b0;
+    end
+  endfunction
+
+  a_sign_follows_hard :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      llr_rob_valid && !record_extrinsic_q |-> signs_follow_hard(llr_rob_rec))
+  else fail("a_sign_follows_hard");
+
+  a_erased_zeros :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      llr_rob_valid && llr_rob_rec.stat.erased |->
+      llr_rob_rec.llr == '0 && llr_rob_rec.stat.hard == '0 && !llr_rob_rec.stat.zapr)
+  else fail("a_erased_zeros");
+
+  a_hard_in_count :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      llr_rob_valid |-> hard_in_count(llr_rob_rec))
+  else fail("a_hard_in_count");
+
+  // A PRIORI READS
+  // A retried read is repeated at once for the same slot, so an answer that
+  // retries the repeated read as well is caught here too.
+  a_apr_answered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      llr_apr_rd_en |=> apr_llr_rd_valid != apr_llr_rd_retry)
+  else fail("a_apr_answered");
+
+  a_apr_asked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      apr_llr_rd_valid || apr_llr_rd_retry |-> $past(llr_apr_rd_en))
+  else fail("a_apr_asked");
+
+  a_apr_repeated :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      apr_llr_rd_retry |-> llr_apr_rd_en && llr_apr_rd_slot == $past(llr_apr_rd_slot))
+  else fail("a_apr_repeated");
+
   // The credit of a completion follows the cycle in which its record arrives
   a_erased_no_credit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
@@ -178,6 +245,16 @@ module hsd_llr_chk
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
       llr_rob_valid && !llr_rob_rec.stat.erased && zero_llr(llr_rob_rec));
 
+  c_apr_retried :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) apr_llr_rd_retry);
+
+  c_extrinsic_sign_differs :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      llr_rob_valid && record_extrinsic_q && !signs_follow_hard(llr_rob_rec));
+
+  c_zapr_record :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) llr_rob_valid && llr_rob_rec.stat.zapr);
+
   c_erased_record :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) llr_rob_valid && llr_rob_rec.stat.erased);
 
@@ -193,6 +270,12 @@ bind hsd_llr hsd_llr_chk u_hsd_llr_chk (
     .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
     .llr_dispatch_erase_ready (llr_dispatch_erase_ready),
     .dispatch_llr_erase_tag   (dispatch_llr_erase_tag),
+    .llr_apr_rd_en            (llr_apr_rd_en),
+    .llr_apr_rd_slot          (llr_apr_rd_slot),
+    .apr_llr_rd_valid         (apr_llr_rd_valid),
+    .apr_llr_rd_retry         (apr_llr_rd_retry),
+    .record_ready             (record_ready),
+    .record_extrinsic         (half_meta_q5.extrinsic),
     .llr_rob_valid            (llr_rob_valid),
     .llr_rob_rec              (llr_rob_rec),
     .llr_dispatch_credit_valid(llr_dispatch_credit_valid)

@@ -14,6 +14,8 @@ DONE_W = hp.width("eng_done_t")
 DMAX = (1 << 32) - 1
 NODE_LIMIT = (1 << 18) - 1
 QMS = (2, 4, 6, 8)
+COST_MAX = (1 << hp.param("COST_W")) - 1
+LD_MAX = hp.param("LD_MAX")
 
 
 # STIMULUS
@@ -39,7 +41,18 @@ def random_lam(rng, d_ml, invn, lsh):
     return min(DMAX, d_ml + delta)
 
 
-def random_done(rng, seq, erased=False):
+def random_cost(rng, rclip):
+    kind = rng.random()
+    if kind < 0.15:
+        return 0
+    if kind < 0.45:
+        return min(COST_MAX, max(0, rclip + rng.randint(-3, 3)))
+    if kind < 0.75:
+        return rng.randint(0, min(COST_MAX, 2 * rclip))
+    return rng.randint(0, COST_MAX)
+
+
+def random_done(rng, seq, erased=False, soft=False):
     done = hp.zero("eng_done_t")
     tag = done["tag"]
     cfg = tag["cfg"]
@@ -51,7 +64,10 @@ def random_done(rng, seq, erased=False):
         radius_mode=rng.randint(0, 7),
         unlimited=int(rng.random() < 0.2),
         stat_en=rng.randint(0, 1),
+        soft_en=int(soft),
+        post=int(soft and rng.random() < 0.3),
         frac=rng.randint(0, 3),
+        apr_frac=rng.randint(0, 3),
         avg=rng.randint(layers, 512),
         clip=rng.randint(1, 127),
     )
@@ -65,6 +81,7 @@ def random_done(rng, seq, erased=False):
         last_in_group=rng.randint(0, 1),
         last_in_alloc=rng.randint(0, 1),
         erased=int(erased),
+        zapr=int(soft and rng.random() < 0.1),
         arrival=rng.randint(0, (1 << 24) - 1),
     )
     if erased:
@@ -95,19 +112,87 @@ def random_done(rng, seq, erased=False):
         lsh=lsh,
         rclip=rng.choice([rng.randint(1, 1 << 16), rng.randint(1, DMAX)]),
     )
+    if soft:
+        done["cost"] = [random_cost(rng, done["rclip"]) for _ in range(MAX_BITS)]
+        done["prefer"] = rng.getrandbits(MAX_BITS)
     return done
+
+
+def random_apr(rng, done):
+    """The a priori bytes of the RE's slot in output order. Hard and a posteriori REs get noise, which the
+    unit must ignore, and a ZAPR RE gets zeros, as rotation gives it."""
+    if done["tag"]["zapr"]:
+        return [0] * MAX_BITS
+    extremes = (-128, -127, 127, -1, 1, 0)
+    return [rng.choice(extremes) if rng.random() < 0.2 else rng.randint(-128, 127) for _ in range(MAX_BITS)]
 
 
 # EXPECTED RECORD
 
 
-def expected_record(done):
+def aligned_apr(la, frac, frac_a):
+    """L_A with FA fraction bits aligned to F, -128 read as -127."""
+    la = max(-127, la)
+    if frac >= frac_a:
+        return la << (frac - frac_a)
+    return (la + (1 << (frac_a - frac - 1))) >> (frac_a - frac)
+
+
+def soft_llrs(done, la):
+    """LLRs of a soft RE in output order, by the rules for the LLRs of a soft RE."""
+    tag = done["tag"]
+    cfg = tag["cfg"]
+    layers, qm, clip = cfg["layers"], cfg["qm"], cfg["clip"]
+    extrinsic = not cfg["post"]
+    d_ml, rclip, lsh, invn = done["d_ml"], done["rclip"], done["lsh"], done["invn"]
+    out = [0] * (layers * qm)
+    if tag["erased"]:
+        return out
+    for level in range(layers):
+        layer = done["order"][level]
+        for q in range(qm):
+            b = level * qm + q
+            o = layer * qm + q
+            if (done["zdiag"] >> level) & 1:
+                continue
+            ml = (done["ml_bits"] >> b) & 1
+            sign = -1 if ml else 1
+            lam = done["lam"][b]
+            if lam == DMAX:
+                out[o] = sign * clip
+                continue
+            if cfg["radius_mode"] != 0:
+                cost = done["cost"][b]
+                if not extrinsic:
+                    bound = d_ml + rclip
+                elif ml == (done["prefer"] >> b) & 1:
+                    bound = d_ml + rclip + cost
+                else:
+                    bound = d_ml + max(0, rclip - cost)
+                lam = min(lam, bound, DMAX)
+            delta = lam - d_ml
+            if delta == 0:
+                mag = 0
+            elif lsh < 1:
+                mag = LD_MAX
+            else:
+                mag = max(1, min(LD_MAX, (delta * invn + (1 << (lsh - 1))) >> lsh))
+            value = sign * mag
+            if extrinsic:
+                value -= aligned_apr(la[o], cfg["frac"], cfg["apr_frac"])
+            out[o] = max(-clip, min(clip, value))
+    return out
+
+
+def expected_record(done, la=None):
     tag = done["tag"]
     cfg = tag["cfg"]
     layers, qm = cfg["layers"], cfg["qm"]
     count = layers * qm
     if tag["erased"]:
         llr = [0] * count
+    elif cfg["soft_en"]:
+        llr = soft_llrs(done, la)
     else:
         qr = SimpleNamespace(layers=layers, order=done["order"][:layers])
         rot = SimpleNamespace(rclip=done["rclip"], invn=done["invn"], lsh=done["lsh"])
@@ -116,7 +201,15 @@ def expected_record(done):
         )
         llr = model.llrs(qr, rot, res, qm, cfg["clip"], cfg["radius_mode"])
     zdiag = any((done["zdiag"] >> level) & 1 for level in range(layers))
+    hard = 0
+    if not tag["erased"]:
+        for level in range(layers):
+            for q in range(qm):
+                hard |= ((done["ml_bits"] >> (level * qm + q)) & 1) << (done["order"][level] * qm + q)
     stat = dict(
+        zero=0,
+        zapr=int(cfg["soft_en"] and tag["zapr"] and not tag["erased"]),
+        hard=hard,
         index=tag["index"],
         tail=done["tail"],
         done=done["done"],
@@ -190,6 +283,9 @@ class Bench:
         self.max_wait = 0
         self.errors = []
         self.valid_prob = 1.0
+        self.apr = {}  # a priori bytes of each slot, output order
+        self.apr_retry_prob = 0.0
+        self.apr_reads = dict(valid=0, retry=0)
         # A stale record on the port of every engine that was not granted
         self.stale = hp.pack("eng_done_t", random_done(self.rng, AGE_MOD + 1))
 
@@ -200,14 +296,46 @@ class Bench:
         dut.engine_llr_done.value = 0
         dut.dispatch_llr_erase_valid.value = 0
         dut.dispatch_llr_erase_tag.value = 0
+        dut.apr_llr_rd_valid.value = 0
+        dut.apr_llr_rd_retry.value = 0
+        dut.apr_llr_rd_bytes.value = 0
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
 
     def add(self, requester, done):
+        slot = done["tag"]["seq"] % 512
+        # Records that share a slot while in flight share its a priori entry
+        if slot not in self.expected:
+            self.apr[slot] = random_apr(self.rng, done)
         self.queues[requester].append(done)
-        self.expected.setdefault(done["tag"]["seq"] % 512, []).append(done)
+        self.expected.setdefault(slot, []).append((done, self.apr[slot]))
+
+    async def apr_port(self):
+        """The a priori RAM: an answer in the cycle after each read, with the slot's bytes or a retry. A read
+        that follows a retry is answered, as reservations alternate banks."""
+        dut = self.dut
+        answer = None
+        last_retry = False
+        while True:
+            dut.apr_llr_rd_valid.value = int(answer is not None and not answer[1])
+            dut.apr_llr_rd_retry.value = int(answer is not None and answer[1])
+            noise = self.rng.getrandbits(8 * MAX_BITS)
+            if answer is not None and not answer[1]:
+                dut.apr_llr_rd_bytes.value = sum((b & 0xFF) << (8 * i) for i, b in enumerate(self.apr[answer[0]]))
+            else:
+                dut.apr_llr_rd_bytes.value = noise
+            await ReadOnly()
+            answer = None
+            if int(dut.llr_apr_rd_en.value):
+                retry = not last_retry and self.rng.random() < self.apr_retry_prob
+                answer = (int(dut.llr_apr_rd_slot.value), retry)
+                self.apr_reads["retry" if retry else "valid"] += 1
+                last_retry = retry
+            else:
+                last_retry = False
+            await RisingEdge(dut.clk)
 
     def pending(self):
         return any(self.queues) or any(self.held)
@@ -306,10 +434,10 @@ class Bench:
         if slot not in self.expected:
             self.errors.append(f"record for unknown slot {slot}")
             return
-        done = self.expected[slot].pop(0)
+        done, la = self.expected[slot].pop(0)
         if not self.expected[slot]:
             del self.expected[slot]
-        exp = expected_record(done)
+        exp = expected_record(done, la)
         got_bytes = [signed8(b) for b in record_bytes(rec)][: exp["nbytes"]]
         if got_bytes != exp["llr"]:
             self.errors.append(f"slot {slot}: LLRs {got_bytes} expected {exp['llr']}")
@@ -356,6 +484,7 @@ async def start(dut, seed):
     await bench.reset()
     cocotb.start_soon(bench.drive())
     cocotb.start_soon(bench.monitor())
+    cocotb.start_soon(bench.apr_port())
     bench.failures_before = checker_failures(dut)
     return bench
 
@@ -499,9 +628,11 @@ async def oldest_first_order(dut):
         bench.record_slots = []
         drive = cocotb.start_soon(bench.drive())
         monitor = cocotb.start_soon(bench.monitor())
+        apr = cocotb.start_soon(bench.apr_port())
         await bench.drain()
         drive.cancel()
         monitor.cancel()
+        apr.cancel()
         want = [seq % 512 for seq in seqs]
         assert bench.record_slots == want, f"records left as {bench.record_slots}, oldest first is {want}"
     assert bench.records == 120
@@ -544,5 +675,241 @@ async def equal_ages(dut):
         bench.queues[req] = bench.queues[req][HELD_MAX:]
     cocotb.start_soon(bench.drive())
     cocotb.start_soon(bench.monitor())
+    cocotb.start_soon(bench.apr_port())
     await bench.drain()
     assert bench.records == len(order)
+
+
+# SOFT INPUT
+
+
+def directed_soft(rng, seq, clip, frac, frac_a, bits, post=False, radius_mode=1, rclip=None, layers=4, qm=8):
+    """A soft RE whose level-0 bits are given as (delta, ml, prefer, cost), delta None for a bit never
+    reached. With INVN = 2^17 and LSH = 17 one metric unit is one LLR step, and RCLIP is the clip level."""
+    done = random_done(rng, seq, soft=True)
+    cfg = done["tag"]["cfg"]
+    cfg.update(layers=layers, qm=qm, radius_mode=radius_mode, clip=clip, frac=frac, apr_frac=frac_a,
+               post=int(post), soft_en=1)
+    done["tag"]["zapr"] = 0
+    d_ml = 1000
+    lam, ml_bits, prefer, cost = [], 0, 0, []
+    for b in range(MAX_BITS):
+        delta, ml, pref, a = bits[b % len(bits)]
+        lam.append(DMAX if delta is None else d_ml + delta)
+        ml_bits |= ml << b
+        prefer |= pref << b
+        cost.append(a)
+    done.update(order=list(range(4)), zdiag=0, d_ml=d_ml, lam=lam, ml_bits=ml_bits, prefer=prefer, cost=cost,
+                invn=1 << 17, lsh=17, rclip=clip if rclip is None else rclip)
+    return done
+
+
+async def run_directed(bench, cases):
+    """Each case is (done, a priori bytes in output order, expected LLRs or None)."""
+    for index, (done, la, want) in enumerate(cases):
+        slot = done["tag"]["seq"] % 512
+        assert slot not in bench.expected
+        bench.add(NUM_ENGINES if done["tag"]["erased"] else index % NUM_ENGINES, done)
+        bench.apr[slot] = la
+        bench.expected[slot][-1] = (done, la)
+        if want is not None:
+            got = expected_record(done, la)["llr"]
+            assert got[: len(want)] == want, f"reference gives {got[:len(want)]}, the case expects {want}"
+    await bench.drain()
+    assert bench.records == len(cases)
+
+
+@cocotb.test()
+async def soft_random(dut):
+    """Soft REs in both output modes, hard and erased REs mixed, with a priori reads retried at random."""
+    bench = await start(dut, 71)
+    bench.valid_prob = 0.2
+    bench.apr_retry_prob = 0.3
+    seq = 0
+    for _ in range(1500):
+        erased = bench.rng.random() < 0.06
+        soft = bench.rng.random() < 0.75
+        requester = NUM_ENGINES if erased else bench.rng.randrange(NUM_ENGINES)
+        bench.add(requester, random_done(bench.rng, seq, erased, soft=soft))
+        seq = (seq + 1) % (1 << 16)
+        if seq % 512 == 0:
+            await bench.drain()
+    await bench.drain()
+    dut._log.info(f"{bench.records} records, a priori reads {bench.apr_reads}")
+    assert bench.records == 1500
+    assert bench.apr_reads["retry"] > 50 and bench.apr_reads["valid"] > 500
+
+
+@cocotb.test()
+async def soft_full_rate(dut):
+    """Soft completions from every requester at once still leave one RE every two cycles."""
+    bench = await start(dut, 73)
+    bench.apr_retry_prob = 0.5
+    seq = 0
+    for _ in range(20):
+        for requester in range(NUM_ENGINES + 1):
+            bench.add(requester, random_done(bench.rng, seq, requester == NUM_ENGINES, soft=True))
+            seq += 1
+    await RisingEdge(dut.clk)
+    first = len(bench.accepts)
+    await ClockCycles(dut.clk, 200)
+    taken = len(bench.accepts) - first
+    await bench.drain()
+    assert taken == 100, f"{taken} completions in 200 cycles"
+    assert bench.records == 20 * (NUM_ENGINES + 1)
+
+
+@cocotb.test()
+async def soft_clip_cases(dut):
+    """Extrinsic and a posteriori LLRs of agreeing and disagreeing bits at clip levels 127 and 64."""
+    bench = await start(dut, 79)
+    bench.apr_retry_prob = 0.5
+    rng = bench.rng
+    cases = []
+    # F = 3, CLIP = 127: L_A = +127 and +40 from the channel give L_E = +40, where the hard clip would
+    # have left L_D = 127 and L_E = 0. A disagreeing bit with L_A = +40 has its radius cut to 87.
+    agree = (167, 0, 0, 127)
+    disagree = (200, 1, 0, 40)
+    disagree_near = (50, 1, 0, 40)
+    bits = [agree, disagree, disagree_near]
+    la = [127, 40, 40] * 11
+    cases.append((directed_soft(rng, 0, 127, 3, 3, bits), la[:32], [40, -127, -90]))
+    cases.append((directed_soft(rng, 1, 127, 3, 3, bits, post=True), la[:32], [127, -127, -50]))
+    # CLIP = 64: L_A = +80 and +30 give L_E = +30. A disagreeing bit whose cost passes RCLIP is clipped to
+    # D, so L_D = 0 and L_E = -L_A, clipped.
+    agree = (110, 0, 0, 80)
+    disagree = (500, 1, 0, 80)
+    negative = (20, 1, 1, 30)  # L_A = -30 and an ML bit of 1 agree
+    bits = [agree, disagree, negative]
+    la = [80, 80, -30] * 11
+    cases.append((directed_soft(rng, 2, 64, 3, 3, bits), la[:32], [30, -64, 10]))
+    cases.append((directed_soft(rng, 3, 64, 3, 3, bits, post=True), la[:32], [64, -64, -20]))
+    # Without a radius L_D is not clipped before L_A is taken off
+    bits = [(300, 0, 0, 0), (150, 1, 1, 0)]
+    la = [120, -120] * 16
+    cases.append((directed_soft(rng, 4, 127, 3, 3, bits, radius_mode=0), la, [127, -30]))
+    # With a radius the clipped L_D can fall below L_A, so the extrinsic sign differs from the ML bit
+    cases.append((directed_soft(rng, 5, 100, 3, 3, bits, radius_mode=6), la, [-20, 20]))
+    await run_directed(bench, cases)
+
+
+@cocotb.test()
+async def soft_fractions(dut):
+    """Every pair of F and FA, with a priori bytes on the rounding boundaries and -128."""
+    bench = await start(dut, 83)
+    rng = bench.rng
+    # Hand-worked alignments: (F, FA, L_A, LA_F)
+    for frac, frac_a, la, want in ((0, 3, -4, 0), (0, 3, -5, -1), (0, 3, 4, 1), (0, 3, 3, 0), (3, 0, -128, -1016),
+                                   (1, 2, -1, 0), (1, 2, -2, -1), (2, 1, 5, 10), (3, 3, -128, -127)):
+        assert aligned_apr(la, frac, frac_a) == want, (frac, frac_a, la)
+    values = [-128, -127, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 63, 64, 127]
+    cases = []
+    for frac in range(4):
+        for frac_a in range(4):
+            bits = [(rng.randint(0, 60), rng.randint(0, 1), rng.randint(0, 1), rng.randint(0, 200))
+                    for _ in range(8)]
+            la = [values[(b + 3 * frac + frac_a) % len(values)] for b in range(MAX_BITS)]
+            done = directed_soft(rng, len(cases), 127, frac, frac_a, bits)
+            cases.append((done, la, None))
+    await run_directed(bench, cases)
+
+
+@cocotb.test()
+async def soft_unreached_saturation_zeros(dut):
+    """Unreached bits, L_D at its 2,047 bound, erased soft REs and zero-diagonal layers, in both modes."""
+    bench = await start(dut, 89)
+    rng = bench.rng
+    cases = []
+    for post in (False, True):
+        # A bit never reached keeps the clip level with the ML sign, whatever L_A says
+        bits = [(None, 0, 1, 500), (None, 1, 0, 0), (None, 1, 1, 7)]
+        la = [-127, 127, 100] * 11
+        clip = 90
+        cases.append((directed_soft(rng, len(cases), clip, 3, 3, bits, post=post), la[:32],
+                      [clip, -clip, -clip]))
+        # L_D saturates at 2,047 and never wraps, also for LSH below one
+        for lsh in (1, 3, 0, -2):
+            done = random_done(rng, len(cases), soft=True)
+            cfg = done["tag"]["cfg"]
+            cfg.update(post=int(post), radius_mode=0, clip=rng.choice([1, 64, 127]))
+            done["tag"]["zapr"] = 0
+            done["zdiag"] = 0
+            done.update(lsh=lsh, invn=(1 << 18) - 1, d_ml=0,
+                        lam=[rng.choice([DMAX - 1, 1 << 31, 4096 + 5, (1 << 24) + 3]) for _ in range(MAX_BITS)])
+            cases.append((done, [rng.randint(-128, 127) for _ in range(MAX_BITS)], None))
+        # An erased soft RE leaves zeros and no hard bits, whatever its slot holds
+        done = random_done(rng, len(cases), erased=True, soft=True)
+        done["tag"]["cfg"]["post"] = int(post)
+        done["tag"]["zapr"] = 1
+        cases.append((done, [rng.choice([-128, 127, 55]) for _ in range(MAX_BITS)], None))
+        # Zero-diagonal layers of a soft RE leave zeros, also on unreached bits
+        for layers in (4, 2):
+            done = random_done(rng, len(cases), soft=True)
+            done["tag"]["cfg"].update(post=int(post), layers=layers, qm=rng.choice(QMS))
+            done["order"] = list(range(layers))[::-1] + list(range(4 - layers))
+            done["zdiag"] = 0b0101
+            done["lam"] = [rng.choice([DMAX, done["d_ml"] + 9000]) for _ in range(MAX_BITS)]
+            cases.append((done, [rng.randint(-128, 127) for _ in range(MAX_BITS)], None))
+    # The same zero diagonals leave a hard RE's LLRs as before
+    done = random_done(rng, len(cases))
+    done["zdiag"] = 0b1111
+    cases.append((done, [0] * MAX_BITS, None))
+    await run_directed(bench, cases)
+    zeros = [c for c in cases if c[0]["tag"]["cfg"]["soft_en"] and c[0]["zdiag"] and not c[0]["tag"]["erased"]]
+    assert zeros and all(0 in expected_record(done, la)["llr"] for done, la, _ in zeros)
+
+
+@cocotb.test()
+async def soft_status(dut):
+    """The status beat carries the hard bits in output order, zero past L Qm, and ZAPR of a soft RE."""
+    bench = await start(dut, 97)
+    rng = bench.rng
+    cases = []
+    for index in range(40):
+        soft = index % 2 == 0
+        done = random_done(rng, index, erased=index % 9 == 8, soft=soft)
+        done["tag"]["zapr"] = int(index % 4 != 1)  # also set on hard REs, which must not show it
+        cfg = done["tag"]["cfg"]
+        cfg["stat_en"] = 1
+        cases.append((done, [0] * MAX_BITS, None))
+    await run_directed(bench, cases)
+    hard = [expected_record(done, la)["stat"]["hard"] for done, la, _ in cases]
+    assert any(h >> 16 for h in hard) and any(h and h < (1 << 8) for h in hard)
+    assert any(expected_record(done, la)["stat"]["zapr"] for done, la, _ in cases)
+
+
+@cocotb.test()
+async def soft_reference_agrees_with_study_model(dut):
+    """Cross-check of the testbench's soft LLR rule against the study model, where the two coincide:
+    F >= FA, a fixed clip, no zero diagonal and |L_D| below 2,047."""
+    import soft_model
+
+    rng = random.Random(101)
+    checked = 0
+    for _ in range(300):
+        done = random_done(rng, 0, soft=True)
+        cfg = done["tag"]["cfg"]
+        cfg["radius_mode"] = 1
+        cfg["apr_frac"] = rng.randint(0, cfg["frac"])
+        done["zdiag"] = 0
+        done["invn"] = rng.randint(1 << 16, 1 << 17)
+        done["lsh"] = rng.randint(14, 19)
+        done["lam"] = [done["d_ml"] + rng.randint(0, 300) if rng.random() < 0.9 else DMAX for _ in range(MAX_BITS)]
+        done["lam"] = [min(DMAX, v) for v in done["lam"]]
+        la = random_apr(rng, done)
+        layers, qm = cfg["layers"], cfg["qm"]
+        qr = SimpleNamespace(layers=layers, order=done["order"][:layers])
+        rot = SimpleNamespace(rclip=done["rclip"], invn=done["invn"], lsh=done["lsh"])
+        ml = [(done["ml_bits"] >> b) & 1 for b in range(MAX_BITS)]
+        prefer = [(done["prefer"] >> b) & 1 for b in range(MAX_BITS)]
+        res = SimpleNamespace(lam=done["lam"], d_ml=done["d_ml"], ml_bits=ml, rho=None)
+        # The study model has no bound on L_D, so REs that reach it are left out
+        posterior = soft_model.soft_llrs(qr, rot, res, qm, 1 << 20, 1, [0] * (layers * qm), cfg["frac"],
+                                         cfg["apr_frac"], done["cost"], prefer, extrinsic=not cfg["post"])
+        if any(abs(v) >= LD_MAX for v in posterior):
+            continue
+        study = soft_model.soft_llrs(qr, rot, res, qm, cfg["clip"], 1, [max(-127, v) for v in la[: layers * qm]],
+                                     cfg["frac"], cfg["apr_frac"], done["cost"], prefer, extrinsic=not cfg["post"])
+        assert soft_llrs(done, la) == study, f"testbench {soft_llrs(done, la)} study model {study}"
+        checked += 1
+    assert checked > 100, f"only {checked} REs compared"
