@@ -11,4 +11,5 @@ dv/chk/hsd_engine_bound_chk.sv
 dv/chk/hsd_llr_chk.sv
 dv/chk/hsd_llr_arb_chk.sv
 dv/chk/hsd_rob_chk.sv
+dv/chk/hsd_rob_apr_chk.sv
 dv/chk/hsd_egress_chk.sv

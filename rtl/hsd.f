@@ -38,5 +38,6 @@ hsd_engine.sv
 hsd_llr_arb.sv
 hsd_llr.sv
 hsd_rob.sv
+hsd_rob_apr.sv
 hsd_egress.sv
 hsd_top.sv

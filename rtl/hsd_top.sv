@@ -33,7 +33,7 @@ module hsd_top
     // Per-RE status
     output logic         m_axis_stat_tvalid,
     input  logic         m_axis_stat_tready,
-    output logic [ 63:0] m_axis_stat_tdata,
+    output logic [127:0] m_axis_stat_tdata,
     output logic         m_axis_stat_tlast,
     output logic         irq
 );
@@ -120,6 +120,14 @@ module hsd_top
   logic                           llr_dispatch_credit_valid;
   pool_credit_t                   llr_dispatch_credit;
 
+  logic                           dispatch_apr_wr_en;
+  logic         [     SLOT_W-1:0] dispatch_apr_wr_slot;
+  llr_bytes_t                     dispatch_apr_wr_bytes;
+  logic                           llr_apr_rd_en;
+  logic         [     SLOT_W-1:0] llr_apr_rd_slot;
+  logic                           apr_llr_rd_valid;
+  logic                           apr_llr_rd_retry;
+  llr_bytes_t                     apr_llr_rd_bytes;
   logic                           llr_rob_valid;
   rob_rec_t                       llr_rob_rec;
   logic                           egress_rob_rd_en;
@@ -265,6 +273,9 @@ module hsd_top
       .engine_dispatch_topup_need (engine_dispatch_topup_need),
       .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
       .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
+      .dispatch_apr_wr_en         (dispatch_apr_wr_en),
+      .dispatch_apr_wr_slot       (dispatch_apr_wr_slot),
+      .dispatch_apr_wr_bytes      (dispatch_apr_wr_bytes),
       .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
       .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
@@ -325,10 +336,29 @@ module hsd_top
       .dispatch_llr_erase_valid (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready (llr_dispatch_erase_ready),
       .dispatch_llr_erase_tag   (dispatch_llr_erase_tag),
+      .llr_apr_rd_en            (llr_apr_rd_en),
+      .llr_apr_rd_slot          (llr_apr_rd_slot),
+      .apr_llr_rd_valid         (apr_llr_rd_valid),
+      .apr_llr_rd_retry         (apr_llr_rd_retry),
+      .apr_llr_rd_bytes         (apr_llr_rd_bytes),
       .llr_rob_valid            (llr_rob_valid),
       .llr_rob_rec              (llr_rob_rec),
       .llr_dispatch_credit_valid(llr_dispatch_credit_valid),
       .llr_dispatch_credit      (llr_dispatch_credit)
+  );
+
+  // A PRIORI RAM
+  hsd_rob_apr u_rob_apr (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .dispatch_apr_wr_en   (dispatch_apr_wr_en),
+      .dispatch_apr_wr_slot (dispatch_apr_wr_slot),
+      .dispatch_apr_wr_bytes(dispatch_apr_wr_bytes),
+      .llr_apr_rd_en        (llr_apr_rd_en),
+      .llr_apr_rd_slot      (llr_apr_rd_slot),
+      .apr_llr_rd_valid     (apr_llr_rd_valid),
+      .apr_llr_rd_retry     (apr_llr_rd_retry),
+      .apr_llr_rd_bytes     (apr_llr_rd_bytes)
   );
 
   // REORDER AND EGRESS
