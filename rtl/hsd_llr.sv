@@ -174,14 +174,12 @@ module hsd_llr
   rec_meta_t                  hold_meta_q0;
   logic      [MAX_LAYERS-1:0] hold_level_mask_q0;
   logic                       hold_soft_q0;
-  logic      [  MAX_BITS-1:0] hold_zero_bits_q0;
 
   logic                       half_valid_q1;
   half_ctl_t                  half_ctl_q1;
   rec_meta_t                  half_meta_q1;
   dist_t     [     LANES-1:0] lane_delta_q1;
   logic      [     LANES-1:0] lane_reached_q1;
-  logic      [     LANES-1:0] lane_zero_q1;
   logic      [     LANES-1:0] lane_ml_q1;
 
   always_comb begin
@@ -199,19 +197,6 @@ module hsd_llr
   always_comb begin
     for (int level = 0; level < MAX_LAYERS; level++) begin
       hold_level_mask_q0[level] = (level < int'(hold_done_q0.tag.cfg.layers));
-    end
-  end
-
-  // Bits of a soft RE's zero-diagonal layers leave as zeros
-  always_comb begin
-    hold_zero_bits_q0 = '0;
-    for (int bit_index = 0; bit_index < MAX_BITS; bit_index++) begin
-      for (int half_qm = 1; half_qm <= MAX_LAYERS; half_qm++) begin
-        if ((hold_done_q0.tag.cfg.qm == 4'(2 * half_qm))
-            && (bit_index / (2 * half_qm) < MAX_LAYERS)) begin
-          hold_zero_bits_q0[bit_index] = hold_soft_q0 && hold_done_q0.zdiag[bit_index/(2*half_qm)];
-        end
-      end
     end
   end
 
@@ -267,7 +252,6 @@ module hsd_llr
     cost_t cost;
     logic  ml;
     logic  prefer;
-    logic  zero;
     wide_t shift;
     wide_t diff;
     wide_t bound;
@@ -277,7 +261,6 @@ module hsd_llr
     assign ml = hold_phase_q0 ? hold_done_q0.ml_bits[lane+LANES] : hold_done_q0.ml_bits[lane];
     assign cost = hold_phase_q0 ? hold_done_q0.cost[lane+LANES] : hold_done_q0.cost[lane];
     assign prefer = hold_phase_q0 ? hold_done_q0.prefer[lane+LANES] : hold_done_q0.prefer[lane];
-    assign zero = hold_phase_q0 ? hold_zero_bits_q0[lane+LANES] : hold_zero_bits_q0[lane];
 
     always_comb begin
       if (!hold_ctl_q0.extrinsic) begin
@@ -305,7 +288,6 @@ module hsd_llr
           lane_delta_q1[lane] <= diff[D_W-1:0];
         end
         lane_reached_q1[lane] <= (lam != DMAX);
-        lane_zero_q1[lane] <= zero;
         lane_ml_q1[lane] <= ml;
       end
     end
@@ -326,7 +308,6 @@ module hsd_llr
   logic      [LANES-1:0][PART_W-1:0] lane_prod_hi_q2;
   logic      [LANES-1:0]             lane_nonzero_q2;
   logic      [LANES-1:0]             lane_reached_q2;
-  logic      [LANES-1:0]             lane_zero_q2;
   logic      [LANES-1:0]             lane_ml_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,7 +328,6 @@ module hsd_llr
         lane_nonzero_q2[lane] <= |lane_delta_q1[lane];
       end
       lane_reached_q2 <= lane_reached_q1;
-      lane_zero_q2 <= lane_zero_q1;
       lane_ml_q2 <= lane_ml_q1;
     end
   end
@@ -359,7 +339,6 @@ module hsd_llr
   logic      [LANES-1:0][PROD_W-1:0] lane_prod_q3;
   logic      [LANES-1:0]             lane_nonzero_q3;
   logic      [LANES-1:0]             lane_reached_q3;
-  logic      [LANES-1:0]             lane_zero_q3;
   logic      [LANES-1:0]             lane_ml_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,7 +359,6 @@ module hsd_llr
       end
       lane_nonzero_q3 <= lane_nonzero_q2;
       lane_reached_q3 <= lane_reached_q2;
-      lane_zero_q3 <= lane_zero_q2;
       lane_ml_q3 <= lane_ml_q2;
     end
   end
@@ -397,7 +375,6 @@ module hsd_llr
   logic        [LANES-1:0][LD_W-1:0] lane_scaled_q4;
   logic        [LANES-1:0]           lane_nonzero_q4;
   logic        [LANES-1:0]           lane_reached_q4;
-  logic        [LANES-1:0]           lane_zero_q4;
   logic        [LANES-1:0]           lane_ml_q4;
   logic signed [LSH_W-1:0]           scale_shift;
   logic                              scale_shift_out;
@@ -424,14 +401,13 @@ module hsd_llr
       end
       lane_nonzero_q4 <= lane_nonzero_q3;
       lane_reached_q4 <= lane_reached_q3;
-      lane_zero_q4 <= lane_zero_q3;
       lane_ml_q4 <= lane_ml_q3;
     end
   end
 
   // MAGNITUDE AND SIGN
-  // A lane leaves L_D, or its final LLR where the bit is erased, on a zero
-  // diagonal or never reached. A final LLR is within the clip level and
+  // A lane leaves L_D, or its final LLR where the RE is erased or the bit
+  // was never reached. A final LLR is within the clip level and
   // takes no a priori part, so the record stage passes it unchanged.
   logic                  half_valid_q5;
   logic                  half_phase_q5;
@@ -455,9 +431,9 @@ module hsd_llr
         logic [ROUND_W-1:0] rounded;
         logic [   LD_W-1:0] mag;
         logic               final_value;
-        rounded = ({1'b0, lane_scaled_q4[lane]} + (LLR_W + 1)'(1)) >> 1;
-        final_value = half_ctl_q4.erased || lane_zero_q4[lane] || !lane_reached_q4[lane];
-        if (half_ctl_q4.erased || lane_zero_q4[lane]) begin
+        rounded = ({1'b0, lane_scaled_q4[lane]} + ROUND_W'(1)) >> 1;
+        final_value = half_ctl_q4.erased || !lane_reached_q4[lane];
+        if (half_ctl_q4.erased) begin
           mag = '0;
         end else if (!lane_reached_q4[lane]) begin
           mag = LD_W'(half_ctl_q4.clip);
@@ -549,16 +525,21 @@ module hsd_llr
     for (int out_bit = 0; out_bit < MAX_BITS; out_bit++) begin
       logic signed [ LLR_W-1:0] apr;
       logic signed [LA_F_W-1:0] apr_aligned;
+      logic        [LA_F_W-1:0] apr_mag;
       logic signed [ OUT_W-1:0] value;
       apr = record_apr_q[out_bit*LLR_W+:LLR_W];
       if (apr == llr_t'(-128)) begin
         apr = llr_t'(-127);
       end
+      apr_mag = (apr < 0) ? LA_F_W'(-apr) : LA_F_W'(apr);
+      apr_mag = (apr_mag + (LA_F_W'(1) << (half_meta_q5.apr_frac - half_meta_q5.frac - 2'd1)))
+                >> (half_meta_q5.apr_frac - half_meta_q5.frac);
       if (half_meta_q5.frac >= half_meta_q5.apr_frac) begin
         apr_aligned = LA_F_W'(apr) <<< (half_meta_q5.frac - half_meta_q5.apr_frac);
+      end else if (apr < 0) begin
+        apr_aligned = -$signed(apr_mag);
       end else begin
-        apr_aligned = (LA_F_W'(apr) + (LA_F_W'(1) <<< (half_meta_q5.apr_frac - half_meta_q5.frac - 2'd1)))
-                      >>> (half_meta_q5.apr_frac - half_meta_q5.frac);
+        apr_aligned = $signed(apr_mag);
       end
       if (!half_meta_q5.extrinsic || out_final[out_bit]) begin
         apr_aligned = '0;

@@ -131,11 +131,13 @@ def random_apr(rng, done):
 
 
 def aligned_apr(la, frac, frac_a):
-    """L_A with FA fraction bits aligned to F, -128 read as -127."""
+    """L_A with FA fraction bits aligned to F, -128 read as -127, the magnitude rounded half away from
+    zero when bits are dropped."""
     la = max(-127, la)
     if frac >= frac_a:
         return la << (frac - frac_a)
-    return (la + (1 << (frac_a - frac - 1))) >> (frac_a - frac)
+    mag = (abs(la) + (1 << (frac_a - frac - 1))) >> (frac_a - frac)
+    return -mag if la < 0 else mag
 
 
 def soft_llrs(done, la):
@@ -153,8 +155,6 @@ def soft_llrs(done, la):
         for q in range(qm):
             b = level * qm + q
             o = layer * qm + q
-            if (done["zdiag"] >> level) & 1:
-                continue
             ml = (done["ml_bits"] >> b) & 1
             sign = -1 if ml else 1
             lam = done["lam"][b]
@@ -799,8 +799,9 @@ async def soft_fractions(dut):
     bench = await start(dut, 83)
     rng = bench.rng
     # Hand-worked alignments: (F, FA, L_A, LA_F)
-    for frac, frac_a, la, want in ((0, 3, -4, 0), (0, 3, -5, -1), (0, 3, 4, 1), (0, 3, 3, 0), (3, 0, -128, -1016),
-                                   (1, 2, -1, 0), (1, 2, -2, -1), (2, 1, 5, 10), (3, 3, -128, -127)):
+    for frac, frac_a, la, want in ((0, 3, -4, -1), (0, 3, -3, 0), (0, 3, -5, -1), (0, 3, 4, 1), (0, 3, 3, 0),
+                                   (0, 3, -127, -16), (0, 2, -127, -32), (3, 0, -128, -1016), (1, 2, -1, -1),
+                                   (1, 2, 1, 1), (1, 2, -2, -1), (2, 1, 5, 10), (3, 3, -128, -127)):
         assert aligned_apr(la, frac, frac_a) == want, (frac, frac_a, la)
     values = [-128, -127, -5, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 63, 64, 127]
     cases = []
@@ -816,7 +817,8 @@ async def soft_fractions(dut):
 
 @cocotb.test()
 async def soft_unreached_saturation_zeros(dut):
-    """Unreached bits, L_D at its 2,047 bound, erased soft REs and zero-diagonal layers, in both modes."""
+    """Unreached bits, L_D at its 2,047 bound, erased soft REs and zero-diagonal layers, in both modes.
+    Zero-diagonal layers follow the rules of every other layer."""
     bench = await start(dut, 89)
     rng = bench.rng
     cases = []
@@ -842,7 +844,7 @@ async def soft_unreached_saturation_zeros(dut):
         done["tag"]["cfg"]["post"] = int(post)
         done["tag"]["zapr"] = 1
         cases.append((done, [rng.choice([-128, 127, 55]) for _ in range(MAX_BITS)], None))
-        # Zero-diagonal layers of a soft RE leave zeros, also on unreached bits
+        # Zero-diagonal layers of a soft RE leave their LLRs as any other layer, unreached bits included
         for layers in (4, 2):
             done = random_done(rng, len(cases), soft=True)
             done["tag"]["cfg"].update(post=int(post), layers=layers, qm=rng.choice(QMS))
@@ -855,8 +857,8 @@ async def soft_unreached_saturation_zeros(dut):
     done["zdiag"] = 0b1111
     cases.append((done, [0] * MAX_BITS, None))
     await run_directed(bench, cases)
-    zeros = [c for c in cases if c[0]["tag"]["cfg"]["soft_en"] and c[0]["zdiag"] and not c[0]["tag"]["erased"]]
-    assert zeros and all(0 in expected_record(done, la)["llr"] for done, la, _ in zeros)
+    zdiag = [c for c in cases if c[0]["tag"]["cfg"]["soft_en"] and c[0]["zdiag"] and not c[0]["tag"]["erased"]]
+    assert zdiag and all(any(expected_record(done, la)["llr"]) for done, la, _ in zdiag)
 
 
 @cocotb.test()
