@@ -60,6 +60,7 @@ Search engine               ``hsd_engine``     16        level lists and complet
 Leaf processor              ``hsd_leaf``       16        inside each engine
 LLR unit                    ``hsd_llr``        1         pipeline registers
 Reorder buffer              ``hsd_rob``        1         2 x 256 x 256 and 2 x 256 x 128 single-port RAMs
+A priori RAM                ``hsd_rob_apr``    1         2 x 256 x 256 single-port RAMs
 Egress                      ``hsd_egress``     1         4-record FIFO, a partial beat, 16-RE leave queue
 =========================== ================== ========= ==================================================
 
@@ -144,6 +145,23 @@ oldest first (Completion order), forms the LLRs, restores the original layer
 order and NR bit order and writes the record into the RE's slot. Egress
 reads slots in order, packs LLR bytes densely into beats, sends the status
 beat, frees the slot and reports finished allocations.
+
+The a priori bytes of a soft RE wait in the a priori RAM (``hsd_rob_apr``)
+at the RE's reorder slot. The dispatcher writes the entry in the cycle after
+it reserves the slot, with zeros for an erased RE, and the engines get the
+costs and preferred bits alone. The LLR unit reads the entry of an extrinsic
+RE while the RE's second half is three stages ahead of the record, and
+takes the aligned a priori LLR off ``L_D`` in the record stage, so the unit
+keeps its latency of 8 cycles. Like the reorder buffer, the RAM has two
+single-port banks split by slot parity:
+
+* A read that meets a write on its bank is retried in the next cycle, and
+  the write goes ahead. Slots are reserved in order, at most one per cycle,
+  so a write in the next cycle is on the other bank and the retried read is
+  served.
+* A slot's entry is written before its RE can be loaded into an engine, so
+  long before the completion reads it, and it is written again only after
+  egress has freed the slot. Erased REs are never read.
 
 Completion order
 ----------------
