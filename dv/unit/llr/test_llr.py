@@ -915,3 +915,30 @@ async def soft_reference_agrees_with_study_model(dut):
         assert soft_llrs(done, la) == study, f"testbench {soft_llrs(done, la)} study model {study}"
         checked += 1
     assert checked > 100, f"only {checked} REs compared"
+
+
+@cocotb.test()
+async def soft_latency(dut):
+    """A lone soft RE, extrinsic with and without a retried a priori read, leaves as many cycles after its
+    grant as a hard RE: one cycle for the record read and eight in the unit."""
+    bench = await start(dut, 103)
+    rng = bench.rng
+    gaps = []
+    for index, (soft, post, retry) in enumerate(((False, False, 0.0), (True, False, 0.0), (True, False, 1.0),
+                                                 (True, True, 0.0))):
+        done = random_done(rng, index, soft=soft)
+        done["tag"]["cfg"]["post"] = int(post)
+        bench.apr_retry_prob = retry
+        bench.add(index % NUM_ENGINES, done)
+        grant_cycle = None
+        for cycle in range(200):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if grant_cycle is None and int(dut.llr_engine_grant.value):
+                grant_cycle = cycle
+            if int(dut.llr_rob_valid.value):
+                gaps.append(cycle - grant_cycle)
+                break
+        await bench.drain()
+    dut._log.info(f"grant to record: {gaps} cycles")
+    assert gaps == [9] * 4, f"grant to record took {gaps} cycles"
