@@ -54,7 +54,7 @@ def prove_one(row, work, timeout):
 def run_one(row, work, python, timeout):
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build"))
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(".git", "build", "build-*"))
     status = subprocess.run(
         [python, os.path.join(copy, "dv", "mutants", "mutate.py"), "apply",
          os.path.join(copy, row["file"]), row["line"], row["old"], row["new"]],
@@ -105,6 +105,12 @@ def main():
     parser.add_argument("--python", default=sys.executable)
     args = parser.parse_args()
     args.work = os.path.abspath(args.work)
+
+    # Copies of the tree would hold the work folder itself and nest without end
+    inside = os.path.relpath(args.work, ROOT)
+    if not inside.startswith(os.pardir) and inside.split(os.sep)[0] not in ("build",) \
+            and not inside.split(os.sep)[0].startswith("build-"):
+        parser.error(f"--work {args.work} lies in the tree and outside its build folders")
 
     rows = read_rows()
     units = set(filter(None, args.units.split(",")))
