@@ -48,6 +48,7 @@ package hsd_pkg;
   localparam int unsigned FINISH_MARGIN = 120;  // K of the finish-by time
   localparam int unsigned PACE_BYTES = 256;
   localparam int unsigned APR_WINDOW = 64;  // a priori staging, REs
+  localparam int unsigned RUN_SEQ_W = 20;  // sequence numbers across the whole queue
   localparam logic [COST_W-1:0] COST_MAX = '1;
   localparam int unsigned LD_MAX = 2047;
   localparam int unsigned FLUSH_WAIT = 16;
