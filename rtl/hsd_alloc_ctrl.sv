@@ -3,48 +3,56 @@
 module hsd_alloc_ctrl
   import hsd_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
     // APB
-    input  logic       [           11:0]      paddr,
-    input  logic                              psel,
-    input  logic                              penable,
-    input  logic                              pwrite,
+    input logic [11:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
     /* verilator lint_off UNUSEDSIGNAL */
     // No register uses the top data bits, strobes must be all ones and protection is ignored.
-    input  logic       [           31:0]      pwdata,
-    input  logic       [            3:0]      pstrb,
-    input  logic       [            2:0]      pprot,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              pready,
-    output logic       [           31:0]      prdata,
-    output logic                              pslverr,
-    output logic                              irq,
+    output logic pready,
+    output logic [31:0] prdata,
+    output logic pslverr,
+    output logic irq,
     // Ingest
-    output logic                              ctrl_ingest_enable,
-    output logic                              ctrl_ingest_pend_valid,
-    output desc_t                             ctrl_ingest_pend_desc,
-    output logic       [      TAG_W-1:0]      ctrl_ingest_pend_tag,
-    output logic       [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
-    output logic       [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
-    output logic                              ctrl_ingest_budget_hold,
-    input  logic                              ingest_ctrl_take,
-    input  logic                              ingest_ctrl_err_misorder,
-    input  logic                              ingest_ctrl_err_short,
-    input  logic                              ingest_ctrl_err_notlast,
+    output logic ctrl_ingest_enable,
+    output logic ctrl_ingest_pend_valid,
+    output desc_t ctrl_ingest_pend_desc,
+    output logic [TAG_W-1:0] ctrl_ingest_pend_tag,
+    output logic [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
+    output logic [QUEUE_DEPTH-1:0] ctrl_ingest_pend_mask,
+    output logic ctrl_ingest_budget_hold,
+    input logic ingest_ctrl_take,
+    input logic ingest_ctrl_err_misorder,
+    input logic ingest_ctrl_err_short,
+    input logic ingest_ctrl_err_notlast,
+    output logic [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_soft_numbers,  // by soft slot
+    output logic [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_first,
+    output logic [QUEUE_DEPTH-1:0][INDEX_W-1:0] ctrl_ingest_soft_res,
+    output logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_bytes,
+    output logic [TAG_W:0] ctrl_ingest_soft_tail,
+    input logic [TAG_W:0] ingest_ctrl_err_amisorder,  // events of one cycle
+    input logic ingest_ctrl_err_ashort,
+    input logic ingest_ctrl_err_anotlast,
     // Egress
-    input  logic                              egress_ctrl_re_valid,
+    input logic egress_ctrl_re_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the counted status flags are read, and allocations complete in order, so the tag is unused.
-    input  stat_beat_t                        egress_ctrl_re_stat,
-    input  logic                              egress_ctrl_alloc_done,
-    input  logic       [      TAG_W-1:0]      egress_ctrl_alloc_tag,
+    input stat_beat_t egress_ctrl_re_stat,
+    input logic egress_ctrl_alloc_done,
+    input logic [TAG_W-1:0] egress_ctrl_alloc_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     // Pool
-    output logic       [     POOL_W-1:0]      ctrl_dispatch_pool_max,
-    output logic                              ctrl_dispatch_pool_load,
-    input  logic       [     POOL_W-1:0]      dispatch_ctrl_pool_free,
-    input  logic       [     POOL_W-1:0]      dispatch_ctrl_pool_lent
+    output logic [POOL_W-1:0] ctrl_dispatch_pool_max,
+    output logic ctrl_dispatch_pool_load,
+    input logic [POOL_W-1:0] dispatch_ctrl_pool_free,
+    input logic [POOL_W-1:0] dispatch_ctrl_pool_lent
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -54,6 +62,7 @@ module hsd_alloc_ctrl
   localparam int unsigned MAX_BUDGET = 512;
   localparam logic [POOL_W-1:0] POOL_MAX_RESET = POOL_W'(1024);
   localparam logic [POOL_W-1:0] POOL_MAX_MIN = POOL_W'(512);
+  localparam int unsigned ERR_EVENTS_W = 6;
 
   // APB DECODE
   logic apb_active_q;
@@ -128,7 +137,10 @@ module hsd_alloc_ctrl
           stage_desc_q.radius_mode <= pwdata[30:28];
           stage_desc_q.unlimited   <= pwdata[20];
           stage_desc_q.stat_en     <= pwdata[21];
+          stage_desc_q.soft_en     <= pwdata[22];
+          stage_desc_q.post        <= pwdata[23];
           stage_desc_q.frac        <= pwdata[25:24];
+          stage_desc_q.apr_frac    <= pwdata[27:26];
         end
         REG_DESC2: begin
           stage_desc_q.avg <= pwdata[9:0];
@@ -152,6 +164,7 @@ module hsd_alloc_ctrl
   logic modes_ok;
   logic budget_ok;
   logic clip_ok;
+  logic soft_ok;
 
   always_comb begin
     layers_ok = stage_desc_q.layers >= 3'd1 && stage_desc_q.layers <= 3'(MAX_LAYERS);
@@ -164,13 +177,14 @@ module hsd_alloc_ctrl
     budget_ok = 10'(stage_desc_q.layers) <= stage_desc_q.avg
         && stage_desc_q.avg <= stage_desc_q.cap && stage_desc_q.cap <= 10'(MAX_BUDGET);
     clip_ok = stage_desc_q.clip != '0;
+    soft_ok = stage_desc_q.soft_en || !stage_desc_q.post;
   end
 
   // Twelve subcarriers per PRB divide evenly into every legal group size, so
   // the multiple-of-GROUP rule needs no logic of its own.
   assign push_write = apb_write && paddr == REG_PUSH;
   assign push_bad = !(layers_ok && qm_ok && group_ok && prb_ok && sym_ok && modes_ok
-                      && budget_ok && clip_ok);
+                      && budget_ok && clip_ok && soft_ok);
 
   // DESCRIPTOR QUEUE
   desc_t               queue_desc_q [QUEUE_DEPTH];
@@ -224,6 +238,54 @@ module hsd_alloc_ctrl
     end
   end
 
+  // SOFT DESCRIPTORS
+  // Every accepted push advances the sequence count by its RE count, and a
+  // soft one also enters the soft ring with its first sequence number. Ingest
+  // keeps its own heads on the ring, which cannot overrun because every entry
+  // is also held in the queue.
+  localparam int unsigned SUBCARRIERS_PER_PRB = 12;
+
+  logic [RUN_SEQ_W-1:0] seq_tail_q;
+  logic [  INDEX_W-1:0] stage_res;
+  logic [      TAG_W:0] soft_tail_q;
+  logic [          7:0] soft_numbers_q[QUEUE_DEPTH];
+  logic [RUN_SEQ_W-1:0] soft_first_q  [QUEUE_DEPTH];
+  logic [  INDEX_W-1:0] soft_res_q    [QUEUE_DEPTH];
+  logic [          5:0] soft_bytes_q  [QUEUE_DEPTH];
+
+  assign stage_res = INDEX_W'(stage_desc_q.num_prb) * INDEX_W'(SUBCARRIERS_PER_PRB)
+      * INDEX_W'(stage_desc_q.num_sym);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tail_q  <= '0;
+      soft_tail_q <= '0;
+    end else if (push_accept) begin
+      seq_tail_q  <= seq_tail_q + RUN_SEQ_W'(stage_res);
+      soft_tail_q <= soft_tail_q + (TAG_W + 1)'(stage_desc_q.soft_en);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_accept && stage_desc_q.soft_en) begin
+      soft_numbers_q[soft_tail_q[TAG_W-1:0]] <= stage_desc_q.alloc_num;
+      soft_first_q[soft_tail_q[TAG_W-1:0]]   <= seq_tail_q;
+      soft_res_q[soft_tail_q[TAG_W-1:0]]     <= stage_res;
+      soft_bytes_q[soft_tail_q[TAG_W-1:0]]   <= re_bytes(stage_desc_q.layers, stage_desc_q.qm);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      ctrl_ingest_soft_numbers[slot] = soft_numbers_q[slot];
+      ctrl_ingest_soft_first[slot]   = soft_first_q[slot];
+      ctrl_ingest_soft_res[slot]     = soft_res_q[slot];
+      ctrl_ingest_soft_bytes[slot]   = soft_bytes_q[slot];
+    end
+  end
+
+  assign ctrl_ingest_soft_tail = soft_tail_q;
+
   // STARTED UNLIMITED ALLOCATIONS
   // An entry is marked from its take until its last RE has left egress.
   logic [QUEUE_DEPTH-1:0] unlimited_started_q;
@@ -268,14 +330,17 @@ module hsd_alloc_ctrl
   logic re_nlim_q1;
 
   always_comb begin
-    err_set               = '0;
-    err_set[ERR_BADDESC]  = push_write && push_bad;
-    err_set[ERR_QFULL]    = push_write && push_full;
-    err_set[ERR_MISORDER] = ingest_ctrl_err_misorder;
-    err_set[ERR_SHORT]    = ingest_ctrl_err_short;
-    err_set[ERR_NOTLAST]  = ingest_ctrl_err_notlast;
-    err_set[ERR_NLIM]     = re_valid_q1 && re_nlim_q1;
-    err_set[ERR_POOLWR]   = pool_write && pool_refused;
+    err_set                = '0;
+    err_set[ERR_BADDESC]   = push_write && push_bad;
+    err_set[ERR_QFULL]     = push_write && push_full;
+    err_set[ERR_MISORDER]  = ingest_ctrl_err_misorder;
+    err_set[ERR_SHORT]     = ingest_ctrl_err_short;
+    err_set[ERR_NOTLAST]   = ingest_ctrl_err_notlast;
+    err_set[ERR_NLIM]      = re_valid_q1 && re_nlim_q1;
+    err_set[ERR_POOLWR]    = pool_write && pool_refused;
+    err_set[ERR_AMISORDER] = ingest_ctrl_err_amisorder != '0;
+    err_set[ERR_ASHORT]    = ingest_ctrl_err_ashort;
+    err_set[ERR_ANOTLAST]  = ingest_ctrl_err_anotlast;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -298,6 +363,7 @@ module hsd_alloc_ctrl
   logic                       re_capl_q1;
   logic                       re_cut_q1;
   logic                       re_tail_q1;
+  logic                       re_zapr_q1;
   nodes_t                     re_nodes_q1;
   logic                       alloc_done_q1;
   logic   [NODES_TOTAL_W-1:0] nodes_total_q;
@@ -307,8 +373,9 @@ module hsd_alloc_ctrl
   logic   [             31:0] cut_count_q;
   logic   [             31:0] tail_count_q;
   logic   [             31:0] alloc_count_q;
+  logic   [             31:0] zapr_count_q;
   logic   [             31:0] err_count_q;
-  logic   [              2:0] err_events;
+  logic   [ ERR_EVENTS_W-1:0] err_events;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,10 +395,22 @@ module hsd_alloc_ctrl
       re_cut_q1   <= egress_ctrl_re_stat.cut;
       re_tail_q1  <= egress_ctrl_re_stat.tail;
       re_nlim_q1  <= egress_ctrl_re_stat.nlim;
+      re_zapr_q1  <= egress_ctrl_re_stat.zapr;
     end
   end
 
-  assign err_events = 3'($unsigned($countones(err_set)));
+  // An a priori flagged beat can close one allocation and skip up to fifteen
+  // in one cycle, so its MISORDER events come as a count.
+  logic [ERR_BITS-1:0] err_single;
+
+  always_comb begin
+    err_single = err_set;
+    err_single[ERR_AMISORDER] = 1'b0;
+  end
+
+  assign err_events = ERR_EVENTS_W'($unsigned(
+      $countones(err_single)
+  )) + ERR_EVENTS_W'(ingest_ctrl_err_amisorder);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,6 +420,7 @@ module hsd_alloc_ctrl
       cap_count_q   <= '0;
       cut_count_q   <= '0;
       tail_count_q  <= '0;
+      zapr_count_q  <= '0;
       alloc_count_q <= '0;
       err_count_q   <= '0;
     end else begin
@@ -351,6 +431,7 @@ module hsd_alloc_ctrl
         cap_count_q   <= cap_count_q + 32'(re_capl_q1);
         cut_count_q   <= cut_count_q + 32'(re_cut_q1);
         tail_count_q  <= tail_count_q + 32'(re_tail_q1);
+        zapr_count_q  <= zapr_count_q + 32'(re_zapr_q1);
       end
       if (alloc_done_q1) begin
         alloc_count_q <= alloc_count_q + 1'b1;
@@ -387,6 +468,7 @@ module hsd_alloc_ctrl
         REG_CUT_COUNT:   prdata = cut_count_q;
         REG_ALLOC_COUNT: prdata = alloc_count_q;
         REG_ERR_COUNT:   prdata = err_count_q;
+        REG_ZAPR_COUNT:  prdata = zapr_count_q;
         REG_DESC0: begin
           prdata[8:0]   = stage_desc_q.first_prb;
           prdata[24:16] = stage_desc_q.num_prb;
@@ -400,7 +482,10 @@ module hsd_alloc_ctrl
           prdata[30:28] = stage_desc_q.radius_mode;
           prdata[20]    = stage_desc_q.unlimited;
           prdata[21]    = stage_desc_q.stat_en;
+          prdata[22]    = stage_desc_q.soft_en;
+          prdata[23]    = stage_desc_q.post;
           prdata[25:24] = stage_desc_q.frac;
+          prdata[27:26] = stage_desc_q.apr_frac;
         end
         REG_DESC2: begin
           prdata[9:0]   = stage_desc_q.avg;

@@ -27,6 +27,7 @@
 #define HSD_DESC2       0x048u
 #define HSD_DESC3       0x04Cu
 #define HSD_PUSH        0x050u
+#define HSD_ZAPR_COUNT  0x054u
 
 /* Reset values */
 #define HSD_ID_VALUE          0x48534401u
@@ -52,14 +53,17 @@
 #define HSD_STATUS_PENDING_MASK  0x001F0000u
 
 /* ERR and ERR_EN bits; ERR is write-one-to-clear */
-#define HSD_ERR_BADDESC  (1u << 0)
-#define HSD_ERR_QFULL    (1u << 1)
-#define HSD_ERR_MISORDER (1u << 2)
-#define HSD_ERR_SHORT    (1u << 3)
-#define HSD_ERR_NOTLAST  (1u << 4)
-#define HSD_ERR_NLIM     (1u << 5)
-#define HSD_ERR_POOLWR   (1u << 6)
-#define HSD_ERR_ALL      0x0000007Fu
+#define HSD_ERR_BADDESC   (1u << 0)
+#define HSD_ERR_QFULL     (1u << 1)
+#define HSD_ERR_MISORDER  (1u << 2)
+#define HSD_ERR_SHORT     (1u << 3)
+#define HSD_ERR_NOTLAST   (1u << 4)
+#define HSD_ERR_NLIM      (1u << 5)
+#define HSD_ERR_POOLWR    (1u << 6)
+#define HSD_ERR_AMISORDER (1u << 7)
+#define HSD_ERR_ASHORT    (1u << 8)
+#define HSD_ERR_ANOTLAST  (1u << 9)
+#define HSD_ERR_ALL       0x000003FFu
 
 /* POOL_MAX, written only while no queue entry is held */
 #define HSD_POOL_MAX_VALUE_SHIFT 0
@@ -97,8 +101,14 @@
 #define HSD_DESC1_UNLIMITED_MASK  0x00100000u
 #define HSD_DESC1_STAT_EN_SHIFT   21
 #define HSD_DESC1_STAT_EN_MASK    0x00200000u
+#define HSD_DESC1_SOFT_SHIFT      22
+#define HSD_DESC1_SOFT_MASK       0x00400000u
+#define HSD_DESC1_POST_SHIFT      23
+#define HSD_DESC1_POST_MASK       0x00800000u
 #define HSD_DESC1_F_SHIFT         24
 #define HSD_DESC1_F_MASK          0x03000000u
+#define HSD_DESC1_FA_SHIFT        26
+#define HSD_DESC1_FA_MASK         0x0C000000u
 #define HSD_DESC1_RADIUS_SHIFT    28
 #define HSD_DESC1_RADIUS_MASK     0x70000000u
 
@@ -135,7 +145,7 @@
 #define HSD_DESC3_ALLOC_NUM_SHIFT 8
 #define HSD_DESC3_ALLOC_NUM_MASK  0x0000FF00u
 
-/* Status beat, one 64-bit word per RE */
+/* Status beat, 128 bits per RE, as two 64-bit words with bits 63:0 first */
 #define HSD_STAT_NODES_SHIFT 0
 #define HSD_STAT_NODES_MASK  0x000000000003FFFFull
 #define HSD_STAT_GRANT_SHIFT 18
@@ -153,6 +163,11 @@
 #define HSD_STAT_INDEX_SHIFT 48
 #define HSD_STAT_INDEX_MASK  0xFFFF000000000000ull
 #define HSD_STAT_GET(word, name) (((uint64_t)(word) & name##_MASK) >> name##_SHIFT)
+
+/* Second word of the status beat, bits 127:64 */
+#define HSD_STAT_HARD_SHIFT 0
+#define HSD_STAT_HARD_MASK  0x00000000FFFFFFFFull
+#define HSD_STAT_ZAPR       (1ull << 32)
 
 /* Descriptor limits checked at PUSH */
 #define HSD_MAX_PRB_END 273u

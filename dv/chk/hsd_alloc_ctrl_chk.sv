@@ -29,6 +29,10 @@ module hsd_alloc_ctrl_chk
     input logic                              ingest_ctrl_err_misorder,
     input logic                              ingest_ctrl_err_short,
     input logic                              ingest_ctrl_err_notlast,
+    input logic       [        TAG_W:0]      ingest_ctrl_err_amisorder,
+    input logic                              ingest_ctrl_err_ashort,
+    input logic                              ingest_ctrl_err_anotlast,
+    input logic       [        TAG_W:0]      ctrl_ingest_soft_tail,
     input logic                              egress_ctrl_re_valid,
     input stat_beat_t                        egress_ctrl_re_stat,
     input logic                              egress_ctrl_alloc_done,
@@ -170,6 +174,39 @@ module hsd_alloc_ctrl_chk
   err_notlast_cover :
   cover property (ingest_ctrl_err_notlast);
 
+  // A PRIORI STREAM
+  // One flagged beat closes at most one allocation and skips at most fifteen.
+  amisorder_count_bound :
+  assert property (ingest_ctrl_err_amisorder <= (TAG_W + 1)'(QUEUE_DEPTH));
+
+  amisorder_sets_bit :
+  assert property (ingest_ctrl_err_amisorder != '0 |=> err_q[ERR_AMISORDER]);
+
+  ashort_sets_bit :
+  assert property (ingest_ctrl_err_ashort |=> err_q[ERR_ASHORT]);
+
+  anotlast_sets_bit :
+  assert property (ingest_ctrl_err_anotlast |=> err_q[ERR_ANOTLAST]);
+
+  // The soft ring moves only on an accepted push of a soft descriptor.
+  soft_tail_moves_on_push :
+  assert property (ctrl_ingest_soft_tail != $past(
+      ctrl_ingest_soft_tail
+  ) |-> $past(
+      push && !pslverr
+  ) && ctrl_ingest_soft_tail == $past(
+      ctrl_ingest_soft_tail
+  ) + 1'b1);
+
+  err_amisorder_many_cover :
+  cover property (ingest_ctrl_err_amisorder > (TAG_W + 1)'(1));
+
+  err_ashort_cover :
+  cover property (ingest_ctrl_err_ashort);
+
+  err_anotlast_cover :
+  cover property (ingest_ctrl_err_anotlast);
+
   err_nlim_cover :
   cover property (egress_ctrl_re_valid && egress_ctrl_re_stat.nlim);
 
@@ -187,33 +224,37 @@ module hsd_alloc_ctrl_chk
 endmodule
 
 bind hsd_alloc_ctrl hsd_alloc_ctrl_chk u_alloc_ctrl_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .paddr                   (paddr),
-    .psel                    (psel),
-    .penable                 (penable),
-    .pwrite                  (pwrite),
-    .pwdata                  (pwdata),
-    .pready                  (pready),
-    .pslverr                 (pslverr),
-    .irq                     (irq),
-    .err_q                   (err_q),
-    .err_en_q                (err_en_q),
-    .held_count_q            (held_count_q),
-    .pend_count_q            (pend_count_q),
-    .held_head_q             (held_head_q),
-    .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
-    .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
-    .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
-    .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
-    .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
-    .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
-    .ingest_ctrl_take        (ingest_ctrl_take),
-    .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
-    .ingest_ctrl_err_short   (ingest_ctrl_err_short),
-    .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
-    .egress_ctrl_re_valid    (egress_ctrl_re_valid),
-    .egress_ctrl_re_stat     (egress_ctrl_re_stat),
-    .egress_ctrl_alloc_done  (egress_ctrl_alloc_done),
-    .egress_ctrl_alloc_tag   (egress_ctrl_alloc_tag)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .paddr                    (paddr),
+    .psel                     (psel),
+    .penable                  (penable),
+    .pwrite                   (pwrite),
+    .pwdata                   (pwdata),
+    .pready                   (pready),
+    .pslverr                  (pslverr),
+    .irq                      (irq),
+    .err_q                    (err_q),
+    .err_en_q                 (err_en_q),
+    .held_count_q             (held_count_q),
+    .pend_count_q             (pend_count_q),
+    .held_head_q              (held_head_q),
+    .ctrl_ingest_pend_valid   (ctrl_ingest_pend_valid),
+    .ctrl_ingest_pend_desc    (ctrl_ingest_pend_desc),
+    .ctrl_ingest_pend_tag     (ctrl_ingest_pend_tag),
+    .ctrl_ingest_budget_hold  (ctrl_ingest_budget_hold),
+    .ctrl_ingest_pend_numbers (ctrl_ingest_pend_numbers),
+    .ctrl_ingest_pend_mask    (ctrl_ingest_pend_mask),
+    .ingest_ctrl_take         (ingest_ctrl_take),
+    .ingest_ctrl_err_misorder (ingest_ctrl_err_misorder),
+    .ingest_ctrl_err_short    (ingest_ctrl_err_short),
+    .ingest_ctrl_err_notlast  (ingest_ctrl_err_notlast),
+    .ingest_ctrl_err_amisorder(ingest_ctrl_err_amisorder),
+    .ingest_ctrl_err_ashort   (ingest_ctrl_err_ashort),
+    .ingest_ctrl_err_anotlast (ingest_ctrl_err_anotlast),
+    .ctrl_ingest_soft_tail    (ctrl_ingest_soft_tail),
+    .egress_ctrl_re_valid     (egress_ctrl_re_valid),
+    .egress_ctrl_re_stat      (egress_ctrl_re_stat),
+    .egress_ctrl_alloc_done   (egress_ctrl_alloc_done),
+    .egress_ctrl_alloc_tag    (egress_ctrl_alloc_tag)
 );

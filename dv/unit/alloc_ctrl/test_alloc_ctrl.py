@@ -14,26 +14,28 @@ ID, CTRL, STATUS, ERR, ERR_EN = 0x000, 0x004, 0x008, 0x00C, 0x010
 POOL_MAX, POOL, TAIL_COUNT = 0x014, 0x018, 0x01C
 NODES_LO, NODES_HI, RE_COUNT, EXH_COUNT = 0x020, 0x024, 0x028, 0x02C
 CAP_COUNT, CUT_COUNT, ALLOC_COUNT, ERR_COUNT = 0x030, 0x034, 0x038, 0x03C
-DESC0, DESC1, DESC2, DESC3, PUSH = 0x040, 0x044, 0x048, 0x04C, 0x050
+DESC0, DESC1, DESC2, DESC3, PUSH, ZAPR_COUNT = 0x040, 0x044, 0x048, 0x04C, 0x050, 0x054
 
-BADDESC, QFULL, MISORDER, SHORT, NOTLAST, NLIM, POOLWR = (1 << bit for bit in range(7))
+BADDESC, QFULL, MISORDER, SHORT, NOTLAST, NLIM, POOLWR, AMISORDER, ASHORT, ANOTLAST = (
+    1 << bit for bit in range(10))
+ERR_ALL = 0x3FF
 
 RESET_VALUES = {
     ID: 0x48534401, CTRL: 0, STATUS: 0, ERR: 0, ERR_EN: 0, POOL_MAX: 1024,
     NODES_LO: 0, NODES_HI: 0, RE_COUNT: 0, EXH_COUNT: 0, CAP_COUNT: 0,
     CUT_COUNT: 0, TAIL_COUNT: 0, ALLOC_COUNT: 0, ERR_COUNT: 0,
-    DESC0: 0, DESC1: 0, DESC2: 0, DESC3: 0, PUSH: 0,
+    DESC0: 0, DESC1: 0, DESC2: 0, DESC3: 0, PUSH: 0, ZAPR_COUNT: 0,
 }
 
 # Bits that read back after writing all ones, from the register table
 RW_MASKS = {
-    CTRL: 0x1, ERR_EN: 0x7F,
-    DESC0: 0x01FF01FF, DESC1: 0x7333FF7F, DESC2: 0x03FF03FF, DESC3: 0x0000FF7F,
+    CTRL: 0x1, ERR_EN: ERR_ALL,
+    DESC0: 0x01FF01FF, DESC1: 0x7FF3FF7F, DESC2: 0x03FF03FF, DESC3: 0x0000FF7F,
 }
 
 GOOD = dict(first_prb=0, num_prb=52, num_sym=2, layers=4, qm=8, group=4, order_mode=1,
-            radius_mode=1, unlimited=0, stat_en=1, frac=2, avg=64, cap=512, clip=127,
-            alloc_num=0x5A)
+            radius_mode=1, unlimited=0, stat_en=1, soft_en=0, post=0, frac=2, apr_frac=0, avg=64,
+            cap=512, clip=127, alloc_num=0x5A)
 
 
 def desc_words(d):
@@ -41,7 +43,8 @@ def desc_words(d):
         d["first_prb"] | d["num_prb"] << 16,
         d["num_sym"] | d["layers"] << 4 | d["qm"] << 8 | d["group"] << 12
         | d["order_mode"] << 16 | d["radius_mode"] << 28 | d["unlimited"] << 20
-        | d["stat_en"] << 21 | d["frac"] << 24,
+        | d["stat_en"] << 21 | d["soft_en"] << 22 | d["post"] << 23 | d["frac"] << 24
+        | d["apr_frac"] << 26,
         d["avg"] | d["cap"] << 16,
         d["clip"] | d["alloc_num"] << 8,
     ]
@@ -54,7 +57,7 @@ def desc_ok(d):
             and 1 <= d["num_sym"] <= 14 and (12 * d["num_prb"]) % d["group"] == 0
             and d["order_mode"] in (0, 1, 2) and 0 <= d["radius_mode"] <= 7
             and d["layers"] <= d["avg"] <= d["cap"] <= 512
-            and 1 <= d["clip"] <= 127 and d["frac"] <= 3)
+            and 1 <= d["clip"] <= 127 and d["frac"] <= 3 and d["post"] <= d["soft_en"])
 
 
 class Apb:
@@ -114,6 +117,9 @@ async def start(dut):
     dut.ingest_ctrl_err_misorder.value = 0
     dut.ingest_ctrl_err_short.value = 0
     dut.ingest_ctrl_err_notlast.value = 0
+    dut.ingest_ctrl_err_amisorder.value = 0
+    dut.ingest_ctrl_err_ashort.value = 0
+    dut.ingest_ctrl_err_anotlast.value = 0
     dut.egress_ctrl_re_valid.value = 0
     dut.egress_ctrl_re_stat.value = 0
     dut.egress_ctrl_alloc_done.value = 0
@@ -152,7 +158,7 @@ async def reset_values(dut):
     for addr, value in RESET_VALUES.items():
         assert await apb.read(addr) == value, f"reset value of {addr:#x}"
     assert await apb.read(POOL) == 0x04560123
-    for addr in (0x054, 0x100, 0xFFC):
+    for addr in (0x058, 0x100, 0xFFC):
         assert await apb.read(addr) == 0
     assert int(dut.ctrl_ingest_enable.value) == 0
     assert int(dut.ctrl_ingest_pend_valid.value) == 0
@@ -186,7 +192,8 @@ async def register_access(dut):
         assert await apb.read(addr) == value & RW_MASKS[addr]
 
     # Read-only and undefined addresses ignore writes without an error
-    for addr in (ID, STATUS, POOL, NODES_LO, RE_COUNT, TAIL_COUNT, ERR_COUNT, 0x054, 0x800):
+    for addr in (ID, STATUS, POOL, NODES_LO, RE_COUNT, TAIL_COUNT, ERR_COUNT, ZAPR_COUNT, 0x058,
+                 0x800):
         assert await apb.write(addr, 0xFFFFFFFF) == 0
     assert await apb.read(ID) == 0x48534401
     assert await apb.read(STATUS) == 0
@@ -263,6 +270,7 @@ BAD_FIELDS = [
     dict(first_prb=222, num_prb=52), dict(first_prb=511, num_prb=1), dict(num_prb=274),
     dict(num_sym=0), dict(num_sym=15), dict(order_mode=3), dict(layers=4, avg=3, cap=64),
     dict(avg=100, cap=99), dict(avg=64, cap=513), dict(avg=600, cap=700), dict(clip=0),
+    dict(post=1), dict(post=1, apr_frac=3),
 ]
 
 GOOD_EDGES = [
@@ -270,7 +278,8 @@ GOOD_EDGES = [
     dict(num_sym=1), dict(layers=1, avg=1, cap=1), dict(layers=4, avg=4, cap=4),
     dict(avg=512, cap=512), dict(clip=1), dict(frac=3, unlimited=1), dict(qm=2, group=6),
     dict(group=12, num_prb=1), dict(order_mode=0, radius_mode=0), dict(order_mode=2, radius_mode=4),
-    dict(radius_mode=7),
+    dict(radius_mode=7), dict(soft_en=1, post=1, apr_frac=3),
+    dict(soft_en=1, apr_frac=2, unlimited=1),
 ]
 
 
@@ -306,14 +315,15 @@ async def push_checks(dut):
             qm=random.getrandbits(4), group=random.choice([4, 6, 12, random.getrandbits(4)]),
             order_mode=random.getrandbits(2), radius_mode=random.getrandbits(3),
             unlimited=random.getrandbits(1), stat_en=random.getrandbits(1),
-            frac=random.getrandbits(2), avg=random.getrandbits(10), cap=random.getrandbits(10),
+            soft_en=random.getrandbits(1), post=random.getrandbits(1),
+            apr_frac=random.getrandbits(2), frac=random.getrandbits(2), avg=random.getrandbits(10), cap=random.getrandbits(10),
             clip=random.getrandbits(7), alloc_num=random.getrandbits(8))
         expect_ok = desc_ok(desc) and held < 16
         err = await apb.push(desc)
         assert err == int(not expect_ok), desc
         if expect_ok:
             held += 1
-        await apb.write(ERR, 0x7F)
+        await apb.write(ERR, ERR_ALL)
     assert await apb.read(STATUS) == status(held, held)
 
 
@@ -382,7 +392,7 @@ async def err_w1c_set_wins(dut):
     assert await apb.read(ERR) == 0
 
     # Clearing every bit still keeps a set in the same cycle
-    await apb.write(ERR, 0x7F, during=misorder_now)
+    await apb.write(ERR, ERR_ALL, during=misorder_now)
     dut.ingest_ctrl_err_misorder.value = 0
     assert await apb.read(ERR) == MISORDER
     assert await apb.read(ERR_COUNT) == 4
@@ -465,12 +475,13 @@ async def irq_and_enables(dut):
 @cocotb.test()
 async def counters(dut):
     apb = await start(dut)
-    expect = dict(nodes=0, re=0, exh=0, capl=0, cut=0, tail=0, errors=0)
+    expect = dict(nodes=0, re=0, exh=0, capl=0, cut=0, tail=0, zapr=0, errors=0)
     random.seed(5)
     for _ in range(200):
         stat = hsd_pack.zero("stat_beat_t")
         stat.update(nodes=random.getrandbits(18), exh=random.getrandbits(1),
                     capl=random.getrandbits(1), cut=random.getrandbits(1), tail=random.getrandbits(1),
+                    zapr=random.getrandbits(1), hard=random.getrandbits(32),
                     nlim=int(random.random() < 0.05), grant=random.getrandbits(18),
                     index=random.getrandbits(16), alloc=random.getrandbits(4))
         valid = random.random() < 0.7
@@ -484,6 +495,7 @@ async def counters(dut):
             expect["capl"] += stat["capl"]
             expect["cut"] += stat["cut"]
             expect["tail"] += stat["tail"]
+            expect["zapr"] += stat["zapr"]
             expect["errors"] += stat["nlim"]
     await FallingEdge(dut.clk)
     dut.egress_ctrl_re_valid.value = 0
@@ -495,6 +507,7 @@ async def counters(dut):
     assert await apb.read(CAP_COUNT) == expect["capl"]
     assert await apb.read(CUT_COUNT) == expect["cut"]
     assert await apb.read(TAIL_COUNT) == expect["tail"]
+    assert await apb.read(ZAPR_COUNT) == expect["zapr"]
     assert await apb.read(ERR_COUNT) == expect["errors"]
     assert await apb.read(ERR) == (NLIM if expect["errors"] else 0)
 
@@ -519,7 +532,7 @@ async def counters(dut):
 async def reset_mid_traffic(dut):
     apb = await start(dut)
     await apb.write(CTRL, 1)
-    await apb.write(ERR_EN, 0x7F)
+    await apb.write(ERR_EN, ERR_ALL)
     await apb.write(POOL_MAX, 3000)
     for count in range(5):
         assert await apb.push(dict(GOOD, alloc_num=count)) == 0
@@ -682,3 +695,131 @@ async def budget_hold(dut):
     await reset(dut)
     await ClockCycles(dut.clk, 3)
     assert int(dut.ctrl_ingest_budget_hold.value) == 0
+
+
+@cocotb.test()
+async def apr_errors(dut):
+    apb = await start(dut)
+
+    # Each a priori error sets its own bit, and a MISORDER count adds in full
+    await pulse(dut, dut.ingest_ctrl_err_ashort)
+    assert await apb.read(ERR) == ASHORT
+    await pulse(dut, dut.ingest_ctrl_err_anotlast)
+    assert await apb.read(ERR) == ASHORT | ANOTLAST
+    await pulse(dut, dut.ingest_ctrl_err_amisorder, value=5)
+    assert await apb.read(ERR) == ASHORT | ANOTLAST | AMISORDER
+    assert await apb.read(ERR_COUNT) == 7
+    await apb.write(ERR, ASHORT | AMISORDER)
+    assert await apb.read(ERR) == ANOTLAST
+    await apb.write(ERR, ANOTLAST)
+    assert await apb.read(ERR) == 0
+
+    # Events of both streams and a bad push in one cycle all count
+    for offset, word in zip((DESC0, DESC1, DESC2, DESC3), desc_words(dict(GOOD, post=1))):
+        await apb.write(offset, word)
+
+    def everything_now():
+        dut.ingest_ctrl_err_amisorder.value = 16
+        dut.ingest_ctrl_err_ashort.value = 1
+        dut.ingest_ctrl_err_anotlast.value = 1
+        dut.ingest_ctrl_err_misorder.value = 1
+        dut.ingest_ctrl_err_short.value = 1
+
+    assert await apb.write(PUSH, 0, during=everything_now) == 1
+    for signal in (dut.ingest_ctrl_err_amisorder, dut.ingest_ctrl_err_ashort,
+                   dut.ingest_ctrl_err_anotlast, dut.ingest_ctrl_err_misorder,
+                   dut.ingest_ctrl_err_short):
+        signal.value = 0
+    assert await apb.read(ERR) == BADDESC | AMISORDER | ASHORT | ANOTLAST | MISORDER | SHORT
+    assert await apb.read(ERR_COUNT) == 7 + 16 + 5
+    assert await apb.read(STATUS) == status(0, 0)
+
+    # A set in the cycle of its own W1C clear wins
+    def amisorder_now():
+        dut.ingest_ctrl_err_amisorder.value = 1
+        dut.ingest_ctrl_err_anotlast.value = 1
+
+    await apb.write(ERR, ERR_ALL, during=amisorder_now)
+    dut.ingest_ctrl_err_amisorder.value = 0
+    dut.ingest_ctrl_err_anotlast.value = 0
+    assert await apb.read(ERR) == AMISORDER | ANOTLAST
+    assert await apb.read(ERR_COUNT) == 7 + 16 + 5 + 2
+
+    # Interrupt enables of the new bits
+    await apb.write(ERR_EN, ASHORT)
+    assert int(dut.irq.value) == 0
+    await pulse(dut, dut.ingest_ctrl_err_ashort)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1
+    await apb.write(ERR, ASHORT)
+    assert int(dut.irq.value) == 0
+    await apb.write(ERR_EN, AMISORDER)
+    assert int(dut.irq.value) == 1
+    await apb.write(ERR, ERR_ALL)
+    assert int(dut.irq.value) == 0
+
+
+def packed_slots(signal, width):
+    """Slots of a packed array, slot 0 in the low bits; a slot never written reads as None."""
+    bits = str(signal.value)
+    assert len(bits) == 16 * width
+    slots = []
+    for slot in range(16):
+        field = bits[len(bits) - width * (slot + 1):len(bits) - width * slot]
+        slots.append(int(field, 2) if set(field) <= {"0", "1"} else None)
+    return slots
+
+
+@cocotb.test()
+async def soft_ring(dut):
+    """Soft descriptors enter the ring in push order with the sequence number of their first RE,
+    which counts every RE of every accepted push."""
+    apb = await start(dut)
+    random.seed(8)
+    ring = []
+    seq = 0
+    held = 0
+    done = 0
+    for step in range(60):
+        if held == 16:
+            await pulse(dut, dut.ingest_ctrl_take)
+            await pulse(dut, dut.egress_ctrl_alloc_done, tag=done % 16)
+            done += 1
+            held -= 1
+        layers, qm = random.randint(1, 4), random.choice((2, 4, 6, 8))
+        desc = dict(GOOD, layers=layers, qm=qm, avg=max(layers, 64), num_prb=random.randint(1, 60),
+                    num_sym=random.randint(1, 14), soft_en=random.getrandbits(1),
+                    alloc_num=random.getrandbits(8))
+        bad = random.random() < 0.15
+        if bad:
+            desc["post"] = 1
+            desc["soft_en"] = 0
+        assert await apb.push(desc) == int(bad)
+        if bad:
+            await apb.write(ERR, ERR_ALL)
+            continue
+        held += 1
+        if desc["soft_en"]:
+            ring.append((desc["alloc_num"], seq % (1 << 20), 12 * desc["num_prb"] * desc["num_sym"],
+                         layers * qm))
+        seq += 12 * desc["num_prb"] * desc["num_sym"]
+        await FallingEdge(dut.clk)
+        assert int(dut.ctrl_ingest_soft_tail.value) == len(ring) % 32
+        numbers = packed_slots(dut.ctrl_ingest_soft_numbers, 8)
+        firsts = packed_slots(dut.ctrl_ingest_soft_first, 20)
+        counts = packed_slots(dut.ctrl_ingest_soft_res, 16)
+        sizes = packed_slots(dut.ctrl_ingest_soft_bytes, 6)
+        for slot, entry in enumerate(ring[-16:]):
+            index = (len(ring) - min(16, len(ring)) + slot) % 16
+            assert (numbers[index], firsts[index], counts[index], sizes[index]) == entry, \
+                f"slot {index} after push {step}"
+    assert len(ring) > 16
+
+    # Reset empties the ring and restarts the count
+    await reset(dut)
+    assert int(dut.ctrl_ingest_soft_tail.value) == 0
+    assert await apb.push(dict(GOOD, soft_en=1, alloc_num=3)) == 0
+    assert await apb.push(dict(GOOD, soft_en=1, alloc_num=4)) == 0
+    await FallingEdge(dut.clk)
+    assert int(dut.ctrl_ingest_soft_tail.value) == 2
+    assert packed_slots(dut.ctrl_ingest_soft_first, 20)[:2] == [0, 12 * 52 * 2]
