@@ -2,46 +2,60 @@
 module hsd_ingest
   import hsd_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input logic clk,
+    input logic rst_n,
     // Input stream
-    input  logic                           s_axis_tvalid,
-    output logic                           s_axis_tready,
-    input  logic    [          127:0]      s_axis_tdata,
-    input  logic    [           23:0]      s_axis_tuser,
-    input  logic                           s_axis_tlast,
+    input logic s_axis_tvalid,
+    output logic s_axis_tready,
+    input logic [127:0] s_axis_tdata,
+    input logic [23:0] s_axis_tuser,
+    input logic s_axis_tlast,
+    // A priori stream
+    input logic s_axis_apr_tvalid,
+    output logic s_axis_apr_tready,
+    input logic [127:0] s_axis_apr_tdata,
+    input logic [8:0] s_axis_apr_tuser,
+    input logic s_axis_apr_tlast,
     // Allocation control
-    input  logic                           ctrl_ingest_enable,
-    input  logic                           ctrl_ingest_pend_valid,
+    input logic ctrl_ingest_enable,
+    input logic ctrl_ingest_pend_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // The first PRB does not change the stream's layout.
-    input  desc_t                          ctrl_ingest_pend_desc,
+    input desc_t ctrl_ingest_pend_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [      TAG_W-1:0]      ctrl_ingest_pend_tag,
-    input  logic    [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
-    input  logic    [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
-    input  logic                           ctrl_ingest_budget_hold,
-    output logic                           ingest_ctrl_take,
-    output logic                           ingest_ctrl_err_misorder,
-    output logic                           ingest_ctrl_err_short,
-    output logic                           ingest_ctrl_err_notlast,
+    input logic [TAG_W-1:0] ctrl_ingest_pend_tag,
+    input logic [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,  // oldest first
+    input logic [QUEUE_DEPTH-1:0] ctrl_ingest_pend_mask,
+    input logic ctrl_ingest_budget_hold,
+    output logic ingest_ctrl_take,
+    output logic ingest_ctrl_err_misorder,
+    output logic ingest_ctrl_err_short,
+    output logic ingest_ctrl_err_notlast,
+    input logic [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_soft_numbers,  // by soft slot
+    input logic [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_first,
+    input logic [QUEUE_DEPTH-1:0][INDEX_W-1:0] ctrl_ingest_soft_res,
+    input logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_bytes,
+    input logic [TAG_W:0] ctrl_ingest_soft_tail,
+    output logic [TAG_W:0] ingest_ctrl_err_amisorder,  // events of one cycle
+    output logic ingest_ctrl_err_ashort,
+    output logic ingest_ctrl_err_anotlast,
     // QR
-    output logic                           ingest_qr_valid,
-    input  logic                           qr_ingest_ready,
-    output qr_in_t                         ingest_qr_group,
+    output logic ingest_qr_valid,
+    input logic qr_ingest_ready,
+    output qr_in_t ingest_qr_group,
     // Rotation
-    output logic                           ingest_rotate_valid,
-    input  logic                           rotate_ingest_ready,
-    output rx_re_t                         ingest_rotate_re,
+    output logic ingest_rotate_valid,
+    input logic rotate_ingest_ready,
+    output rx_re_t ingest_rotate_re,
     // Flow control
-    input  logic                           dispatch_ingest_taken,
-    input  logic    [            4:0]      egress_ingest_bytes,
-    input  logic                           egress_ingest_stall,
+    input logic dispatch_ingest_taken,
+    input logic [4:0] egress_ingest_bytes,
+    input logic egress_ingest_stall,
     // Time base and cap broadcast
-    output time_t                          ingest_now,
-    output logic                           ingest_now_step,
-    output logic                           ingest_cap_valid,
-    output budget_t                        ingest_cap
+    output time_t ingest_now,
+    output logic ingest_now_step,
+    output logic ingest_cap_valid,
+    output budget_t ingest_cap
 );
 
   localparam int unsigned COL_SLOTS = 4;
@@ -62,6 +76,25 @@ module hsd_ingest
   localparam logic [BUCKET_W-1:0] PACE_STEP = BUCKET_W'(16);
   localparam logic [BUCKET_W-1:0] BUCKET_FULL = BUCKET_W'(PACE_BYTES);
   localparam logic [BYTES_W-1:0] UNLIMITED_BYTES = BYTES_W'(32768);
+  localparam int unsigned BEAT_BYTES = 16;
+  localparam int unsigned APR_BEATS = 2 * APR_WINDOW;  // every RE spans at most two beats
+  localparam int unsigned APR_BEAT_W = $clog2(APR_BEATS);
+  localparam int unsigned APR_ROW_W = APR_BEAT_W - 1;  // one bank holds every second beat
+  localparam int unsigned APR_ADDR_W = APR_BEAT_W + $clog2(BEAT_BYTES);
+  localparam int unsigned RE_BYTES_MAX = MAX_BITS;
+
+  // Received vector and tag, staged until the a priori bytes are joined
+  typedef struct packed {
+    re_tag_t tag;
+    ant_vec_t y;
+    logic [15:0] nv;
+  } staged_re_t;
+
+  // A priori beat with the time it was taken
+  typedef struct packed {
+    time_t taken;
+    logic [BEAT_BYTES*LLR_W-1:0] bytes;
+  } apr_word_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -160,7 +193,10 @@ module hsd_ingest
       cfg_q.radius_mode <= ctrl_ingest_pend_desc.radius_mode;
       cfg_q.unlimited <= ctrl_ingest_pend_desc.unlimited;
       cfg_q.stat_en <= ctrl_ingest_pend_desc.stat_en;
+      cfg_q.soft_en <= ctrl_ingest_pend_desc.soft_en;
+      cfg_q.post <= ctrl_ingest_pend_desc.post;
       cfg_q.frac <= ctrl_ingest_pend_desc.frac;
+      cfg_q.apr_frac <= ctrl_ingest_pend_desc.apr_frac;
       cfg_q.avg <= ctrl_ingest_pend_desc.avg;
       cfg_q.cap <= ctrl_ingest_pend_desc.cap;
       cfg_q.clip <= ctrl_ingest_pend_desc.clip;
@@ -432,6 +468,8 @@ module hsd_ingest
   time_t now_q;
   logic  rx_taken_q1;
   logic  now_advance;
+  logic  time_stop;
+  logic  apr_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,7 +479,8 @@ module hsd_ingest
     end
   end
 
-  assign now_advance = !egress_ingest_stall || rx_fire || rx_taken_q1;
+  assign time_stop   = egress_ingest_stall || apr_wait;
+  assign now_advance = !time_stop || rx_fire || rx_taken_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,7 +543,7 @@ module hsd_ingest
   // The stall term comes from the output ports, but it only reaches the
   // admission flop, so tready keeps no path from the sinks.
   assign unlimited_next = arm ? ctrl_ingest_pend_desc.unlimited : cfg_q.unlimited;
-  assign admit_stall_ok = !(rx_fire && egress_ingest_stall);
+  assign admit_stall_ok = !(rx_fire && time_stop);
   assign admit_budget_ok = unlimited_next || !ctrl_ingest_budget_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -611,8 +650,8 @@ module hsd_ingest
   // RE writes it to staging. This keeps the RE handshake off its enables. An
   // erased RE carries whatever vector was on the input, which nothing
   // downstream reads.
-  logic   re_valid_q1;
-  rx_re_t re_q1;
+  logic       re_valid_q1;
+  staged_re_t re_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -631,28 +670,439 @@ module hsd_ingest
     re_q1.tag.last_in_group  <= re_last_in_group && grp_ok_q;
     re_q1.tag.last_in_alloc  <= re_last_in_alloc;
     re_q1.tag.erased         <= !rx_fire;
+    re_q1.tag.zapr           <= 1'b0;
     re_q1.tag.arrival        <= now_q;
     re_q1.tag.cfg            <= cfg_q;
     re_q1.y                  <= ant_vec_t'(in_data);
     re_q1.nv                 <= beat_nv;
   end
 
-  // RE STAGING
-  logic   [STAGE_PTR_W-1:0] stage_wr_q;
-  logic   [STAGE_PTR_W-1:0] stage_rd_q;
-  logic   [STAGE_PTR_W-1:0] stage_level;
-  logic                     stage_read;
-  logic                     stage_read_q1;
-  rx_re_t                   stage_rdata;
-  rx_re_t                   out_re_q      [OUT_DEPTH];
-  logic                     out_head_q;
-  logic   [OUT_COUNT_W-1:0] out_count_q;
-  logic   [  OUT_COUNT_W:0] out_used;
-  logic                     out_pop;
-  logic                     out_push_slot;
+  // A PRIORI STREAM
+  // The stream walks the soft ring from its own head. A flagged beat acts as
+  // soon as it is offered: it closes the open allocation and skips the soft
+  // descriptors ahead of its match in that cycle, even while the window keeps
+  // it waiting. Closing or skipping only after the take would hang, because
+  // the REs of the allocation being closed hold the window back.
+  logic [        TAG_W:0] apr_head_q;
+  logic                   apr_open_q;
+  logic                   apr_live_q;
+  logic [        TAG_W:0] apr_pending;
+  logic                   apr_active;
+  logic                   apr_flag;
+  logic [            7:0] apr_number;
+  logic                   apr_fire;
+  logic                   apr_flag_eval;
+  logic                   apr_start;
+  logic                   apr_continue;
+  logic [QUEUE_DEPTH-1:0] slot_match;
+  logic [QUEUE_DEPTH-1:0] slot_fits;
+  logic [QUEUE_DEPTH-1:0] match_by_age;
+  logic                   match_any;
+  logic [      TAG_W-1:0] match_age;
+  logic [      TAG_W-1:0] match_slot;
+  logic [  RUN_SEQ_W-1:0] rel_seq_q;  // oldest RE not released
+  logic [  RUN_SEQ_W-1:0] run_seq_q;  // REs tagged on the input stream
+
+  assign apr_flag   = s_axis_apr_tuser[8];
+  assign apr_number = s_axis_apr_tuser[7:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apr_live_q <= 1'b0;
+    end else begin
+      apr_live_q <= 1'b1;
+    end
+  end
+
+  assign apr_pending = ctrl_ingest_soft_tail - apr_head_q;
+  assign apr_active  = apr_live_q && ctrl_ingest_enable && apr_pending != '0;
+
+  function automatic logic in_window(input logic [RUN_SEQ_W-1:0] seq,
+                                     input logic [RUN_SEQ_W-1:0] oldest);
+    logic [RUN_SEQ_W-1:0] ahead;
+    ahead = seq - oldest;
+    return ahead < RUN_SEQ_W'(APR_WINDOW);
+  endfunction
+
+  // REs completed by the first `span` bytes of an RE of `size` bytes
+  function automatic logic [3:0] res_in(input logic [5:0] span, input logic [5:0] size);
+    logic [3:0] count;
+    count = '0;
+    for (int unsigned k = 1; k <= BEAT_BYTES / 2; k++) begin
+      if (9'(span) >= 9'(k) * 9'(size)) begin
+        count = 4'(k);
+      end
+    end
+    return count;
+  endfunction
+
+  // Match and window by slot
+  // A slot is live while it is pending and not the open allocation, which a
+  // flagged beat closes before it is compared.
+  always_comb begin
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      logic [TAG_W-1:0] age;
+      logic [RUN_SEQ_W-1:0] first_last;
+      age = TAG_W'(slot) - apr_head_q[TAG_W-1:0];
+      first_last = ctrl_ingest_soft_first[slot] +
+          RUN_SEQ_W'(res_in(6'(BEAT_BYTES - 1), ctrl_ingest_soft_bytes[slot]));
+      slot_match[slot] = {1'b0, age} < apr_pending && !(apr_open_q && age == '0)
+          && ctrl_ingest_soft_numbers[slot] == apr_number;
+      slot_fits[slot] = in_window(first_last, rel_seq_q);
+    end
+    for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
+      match_by_age[age] = slot_match[apr_head_q[TAG_W-1:0]+TAG_W'(age)];
+    end
+  end
+
+  always_comb begin
+    match_any = 1'b0;
+    match_age = '0;
+    for (int age = QUEUE_DEPTH - 1; age >= 0; age--) begin
+      if (match_by_age[age]) begin
+        match_any = 1'b1;
+        match_age = TAG_W'(age);
+      end
+    end
+  end
+
+  assign match_slot = apr_head_q[TAG_W-1:0] + match_age;
+
+  // Open allocation
+  logic [RUN_SEQ_W-1:0] open_first_q;
+  logic [  INDEX_W-1:0] open_res_q;
+  logic [          5:0] open_bytes_q;
+  logic [  INDEX_W-1:0] open_done_q;  // REs whose bytes are all in
+  logic [          5:0] open_part_q;  // bytes of the next RE already in
+  logic [          5:0] beat_size;
+  logic [          5:0] beat_part;
+  logic [  INDEX_W-1:0] beat_done;
+  logic [  INDEX_W-1:0] beat_res;
+  logic [  INDEX_W-1:0] done_next;
+  logic [  INDEX_W-1:0] last_touched;
+  logic [          5:0] part_next;
+  logic                 fits_continue;
+  logic                 apr_last_beat;
+  logic                 apr_short;
+  logic                 apr_notlast;
+  logic                 apr_end;
+
+  assign beat_size = apr_flag ? ctrl_ingest_soft_bytes[match_slot] : open_bytes_q;
+  assign beat_part = apr_flag ? 6'd0 : open_part_q;
+  assign beat_done = apr_flag ? '0 : open_done_q;
+  assign beat_res = apr_flag ? ctrl_ingest_soft_res[match_slot] : open_res_q;
+  assign done_next = beat_done + INDEX_W'(res_in(beat_part + 6'(BEAT_BYTES), beat_size));
+  assign part_next = beat_part + 6'(BEAT_BYTES) - 6'(res_in(
+      beat_part + 6'(BEAT_BYTES), beat_size
+  )) * beat_size;
+
+  // The beat's last byte can lie past the allocation's count, which is
+  // ignored, so the last RE it touches is clipped to the allocation.
+  always_comb begin
+    last_touched = open_done_q + INDEX_W'(res_in(open_part_q + 6'(BEAT_BYTES - 1), open_bytes_q));
+    if (last_touched >= open_res_q) begin
+      last_touched = open_res_q - 1'b1;
+    end
+  end
+
+  assign fits_continue = in_window(open_first_q + RUN_SEQ_W'(last_touched), rel_seq_q);
+
+  // A flagged beat that matches nothing is dropped, like every beat while no
+  // allocation is open, so only a match or an open allocation waits.
+  always_comb begin
+    if (!apr_active) begin
+      s_axis_apr_tready = 1'b0;
+    end else if (apr_flag) begin
+      s_axis_apr_tready = !match_any || slot_fits[match_slot];
+    end else begin
+      s_axis_apr_tready = !apr_open_q || fits_continue;
+    end
+  end
+
+  assign apr_fire = s_axis_apr_tvalid && s_axis_apr_tready;
+  assign apr_flag_eval = s_axis_apr_tvalid && apr_active && apr_flag;
+  assign apr_start = apr_fire && apr_flag && match_any;
+  assign apr_continue = apr_fire && !apr_flag && apr_open_q;
+  assign apr_last_beat = done_next >= beat_res;
+  assign apr_short = (apr_start || apr_continue) && s_axis_apr_tlast && !apr_last_beat;
+  assign apr_notlast = (apr_start || apr_continue) && !s_axis_apr_tlast && apr_last_beat;
+  assign apr_end = (apr_start || apr_continue) && (apr_last_beat || s_axis_apr_tlast);
+
+  // A close counts once, each skipped descriptor once, and a beat that
+  // matches nothing once.
+  logic [TAG_W:0] apr_events;
+  logic [TAG_W:0] head_next;
+
+  always_comb begin
+    apr_events = '0;
+    head_next  = apr_head_q;
+    if (apr_flag_eval) begin
+      if (match_any) begin
+        apr_events = {1'b0, match_age};
+        head_next  = apr_head_q + (TAG_W + 1)'(match_age);
+      end else begin
+        apr_events = (TAG_W + 1)'(apr_open_q) + 1'b1;
+        head_next  = apr_head_q + (TAG_W + 1)'(apr_open_q);
+      end
+    end
+    if (apr_end) begin
+      head_next = head_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apr_head_q <= '0;
+      apr_open_q <= 1'b0;
+    end else begin
+      apr_head_q <= head_next;
+      if (apr_start || apr_continue) begin
+        apr_open_q <= !apr_end;
+      end else if (apr_flag_eval) begin
+        apr_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apr_start) begin
+      open_first_q <= ctrl_ingest_soft_first[match_slot];
+      open_res_q   <= ctrl_ingest_soft_res[match_slot];
+      open_bytes_q <= ctrl_ingest_soft_bytes[match_slot];
+    end
+    if (apr_start || apr_continue) begin
+      open_done_q <= done_next;
+      open_part_q <= part_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_ctrl_err_amisorder <= '0;
+      ingest_ctrl_err_ashort    <= 1'b0;
+      ingest_ctrl_err_anotlast  <= 1'b0;
+    end else begin
+      ingest_ctrl_err_amisorder <= apr_events;
+      ingest_ctrl_err_ashort    <= apr_short;
+      ingest_ctrl_err_anotlast  <= apr_notlast;
+    end
+  end
+
+  // Progress by soft slot
+  // A slot's count and ZAPR mark are cleared when its last RE is released,
+  // so a skipped allocation finds them at zero.
+  logic [ APR_BEAT_W-1:0] apr_wr_beat_q;
+  logic [    INDEX_W-1:0] slot_done_q   [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] slot_zapr_q;
+  logic [ APR_BEAT_W-1:0] slot_base_q   [QUEUE_DEPTH];
+  logic [        TAG_W:0] walk_head_q;
+  logic [      TAG_W-1:0] walk_slot;
+  logic                   walk_valid;
+  logic                   walk_in_range;
+  logic                   walk_last;
+  logic [  RUN_SEQ_W-1:0] walk_offset;
+  logic [    INDEX_W-1:0] walk_index;
+  logic [ APR_ADDR_W-1:0] walk_addr_q;
+  logic [ APR_ADDR_W-1:0] read_addr;
+  logic [      TAG_W-1:0] apr_slot;
+
+  assign apr_slot = apr_start ? match_slot : apr_head_q[TAG_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apr_wr_beat_q <= '0;
+      slot_zapr_q   <= '0;
+      for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        slot_done_q[slot] <= '0;
+      end
+    end else begin
+      if (apr_start || apr_continue) begin
+        apr_wr_beat_q <= apr_wr_beat_q + 1'b1;
+        slot_done_q[apr_slot] <= apr_last_beat ? beat_res : done_next;
+      end
+      if (apr_short) begin
+        slot_zapr_q[apr_slot] <= 1'b1;
+      end
+      if (stage_read && walk_last) begin
+        slot_done_q[walk_slot] <= '0;
+        slot_zapr_q[walk_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apr_start) begin
+      slot_base_q[match_slot] <= apr_wr_beat_q;
+    end
+  end
+
+  // A PRIORI STAGING
+  // Beats are kept as they came, even beats in one bank and odd beats in the
+  // other. An RE never spans more than two beats, so one read of each bank
+  // finds all its bytes.
+  apr_word_t                  apr_wdata;
+  apr_word_t                  apr_even_rdata;
+  apr_word_t                  apr_odd_rdata;
+  logic      [APR_BEAT_W-1:0] read_beat;
+  logic      [ APR_ROW_W-1:0] read_even_row;
+
+  assign apr_wdata.taken = now_q;
+  assign apr_wdata.bytes = s_axis_apr_tdata;
+  assign read_beat = read_addr[APR_ADDR_W-1-:APR_BEAT_W];
+  assign read_even_row = read_beat[APR_BEAT_W-1:1] + APR_ROW_W'(read_beat[0]);
 
   hsd_ram_1r1w #(
-      .WIDTH($bits(rx_re_t)),
+      .WIDTH($bits(apr_word_t)),
+      .DEPTH(APR_BEATS / 2)
+  ) u_apr_even_ram (
+      .clk  (clk),
+      .we   ((apr_start || apr_continue) && !apr_wr_beat_q[0]),
+      .waddr(apr_wr_beat_q[APR_BEAT_W-1:1]),
+      .wdata(apr_wdata),
+      .re   (stage_read),
+      .raddr(read_even_row),
+      .rdata(apr_even_rdata)
+  );
+
+  hsd_ram_1r1w #(
+      .WIDTH($bits(apr_word_t)),
+      .DEPTH(APR_BEATS / 2)
+  ) u_apr_odd_ram (
+      .clk  (clk),
+      .we   ((apr_start || apr_continue) && apr_wr_beat_q[0]),
+      .waddr(apr_wr_beat_q[APR_BEAT_W-1:1]),
+      .wdata(apr_wdata),
+      .re   (stage_read),
+      .raddr(read_beat[APR_BEAT_W-1:1]),
+      .rdata(apr_odd_rdata)
+  );
+
+  // RELEASE
+  // The a priori frontier is the first soft RE whose bytes are not settled.
+  // The oldest RE is held while it is that RE, and time stops while it has
+  // also been taken or erased on the input stream.
+  logic [RUN_SEQ_W-1:0] apr_front;
+  logic                 release_block;
+
+  assign apr_front = apr_open_q ? open_first_q + RUN_SEQ_W'(open_done_q)
+      : ctrl_ingest_soft_first[apr_head_q[TAG_W-1:0]];
+  assign release_block = apr_pending != '0 && apr_front == rel_seq_q;
+  assign apr_wait = release_block && run_seq_q != rel_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_seq_q <= '0;
+      run_seq_q <= '0;
+    end else begin
+      if (stage_read) begin
+        rel_seq_q <= rel_seq_q + 1'b1;
+      end
+      if (re_fire) begin
+        run_seq_q <= run_seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Soft walk
+  // The walk follows the soft ring in RE order and finds the bytes of each
+  // soft RE as it is released.
+  assign walk_slot = walk_head_q[TAG_W-1:0];
+  assign walk_valid = walk_head_q != ctrl_ingest_soft_tail;
+  assign walk_offset = rel_seq_q - ctrl_ingest_soft_first[walk_slot];
+  assign walk_index = walk_offset[INDEX_W-1:0];
+  assign walk_in_range = walk_valid && walk_offset < RUN_SEQ_W'(ctrl_ingest_soft_res[walk_slot]);
+  assign walk_last = walk_in_range && walk_index == ctrl_ingest_soft_res[walk_slot] - 1'b1;
+  assign read_addr = walk_index == '0 ? {slot_base_q[walk_slot], 4'b0} : walk_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_head_q <= '0;
+    end else if (stage_read && walk_last) begin
+      walk_head_q <= walk_head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_read && walk_in_range) begin
+      walk_addr_q <= read_addr + APR_ADDR_W'(ctrl_ingest_soft_bytes[walk_slot]);
+    end
+  end
+
+  // Join
+  logic                                join_bytes_q1;
+  logic                                join_zapr_q1;
+  logic                                join_erase_q1;
+  logic       [                   3:0] join_offset_q1;
+  logic                                join_odd_q1;
+  logic       [                   5:0] join_size_q1;
+  logic                                walk_bytes_in;
+  logic       [2*BEAT_BYTES*LLR_W-1:0] join_window;
+  time_t                               join_taken;
+  llr_bytes_t                          join_la;
+
+  assign walk_bytes_in = walk_in_range && walk_index < slot_done_q[walk_slot];
+
+  always_ff @(posedge clk) begin
+    join_bytes_q1  <= walk_bytes_in;
+    join_zapr_q1   <= walk_in_range && !walk_bytes_in && slot_zapr_q[walk_slot];
+    join_erase_q1  <= walk_in_range && !walk_bytes_in && !slot_zapr_q[walk_slot];
+    join_offset_q1 <= read_addr[3:0];
+    join_odd_q1    <= read_beat[0];
+    join_size_q1   <= ctrl_ingest_soft_bytes[walk_slot];
+  end
+
+  always_comb begin
+    apr_word_t lead_beat;
+    apr_word_t trail_beat;
+    logic [5:0] last_byte;
+    lead_beat   = join_odd_q1 ? apr_odd_rdata : apr_even_rdata;
+    trail_beat  = join_odd_q1 ? apr_even_rdata : apr_odd_rdata;
+    join_window = {trail_beat.bytes, lead_beat.bytes};
+    last_byte   = 6'(join_offset_q1) + join_size_q1 - 1'b1;
+    join_taken  = last_byte >= 6'(BEAT_BYTES) ? trail_beat.taken : lead_beat.taken;
+    for (int unsigned byte_index = 0; byte_index < RE_BYTES_MAX; byte_index++) begin
+      logic [4:0] source;
+      source = 5'(join_offset_q1) + 5'(byte_index);
+      join_la[byte_index*LLR_W+:LLR_W] = 6'(byte_index) < join_size_q1
+          ? join_window[source*LLR_W+:LLR_W] : '0;
+    end
+  end
+
+  // An RE is erased when either stream erased it, and only a searched RE
+  // carries ZAPR or its bytes.
+  always_comb begin
+    time_t arrival;
+    time_t ahead;
+    arrival = stage_rdata.tag.arrival;
+    ahead = join_taken - arrival;
+    stage_joined.tag = stage_rdata.tag;
+    stage_joined.y = stage_rdata.y;
+    stage_joined.nv = stage_rdata.nv;
+    stage_joined.tag.erased = stage_rdata.tag.erased || join_erase_q1;
+    stage_joined.tag.zapr = join_zapr_q1 && !stage_rdata.tag.erased;
+    stage_joined.la = join_bytes_q1 && !stage_rdata.tag.erased ? join_la : '0;
+    if (join_bytes_q1 && !stage_rdata.tag.erased && !ahead[TIME_W-1]) begin
+      stage_joined.tag.arrival = join_taken;
+    end
+  end
+
+  // RE STAGING
+  logic       [STAGE_PTR_W-1:0] stage_wr_q;
+  logic       [STAGE_PTR_W-1:0] stage_rd_q;
+  logic       [STAGE_PTR_W-1:0] stage_level;
+  logic                         stage_read;
+  logic                         stage_read_q1;
+  staged_re_t                   stage_rdata;
+  rx_re_t                       stage_joined;
+  rx_re_t                       out_re_q      [OUT_DEPTH];
+  logic                         out_head_q;
+  logic       [OUT_COUNT_W-1:0] out_count_q;
+  logic       [  OUT_COUNT_W:0] out_used;
+  logic                         out_pop;
+  logic                         out_push_slot;
+
+  hsd_ram_1r1w #(
+      .WIDTH($bits(staged_re_t)),
       .DEPTH(STAGE_DEPTH)
   ) u_stage_ram (
       .clk  (clk),
@@ -670,7 +1120,8 @@ module hsd_ingest
   assign out_pop = ingest_rotate_valid && rotate_ingest_ready;
   assign out_used = (OUT_COUNT_W + 1)'(out_count_q) + (OUT_COUNT_W + 1)'(stage_read_q1)
       - (OUT_COUNT_W + 1)'(out_pop);
-  assign stage_read = stage_level != '0 && out_used < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+  assign stage_read = stage_level != '0 && out_used < (OUT_COUNT_W + 1)'(OUT_DEPTH)
+      && !release_block;
   assign out_push_slot = out_head_q ^ out_count_q[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -697,7 +1148,7 @@ module hsd_ingest
 
   always_ff @(posedge clk) begin
     if (stage_read_q1) begin
-      out_re_q[out_push_slot] <= stage_rdata;
+      out_re_q[out_push_slot] <= stage_joined;
     end
   end
 

@@ -23,6 +23,12 @@ module hsd_top
     input  logic [127:0] s_axis_tdata,
     input  logic [ 23:0] s_axis_tuser,
     input  logic         s_axis_tlast,
+    // Channel decoder
+    input  logic         s_axis_apr_tvalid,
+    output logic         s_axis_apr_tready,
+    input  logic [127:0] s_axis_apr_tdata,
+    input  logic [  8:0] s_axis_apr_tuser,
+    input  logic         s_axis_apr_tlast,
     // LLRs
     output logic         m_axis_llr_tvalid,
     input  logic         m_axis_llr_tready,
@@ -51,155 +57,184 @@ module hsd_top
   typedef logic [QUEUE_DEPTH-1:0][7:0] numbers_t;
 
   // INTERCONNECT
-  logic                           ctrl_ingest_enable;
-  logic                           ctrl_ingest_pend_valid;
-  desc_t                          ctrl_ingest_pend_desc;
-  logic         [      TAG_W-1:0] ctrl_ingest_pend_tag;
-  numbers_t                       ctrl_ingest_pend_numbers;
-  logic         [QUEUE_DEPTH-1:0] ctrl_ingest_pend_mask;
-  logic                           ctrl_ingest_budget_hold;
-  logic                           ingest_ctrl_take;
-  logic                           ingest_ctrl_err_misorder;
-  logic                           ingest_ctrl_err_short;
-  logic                           ingest_ctrl_err_notlast;
-  logic                           egress_ctrl_re_valid;
-  stat_beat_t                     egress_ctrl_re_stat;
-  logic                           egress_ctrl_alloc_done;
-  logic         [      TAG_W-1:0] egress_ctrl_alloc_tag;
-  logic         [     POOL_W-1:0] ctrl_dispatch_pool_max;
-  logic                           ctrl_dispatch_pool_load;
-  logic         [     POOL_W-1:0] dispatch_ctrl_pool_free;
-  logic         [     POOL_W-1:0] dispatch_ctrl_pool_lent;
+  logic                                          ctrl_ingest_enable;
+  logic                                          ctrl_ingest_pend_valid;
+  desc_t                                         ctrl_ingest_pend_desc;
+  logic         [      TAG_W-1:0]                ctrl_ingest_pend_tag;
+  numbers_t                                      ctrl_ingest_pend_numbers;
+  logic         [QUEUE_DEPTH-1:0]                ctrl_ingest_pend_mask;
+  logic                                          ctrl_ingest_budget_hold;
+  logic                                          ingest_ctrl_take;
+  logic                                          ingest_ctrl_err_misorder;
+  logic                                          ingest_ctrl_err_short;
+  logic                                          ingest_ctrl_err_notlast;
+  numbers_t                                      ctrl_ingest_soft_numbers;
+  logic         [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_first;
+  logic         [QUEUE_DEPTH-1:0][  INDEX_W-1:0] ctrl_ingest_soft_res;
+  logic         [QUEUE_DEPTH-1:0][          5:0] ctrl_ingest_soft_bytes;
+  logic         [        TAG_W:0]                ctrl_ingest_soft_tail;
+  logic         [        TAG_W:0]                ingest_ctrl_err_amisorder;
+  logic                                          ingest_ctrl_err_ashort;
+  logic                                          ingest_ctrl_err_anotlast;
+  logic                                          egress_ctrl_re_valid;
+  stat_beat_t                                    egress_ctrl_re_stat;
+  logic                                          egress_ctrl_alloc_done;
+  logic         [      TAG_W-1:0]                egress_ctrl_alloc_tag;
+  logic         [     POOL_W-1:0]                ctrl_dispatch_pool_max;
+  logic                                          ctrl_dispatch_pool_load;
+  logic         [     POOL_W-1:0]                dispatch_ctrl_pool_free;
+  logic         [     POOL_W-1:0]                dispatch_ctrl_pool_lent;
 
-  logic                           ingest_qr_valid;
-  logic                           qr_ingest_ready;
-  qr_in_t                         ingest_qr_group;
-  logic                           ingest_rotate_valid;
-  logic                           rotate_ingest_ready;
-  rx_re_t                         ingest_rotate_re;
-  logic                           dispatch_ingest_taken;
-  logic         [            4:0] egress_ingest_bytes;
-  logic                           egress_ingest_stall;
-  time_t                          ingest_now;
-  logic                           ingest_now_step;
-  logic                           ingest_cap_valid;
-  budget_t                        ingest_cap;
+  logic                                          ingest_qr_valid;
+  logic                                          qr_ingest_ready;
+  qr_in_t                                        ingest_qr_group;
+  logic                                          ingest_rotate_valid;
+  logic                                          rotate_ingest_ready;
+  rx_re_t                                        ingest_rotate_re;
+  logic                                          dispatch_ingest_taken;
+  logic         [            4:0]                egress_ingest_bytes;
+  logic                                          egress_ingest_stall;
+  time_t                                         ingest_now;
+  logic                                          ingest_now_step;
+  logic                                          ingest_cap_valid;
+  budget_t                                       ingest_cap;
 
-  logic                           qr_rstore_valid;
-  logic                           rstore_qr_ready;
-  rentry_t                        qr_rstore_entry;
-  logic                           qr_rotate_valid;
-  logic                           rotate_qr_ready;
-  qr_out_t                        qr_rotate_group;
+  logic                                          qr_rstore_valid;
+  logic                                          rstore_qr_ready;
+  rentry_t                                       qr_rstore_entry;
+  logic                                          qr_rotate_valid;
+  logic                                          rotate_qr_ready;
+  qr_out_t                                       qr_rotate_group;
 
-  logic                           rotate_dispatch_valid;
-  logic                           dispatch_rotate_ready;
-  rot_out_t                       rotate_dispatch_re;
+  logic                                          rotate_dispatch_valid;
+  logic                                          dispatch_rotate_ready;
+  rot_out_t                                      rotate_dispatch_re;
 
-  logic                           dispatch_rstore_rd_en;
-  logic         [      GRP_W-1:0] dispatch_rstore_rd_grp;
-  rentry_t                        rstore_dispatch_rd_data;
-  logic                           dispatch_rstore_release;
-  logic         [      GRP_W-1:0] dispatch_rstore_release_grp;
+  logic                                          dispatch_rstore_rd_en;
+  logic         [      GRP_W-1:0]                dispatch_rstore_rd_grp;
+  rentry_t                                       rstore_dispatch_rd_data;
+  logic                                          dispatch_rstore_release;
+  logic         [      GRP_W-1:0]                dispatch_rstore_release_grp;
 
-  logic         [NUM_ENGINES-1:0] engine_dispatch_ready;
-  logic         [NUM_ENGINES-1:0] dispatch_engine_load_valid;
-  eng_load_t                      dispatch_engine_load;
-  logic         [NUM_ENGINES-1:0] engine_dispatch_topup_req;
-  topup_t       [NUM_ENGINES-1:0] engine_dispatch_topup_need;
-  logic         [NUM_ENGINES-1:0] dispatch_engine_topup_valid;
-  topup_t                         dispatch_engine_topup_nodes;
-  logic         [NUM_ENGINES-1:0] engine_llr_valid;
-  age_t         [NUM_ENGINES-1:0] engine_llr_age;
-  logic         [NUM_ENGINES-1:0] llr_engine_grant;
-  eng_done_t    [NUM_ENGINES-1:0] engine_llr_done;
+  logic         [NUM_ENGINES-1:0]                engine_dispatch_ready;
+  logic         [NUM_ENGINES-1:0]                dispatch_engine_load_valid;
+  eng_load_t                                     dispatch_engine_load;
+  logic         [NUM_ENGINES-1:0]                engine_dispatch_topup_req;
+  topup_t       [NUM_ENGINES-1:0]                engine_dispatch_topup_need;
+  logic         [NUM_ENGINES-1:0]                dispatch_engine_topup_valid;
+  topup_t                                        dispatch_engine_topup_nodes;
+  logic         [NUM_ENGINES-1:0]                engine_llr_valid;
+  age_t         [NUM_ENGINES-1:0]                engine_llr_age;
+  logic         [NUM_ENGINES-1:0]                llr_engine_grant;
+  eng_done_t    [NUM_ENGINES-1:0]                engine_llr_done;
 
-  logic                           dispatch_llr_erase_valid;
-  logic                           llr_dispatch_erase_ready;
-  re_tag_t                        dispatch_llr_erase_tag;
-  logic                           llr_dispatch_credit_valid;
-  pool_credit_t                   llr_dispatch_credit;
+  logic                                          dispatch_llr_erase_valid;
+  logic                                          llr_dispatch_erase_ready;
+  re_tag_t                                       dispatch_llr_erase_tag;
+  logic                                          llr_dispatch_credit_valid;
+  pool_credit_t                                  llr_dispatch_credit;
 
-  logic                           llr_rob_valid;
-  rob_rec_t                       llr_rob_rec;
-  logic                           egress_rob_rd_en;
-  logic         [     SLOT_W-1:0] egress_rob_rd_slot;
-  logic                           rob_egress_rd_valid;
-  logic                           rob_egress_rd_retry;
-  rob_rec_t                       rob_egress_rd_data;
-  logic                           egress_rob_free;
-  logic         [     SLOT_W-1:0] egress_rob_free_slot;
-  logic                           egress_dispatch_free;
+  logic                                          llr_rob_valid;
+  rob_rec_t                                      llr_rob_rec;
+  logic                                          egress_rob_rd_en;
+  logic         [     SLOT_W-1:0]                egress_rob_rd_slot;
+  logic                                          rob_egress_rd_valid;
+  logic                                          rob_egress_rd_retry;
+  rob_rec_t                                      rob_egress_rd_data;
+  logic                                          egress_rob_free;
+  logic         [     SLOT_W-1:0]                egress_rob_free_slot;
+  logic                                          egress_dispatch_free;
 
   // ALLOCATION CONTROL
   hsd_alloc_ctrl u_alloc_ctrl (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .paddr                   (paddr),
-      .psel                    (psel),
-      .penable                 (penable),
-      .pwrite                  (pwrite),
-      .pwdata                  (pwdata),
-      .pstrb                   (pstrb),
-      .pprot                   (pprot),
-      .pready                  (pready),
-      .prdata                  (prdata),
-      .pslverr                 (pslverr),
-      .irq                     (irq),
-      .ctrl_ingest_enable      (ctrl_ingest_enable),
-      .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
-      .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
-      .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
-      .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
-      .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
-      .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
-      .ingest_ctrl_take        (ingest_ctrl_take),
-      .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
-      .ingest_ctrl_err_short   (ingest_ctrl_err_short),
-      .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
-      .egress_ctrl_re_valid    (egress_ctrl_re_valid),
-      .egress_ctrl_re_stat     (egress_ctrl_re_stat),
-      .egress_ctrl_alloc_done  (egress_ctrl_alloc_done),
-      .egress_ctrl_alloc_tag   (egress_ctrl_alloc_tag),
-      .ctrl_dispatch_pool_max  (ctrl_dispatch_pool_max),
-      .ctrl_dispatch_pool_load (ctrl_dispatch_pool_load),
-      .dispatch_ctrl_pool_free (dispatch_ctrl_pool_free),
-      .dispatch_ctrl_pool_lent (dispatch_ctrl_pool_lent)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .paddr                    (paddr),
+      .psel                     (psel),
+      .penable                  (penable),
+      .pwrite                   (pwrite),
+      .pwdata                   (pwdata),
+      .pstrb                    (pstrb),
+      .pprot                    (pprot),
+      .pready                   (pready),
+      .prdata                   (prdata),
+      .pslverr                  (pslverr),
+      .irq                      (irq),
+      .ctrl_ingest_enable       (ctrl_ingest_enable),
+      .ctrl_ingest_pend_valid   (ctrl_ingest_pend_valid),
+      .ctrl_ingest_pend_desc    (ctrl_ingest_pend_desc),
+      .ctrl_ingest_pend_tag     (ctrl_ingest_pend_tag),
+      .ctrl_ingest_pend_numbers (ctrl_ingest_pend_numbers),
+      .ctrl_ingest_pend_mask    (ctrl_ingest_pend_mask),
+      .ctrl_ingest_budget_hold  (ctrl_ingest_budget_hold),
+      .ingest_ctrl_take         (ingest_ctrl_take),
+      .ingest_ctrl_err_misorder (ingest_ctrl_err_misorder),
+      .ingest_ctrl_err_short    (ingest_ctrl_err_short),
+      .ingest_ctrl_err_notlast  (ingest_ctrl_err_notlast),
+      .ctrl_ingest_soft_numbers (ctrl_ingest_soft_numbers),
+      .ctrl_ingest_soft_first   (ctrl_ingest_soft_first),
+      .ctrl_ingest_soft_res     (ctrl_ingest_soft_res),
+      .ctrl_ingest_soft_bytes   (ctrl_ingest_soft_bytes),
+      .ctrl_ingest_soft_tail    (ctrl_ingest_soft_tail),
+      .ingest_ctrl_err_amisorder(ingest_ctrl_err_amisorder),
+      .ingest_ctrl_err_ashort   (ingest_ctrl_err_ashort),
+      .ingest_ctrl_err_anotlast (ingest_ctrl_err_anotlast),
+      .egress_ctrl_re_valid     (egress_ctrl_re_valid),
+      .egress_ctrl_re_stat      (egress_ctrl_re_stat),
+      .egress_ctrl_alloc_done   (egress_ctrl_alloc_done),
+      .egress_ctrl_alloc_tag    (egress_ctrl_alloc_tag),
+      .ctrl_dispatch_pool_max   (ctrl_dispatch_pool_max),
+      .ctrl_dispatch_pool_load  (ctrl_dispatch_pool_load),
+      .dispatch_ctrl_pool_free  (dispatch_ctrl_pool_free),
+      .dispatch_ctrl_pool_lent  (dispatch_ctrl_pool_lent)
   );
 
   // INGEST
   hsd_ingest u_ingest (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .s_axis_tvalid           (s_axis_tvalid),
-      .s_axis_tready           (s_axis_tready),
-      .s_axis_tdata            (s_axis_tdata),
-      .s_axis_tuser            (s_axis_tuser),
-      .s_axis_tlast            (s_axis_tlast),
-      .ctrl_ingest_enable      (ctrl_ingest_enable),
-      .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
-      .ctrl_ingest_pend_desc   (ctrl_ingest_pend_desc),
-      .ctrl_ingest_pend_tag    (ctrl_ingest_pend_tag),
-      .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
-      .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
-      .ctrl_ingest_budget_hold (ctrl_ingest_budget_hold),
-      .ingest_ctrl_take        (ingest_ctrl_take),
-      .ingest_ctrl_err_misorder(ingest_ctrl_err_misorder),
-      .ingest_ctrl_err_short   (ingest_ctrl_err_short),
-      .ingest_ctrl_err_notlast (ingest_ctrl_err_notlast),
-      .ingest_qr_valid         (ingest_qr_valid),
-      .qr_ingest_ready         (qr_ingest_ready),
-      .ingest_qr_group         (ingest_qr_group),
-      .ingest_rotate_valid     (ingest_rotate_valid),
-      .rotate_ingest_ready     (rotate_ingest_ready),
-      .ingest_rotate_re        (ingest_rotate_re),
-      .dispatch_ingest_taken   (dispatch_ingest_taken),
-      .egress_ingest_bytes     (egress_ingest_bytes),
-      .egress_ingest_stall     (egress_ingest_stall),
-      .ingest_now              (ingest_now),
-      .ingest_now_step         (ingest_now_step),
-      .ingest_cap_valid        (ingest_cap_valid),
-      .ingest_cap              (ingest_cap)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .s_axis_tvalid            (s_axis_tvalid),
+      .s_axis_tready            (s_axis_tready),
+      .s_axis_tdata             (s_axis_tdata),
+      .s_axis_tuser             (s_axis_tuser),
+      .s_axis_tlast             (s_axis_tlast),
+      .s_axis_apr_tvalid        (s_axis_apr_tvalid),
+      .s_axis_apr_tready        (s_axis_apr_tready),
+      .s_axis_apr_tdata         (s_axis_apr_tdata),
+      .s_axis_apr_tuser         (s_axis_apr_tuser),
+      .s_axis_apr_tlast         (s_axis_apr_tlast),
+      .ctrl_ingest_enable       (ctrl_ingest_enable),
+      .ctrl_ingest_pend_valid   (ctrl_ingest_pend_valid),
+      .ctrl_ingest_pend_desc    (ctrl_ingest_pend_desc),
+      .ctrl_ingest_pend_tag     (ctrl_ingest_pend_tag),
+      .ctrl_ingest_pend_numbers (ctrl_ingest_pend_numbers),
+      .ctrl_ingest_pend_mask    (ctrl_ingest_pend_mask),
+      .ctrl_ingest_budget_hold  (ctrl_ingest_budget_hold),
+      .ingest_ctrl_take         (ingest_ctrl_take),
+      .ingest_ctrl_err_misorder (ingest_ctrl_err_misorder),
+      .ingest_ctrl_err_short    (ingest_ctrl_err_short),
+      .ingest_ctrl_err_notlast  (ingest_ctrl_err_notlast),
+      .ctrl_ingest_soft_numbers (ctrl_ingest_soft_numbers),
+      .ctrl_ingest_soft_first   (ctrl_ingest_soft_first),
+      .ctrl_ingest_soft_res     (ctrl_ingest_soft_res),
+      .ctrl_ingest_soft_bytes   (ctrl_ingest_soft_bytes),
+      .ctrl_ingest_soft_tail    (ctrl_ingest_soft_tail),
+      .ingest_ctrl_err_amisorder(ingest_ctrl_err_amisorder),
+      .ingest_ctrl_err_ashort   (ingest_ctrl_err_ashort),
+      .ingest_ctrl_err_anotlast (ingest_ctrl_err_anotlast),
+      .ingest_qr_valid          (ingest_qr_valid),
+      .qr_ingest_ready          (qr_ingest_ready),
+      .ingest_qr_group          (ingest_qr_group),
+      .ingest_rotate_valid      (ingest_rotate_valid),
+      .rotate_ingest_ready      (rotate_ingest_ready),
+      .ingest_rotate_re         (ingest_rotate_re),
+      .dispatch_ingest_taken    (dispatch_ingest_taken),
+      .egress_ingest_bytes      (egress_ingest_bytes),
+      .egress_ingest_stall      (egress_ingest_stall),
+      .ingest_now               (ingest_now),
+      .ingest_now_step          (ingest_now_step),
+      .ingest_cap_valid         (ingest_cap_valid),
+      .ingest_cap               (ingest_cap)
   );
 
   // QR AND ORDERING

@@ -20,8 +20,8 @@ TIME_MASK = (1 << 24) - 1
 
 def make_desc(**fields):
     desc = dict(first_prb=0, num_prb=1, num_sym=1, layers=4, qm=4, group=4, order_mode=0,
-                radius_mode=1, unlimited=0, stat_en=1, frac=1, avg=32, cap=64, clip=60,
-                alloc_num=1)
+                radius_mode=1, unlimited=0, stat_en=1, soft_en=0, post=0, frac=1, apr_frac=0, avg=32,
+                cap=64, clip=60, alloc_num=1)
     desc.update(fields)
     return desc
 
@@ -96,10 +96,10 @@ class Model:
         tag = dict(seq=self.seq, alloc=state["tag"], grp=self.grp, index=state["index"],
                    first_in_group=int(state["sub"] == 0),
                    last_in_group=int(last_group and state["grp_ok"]),
-                   last_in_alloc=int(last_alloc), erased=int(erased), arrival=now, cfg=cfg)
+                   last_in_alloc=int(last_alloc), erased=int(erased), zapr=0, arrival=now, cfg=cfg)
         record = dict(tag=tag)
         if not erased:
-            record.update(y=hsd_pack.unpack("ant_vec_t", item["data"]), nv=item["user"] >> 8)
+            record.update(y=hsd_pack.unpack("ant_vec_t", item["data"]), nv=item["user"] >> 8, la=0)
         if state["sub"] == 0 and state["grp_ok"]:
             # QR takes the group with its first RE, whose vector is the pilot
             pilot = record["y"] if not erased else hsd_pack.zero("ant_vec_t")
@@ -228,6 +228,15 @@ class Bench:
         dut.egress_ingest_bytes.value = 0
         dut.egress_ingest_stall.value = 0
         dut.ctrl_ingest_budget_hold.value = 0
+        dut.s_axis_apr_tvalid.value = 0
+        dut.s_axis_apr_tdata.value = 0
+        dut.s_axis_apr_tuser.value = 0
+        dut.s_axis_apr_tlast.value = 0
+        dut.ctrl_ingest_soft_numbers.value = 0
+        dut.ctrl_ingest_soft_first.value = 0
+        dut.ctrl_ingest_soft_res.value = 0
+        dut.ctrl_ingest_soft_bytes.value = 0
+        dut.ctrl_ingest_soft_tail.value = 0
 
     async def reset(self, cycles=3):
         """Reset, checking that no beat is taken meanwhile, then let the bucket fill."""
