@@ -700,7 +700,10 @@ module hsd_ingest
   logic                   match_any;
   logic [      TAG_W-1:0] match_age;
   logic [      TAG_W-1:0] match_slot;
-  logic [  RUN_SEQ_W-1:0] rel_seq_q;  // oldest RE not released
+  logic [  RUN_SEQ_W-1:0] rel_seq_q;  // oldest RE not released to rotation
+  logic [  RUN_SEQ_W-1:0] read_seq_q;  // oldest RE left in staging
+  logic                   stage_read;
+  logic                   out_pop;
   logic [  RUN_SEQ_W-1:0] run_seq_q;  // REs tagged on the input stream
 
   assign apr_flag   = s_axis_apr_tuser[8];
@@ -979,23 +982,28 @@ module hsd_ingest
 
   // RELEASE
   // The a priori frontier is the first soft RE whose bytes are not settled.
-  // The oldest RE is held while it is that RE, and time stops while it has
-  // also been taken or erased on the input stream.
+  // Staging holds its oldest RE while it is that RE. Time stops while the
+  // oldest RE not yet released to rotation is that RE and has also been taken
+  // or erased on the input stream.
   logic [RUN_SEQ_W-1:0] apr_front;
   logic                 release_block;
 
   assign apr_front = apr_open_q ? open_first_q + RUN_SEQ_W'(open_done_q)
       : ctrl_ingest_soft_first[apr_head_q[TAG_W-1:0]];
-  assign release_block = apr_pending != '0 && apr_front == rel_seq_q;
-  assign apr_wait = release_block && run_seq_q != rel_seq_q;
+  assign release_block = apr_pending != '0 && apr_front == read_seq_q;
+  assign apr_wait = apr_pending != '0 && apr_front == rel_seq_q && run_seq_q != rel_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_seq_q <= '0;
-      run_seq_q <= '0;
+      rel_seq_q  <= '0;
+      read_seq_q <= '0;
+      run_seq_q  <= '0;
     end else begin
-      if (stage_read) begin
+      if (out_pop) begin
         rel_seq_q <= rel_seq_q + 1'b1;
+      end
+      if (stage_read) begin
+        read_seq_q <= read_seq_q + 1'b1;
       end
       if (re_fire) begin
         run_seq_q <= run_seq_q + 1'b1;
@@ -1008,7 +1016,7 @@ module hsd_ingest
   // soft RE as it is released.
   assign walk_slot = walk_head_q[TAG_W-1:0];
   assign walk_valid = walk_head_q != ctrl_ingest_soft_tail;
-  assign walk_offset = rel_seq_q - ctrl_ingest_soft_first[walk_slot];
+  assign walk_offset = read_seq_q - ctrl_ingest_soft_first[walk_slot];
   assign walk_index = walk_offset[INDEX_W-1:0];
   assign walk_in_range = walk_valid && walk_offset < RUN_SEQ_W'(ctrl_ingest_soft_res[walk_slot]);
   assign walk_last = walk_in_range && walk_index == ctrl_ingest_soft_res[walk_slot] - 1'b1;
@@ -1068,29 +1076,10 @@ module hsd_ingest
     end
   end
 
-  // An RE is erased when either stream erased it, and only a searched RE
-  // carries ZAPR or its bytes.
-  always_comb begin
-    time_t arrival;
-    time_t ahead;
-    arrival = stage_rdata.tag.arrival;
-    ahead = join_taken - arrival;
-    stage_joined.tag = stage_rdata.tag;
-    stage_joined.y = stage_rdata.y;
-    stage_joined.nv = stage_rdata.nv;
-    stage_joined.tag.erased = stage_rdata.tag.erased || join_erase_q1;
-    stage_joined.tag.zapr = join_zapr_q1 && !stage_rdata.tag.erased;
-    stage_joined.la = join_bytes_q1 && !stage_rdata.tag.erased ? join_la : '0;
-    if (join_bytes_q1 && !stage_rdata.tag.erased && !ahead[TIME_W-1]) begin
-      stage_joined.tag.arrival = join_taken;
-    end
-  end
-
   // RE STAGING
   logic       [STAGE_PTR_W-1:0] stage_wr_q;
   logic       [STAGE_PTR_W-1:0] stage_rd_q;
   logic       [STAGE_PTR_W-1:0] stage_level;
-  logic                         stage_read;
   logic                         stage_read_q1;
   staged_re_t                   stage_rdata;
   rx_re_t                       stage_joined;
@@ -1098,7 +1087,6 @@ module hsd_ingest
   logic                         out_head_q;
   logic       [OUT_COUNT_W-1:0] out_count_q;
   logic       [  OUT_COUNT_W:0] out_used;
-  logic                         out_pop;
   logic                         out_push_slot;
 
   hsd_ram_1r1w #(
@@ -1149,6 +1137,24 @@ module hsd_ingest
   always_ff @(posedge clk) begin
     if (stage_read_q1) begin
       out_re_q[out_push_slot] <= stage_joined;
+    end
+  end
+
+  // An RE is erased when either stream erased it, and only a searched RE
+  // carries ZAPR or its bytes.
+  always_comb begin
+    time_t arrival;
+    time_t ahead;
+    arrival = stage_rdata.tag.arrival;
+    ahead = join_taken - arrival;
+    stage_joined.tag = stage_rdata.tag;
+    stage_joined.y = stage_rdata.y;
+    stage_joined.nv = stage_rdata.nv;
+    stage_joined.tag.erased = stage_rdata.tag.erased || join_erase_q1;
+    stage_joined.tag.zapr = join_zapr_q1 && !stage_rdata.tag.erased;
+    stage_joined.la = join_bytes_q1 && !stage_rdata.tag.erased ? join_la : '0;
+    if (join_bytes_q1 && !stage_rdata.tag.erased && !ahead[TIME_W-1]) begin
+      stage_joined.tag.arrival = join_taken;
     end
   end
 

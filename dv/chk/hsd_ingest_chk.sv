@@ -2,52 +2,84 @@
 module hsd_ingest_chk
   import hsd_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           s_axis_tvalid,
-    input logic                           s_axis_tready,
-    input logic    [          127:0]      s_axis_tdata,
-    input logic    [           23:0]      s_axis_tuser,
-    input logic                           s_axis_tlast,
-    input logic                           ctrl_ingest_pend_valid,
-    input logic    [QUEUE_DEPTH-1:0][7:0] ctrl_ingest_pend_numbers,
-    input logic    [QUEUE_DEPTH-1:0]      ctrl_ingest_pend_mask,
-    input logic                           ctrl_ingest_budget_hold,
-    input logic                           ingest_ctrl_take,
-    input logic                           ingest_ctrl_err_misorder,
-    input logic                           ingest_qr_valid,
-    input logic                           qr_ingest_ready,
-    input qr_in_t                         ingest_qr_group,
-    input logic                           ingest_rotate_valid,
-    input logic                           rotate_ingest_ready,
-    input rx_re_t                         ingest_rotate_re,
-    input logic                           dispatch_ingest_taken,
-    input logic    [            4:0]      egress_ingest_bytes,
-    input logic                           egress_ingest_stall,
-    input time_t                          now_q,
-    input re_cfg_t                        cfg_q,
-    input logic                           rx_fire,
-    input logic                           erase_fire,
-    input logic                           re_fire,
-    input logic                           rx_admit,
-    input logic                           grp_ok_q,
-    input logic                           held_valid_q,
-    input logic                           armed,
-    input logic    [            7:0]      alloc_num_q,
-    input logic                           skip_fire,
-    input logic                           close_event,
-    input logic                           close_drop,
-    input logic                           erase_run,
-    input logic                           ingest_ctrl_err_short,
-    input logic                           ingest_ctrl_err_notlast,
-    input logic    [            5:0]      pend_count_q,
-    input logic    [            8:0]      bucket_q,
-    input logic    [           16:0]      outstanding_q,
-    input logic    [           16:0]      byte_limit_q,
-    input logic    [            5:0]      re_bytes_q,
-    input logic    [            2:0]      col_count_q,
-    input logic    [            6:0]      stage_level,
-    input logic    [            1:0]      out_count_q
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     s_axis_tvalid,
+    input logic                                     s_axis_tready,
+    input logic    [          127:0]                s_axis_tdata,
+    input logic    [           23:0]                s_axis_tuser,
+    input logic                                     s_axis_tlast,
+    input logic                                     s_axis_apr_tvalid,
+    input logic                                     s_axis_apr_tready,
+    input logic    [          127:0]                s_axis_apr_tdata,
+    input logic    [            8:0]                s_axis_apr_tuser,
+    input logic                                     s_axis_apr_tlast,
+    input logic                                     ctrl_ingest_enable,
+    input logic    [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_first,
+    input logic    [QUEUE_DEPTH-1:0][  INDEX_W-1:0] ctrl_ingest_soft_res,
+    input logic    [QUEUE_DEPTH-1:0][          5:0] ctrl_ingest_soft_bytes,
+    input logic    [        TAG_W:0]                ctrl_ingest_soft_tail,
+    input logic    [        TAG_W:0]                apr_head_q,
+    input logic                                     apr_open_q,
+    input logic                                     apr_start,
+    input logic                                     apr_continue,
+    input logic    [      TAG_W-1:0]                match_slot,
+    input logic    [  RUN_SEQ_W-1:0]                open_first_q,
+    input logic    [    INDEX_W-1:0]                open_res_q,
+    input logic    [            5:0]                open_bytes_q,
+    input logic    [    INDEX_W-1:0]                open_done_q,
+    input logic    [            5:0]                open_part_q,
+    input logic    [  RUN_SEQ_W-1:0]                rel_seq_q,
+    input logic    [  RUN_SEQ_W-1:0]                read_seq_q,
+    input logic    [        TAG_W:0]                walk_head_q,
+    input logic                                     walk_in_range,
+    input logic                                     walk_bytes_in,
+    input logic                                     stage_read,
+    input logic                                     stage_read_q1,
+    input logic                                     join_bytes_q1,
+    input logic                                     join_zapr_q1,
+    input logic                                     join_erase_q1,
+    input logic                                     apr_wait,
+    input logic                                     staged_soft,
+    input logic                                     ctrl_ingest_pend_valid,
+    input logic    [QUEUE_DEPTH-1:0][          7:0] ctrl_ingest_pend_numbers,
+    input logic    [QUEUE_DEPTH-1:0]                ctrl_ingest_pend_mask,
+    input logic                                     ctrl_ingest_budget_hold,
+    input logic                                     ingest_ctrl_take,
+    input logic                                     ingest_ctrl_err_misorder,
+    input logic                                     ingest_qr_valid,
+    input logic                                     qr_ingest_ready,
+    input qr_in_t                                   ingest_qr_group,
+    input logic                                     ingest_rotate_valid,
+    input logic                                     rotate_ingest_ready,
+    input rx_re_t                                   ingest_rotate_re,
+    input logic                                     dispatch_ingest_taken,
+    input logic    [            4:0]                egress_ingest_bytes,
+    input logic                                     egress_ingest_stall,
+    input time_t                                    now_q,
+    input re_cfg_t                                  cfg_q,
+    input logic                                     rx_fire,
+    input logic                                     erase_fire,
+    input logic                                     re_fire,
+    input logic                                     rx_admit,
+    input logic                                     grp_ok_q,
+    input logic                                     held_valid_q,
+    input logic                                     armed,
+    input logic    [            7:0]                alloc_num_q,
+    input logic                                     skip_fire,
+    input logic                                     close_event,
+    input logic                                     close_drop,
+    input logic                                     erase_run,
+    input logic                                     ingest_ctrl_err_short,
+    input logic                                     ingest_ctrl_err_notlast,
+    input logic    [            5:0]                pend_count_q,
+    input logic    [            8:0]                bucket_q,
+    input logic    [           16:0]                outstanding_q,
+    input logic    [           16:0]                byte_limit_q,
+    input logic    [            5:0]                re_bytes_q,
+    input logic    [            2:0]                col_count_q,
+    input logic    [            6:0]                stage_level,
+    input logic    [            1:0]                out_count_q
 );
 
   default clocking cb @(posedge clk);
@@ -128,10 +160,11 @@ module hsd_ingest_chk
       budget_hold_q  <= 1'b0;
       now_expected_q <= '0;
     end else begin
-      rx_taken_q     <= rx_fire;
-      stalled_take_q <= rx_fire && egress_ingest_stall;
-      budget_hold_q  <= ctrl_ingest_budget_hold;
-      now_expected_q <= now_expected_q + time_t'(!egress_ingest_stall || rx_fire || rx_taken_q);
+      rx_taken_q <= rx_fire;
+      stalled_take_q <= rx_fire && (egress_ingest_stall || apr_wait);
+      budget_hold_q <= ctrl_ingest_budget_hold;
+      now_expected_q <= now_expected_q
+          + time_t'(!(egress_ingest_stall || apr_wait) || rx_fire || rx_taken_q);
     end
   end
 
@@ -145,7 +178,10 @@ module hsd_ingest_chk
   assert property (now_q == now_expected_q);
 
   stalled_take_not_followed :
-  assert property (rx_fire && egress_ingest_stall |=> !rx_fire);
+  assert property (rx_fire && (egress_ingest_stall || apr_wait) |=> !rx_fire);
+
+  apr_wait_take_cover :
+  cover property (rx_fire && apr_wait);
 
   stalled_take_cover :
   cover property (rx_fire && egress_ingest_stall ##2 rx_fire && egress_ingest_stall);
@@ -217,6 +253,78 @@ module hsd_ingest_chk
   close_drop_cover :
   cover property (close_event && close_drop && !ctrl_ingest_pend_valid);
 
+  // A PRIORI STREAM
+  // Checked outside the disable so that reset itself is covered.
+  apr_not_ready_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axis_apr_tready);
+
+  apr_held_until_ready :
+  assert property (s_axis_apr_tvalid && !s_axis_apr_tready |=> s_axis_apr_tvalid && $stable(
+      s_axis_apr_tdata
+  ) && $stable(
+      s_axis_apr_tuser
+  ) && $stable(
+      s_axis_apr_tlast
+  ));
+
+  apr_not_ready_disabled :
+  assert property (!ctrl_ingest_enable || ctrl_ingest_soft_tail == apr_head_q |-> !s_axis_apr_tready);
+
+  // The last RE that a taken beat carries is found here by division, apart
+  // from the design's own running count.
+  logic [RUN_SEQ_W-1:0] beat_last_seq;
+
+  always_comb begin
+    int unsigned first;
+    int unsigned part;
+    int unsigned size;
+    int unsigned count;
+    int unsigned last;
+    if (apr_start) begin
+      first = int'(ctrl_ingest_soft_first[match_slot]);
+      part  = 0;
+      size  = int'(ctrl_ingest_soft_bytes[match_slot]);
+      count = int'(ctrl_ingest_soft_res[match_slot]);
+      last  = 15 / size;
+    end else begin
+      first = int'(open_first_q);
+      part  = int'(open_part_q);
+      size  = int'(open_bytes_q);
+      count = int'(open_res_q);
+      last  = int'(open_done_q) + (part + 15) / size;
+    end
+    if (last > count - 1) begin
+      last = count - 1;
+    end
+    beat_last_seq = RUN_SEQ_W'(first + last);
+  end
+
+  apr_beat_inside_window :
+  assert property (apr_start || apr_continue |-> RUN_SEQ_W'(beat_last_seq - rel_seq_q)
+                   < RUN_SEQ_W'(APR_WINDOW));
+
+  apr_take_is_handshake :
+  assert property (apr_start || apr_continue |-> s_axis_apr_tvalid && s_axis_apr_tready);
+
+  // A soft RE leaves staging only with its bytes in or with its a priori
+  // allocation ended, that is, once the stream has moved past its slot.
+  soft_release_settled :
+  assert property (stage_read && walk_in_range |-> walk_bytes_in || walk_head_q != apr_head_q);
+
+  soft_join_matches_tag :
+  assert property (stage_read_q1 |-> (join_bytes_q1 || join_zapr_q1 || join_erase_q1)
+                   == staged_soft);
+
+  apr_window_wait_cover :
+  cover property (s_axis_apr_tvalid && !s_axis_apr_tready && ctrl_ingest_enable
+                  && ctrl_ingest_soft_tail != apr_head_q);
+
+  apr_time_stop_cover :
+  cover property (apr_wait && !egress_ingest_stall);
+
+  zapr_release_cover :
+  cover property (stage_read_q1 && join_zapr_q1);
+
   // STAGING
   columns_bound :
   assert property (col_count_q <= 3'd4);
@@ -243,6 +351,38 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .s_axis_tdata            (s_axis_tdata),
     .s_axis_tuser            (s_axis_tuser),
     .s_axis_tlast            (s_axis_tlast),
+    .s_axis_apr_tvalid       (s_axis_apr_tvalid),
+    .s_axis_apr_tready       (s_axis_apr_tready),
+    .s_axis_apr_tdata        (s_axis_apr_tdata),
+    .s_axis_apr_tuser        (s_axis_apr_tuser),
+    .s_axis_apr_tlast        (s_axis_apr_tlast),
+    .ctrl_ingest_enable      (ctrl_ingest_enable),
+    .ctrl_ingest_soft_first  (ctrl_ingest_soft_first),
+    .ctrl_ingest_soft_res    (ctrl_ingest_soft_res),
+    .ctrl_ingest_soft_bytes  (ctrl_ingest_soft_bytes),
+    .ctrl_ingest_soft_tail   (ctrl_ingest_soft_tail),
+    .apr_head_q              (apr_head_q),
+    .apr_open_q              (apr_open_q),
+    .apr_start               (apr_start),
+    .apr_continue            (apr_continue),
+    .match_slot              (match_slot),
+    .open_first_q            (open_first_q),
+    .open_res_q              (open_res_q),
+    .open_bytes_q            (open_bytes_q),
+    .open_done_q             (open_done_q),
+    .open_part_q             (open_part_q),
+    .rel_seq_q               (rel_seq_q),
+    .read_seq_q              (read_seq_q),
+    .walk_head_q             (walk_head_q),
+    .walk_in_range           (walk_in_range),
+    .walk_bytes_in           (walk_bytes_in),
+    .stage_read              (stage_read),
+    .stage_read_q1           (stage_read_q1),
+    .join_bytes_q1           (join_bytes_q1),
+    .join_zapr_q1            (join_zapr_q1),
+    .join_erase_q1           (join_erase_q1),
+    .apr_wait                (apr_wait),
+    .staged_soft             (stage_rdata.tag.cfg.soft_en),
     .ctrl_ingest_pend_valid  (ctrl_ingest_pend_valid),
     .ctrl_ingest_pend_numbers(ctrl_ingest_pend_numbers),
     .ctrl_ingest_pend_mask   (ctrl_ingest_pend_mask),
