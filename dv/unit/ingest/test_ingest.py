@@ -200,6 +200,119 @@ class Model:
             self.erase_until(sym + 1)
 
 
+APR_WINDOW = 64
+SEQ_MASK = (1 << 20) - 1
+
+
+def apr_stream(desc, number=None, data=None, last=True):
+    """Every a priori beat of one soft allocation; `data` gives its bytes, random by default."""
+    size = desc["layers"] * desc["qm"]
+    count = 12 * desc["num_prb"] * desc["num_sym"] * size
+    data = [random.getrandbits(8) for _ in range(count)] if data is None else data
+    beats = []
+    for start in range(0, count, 16):
+        chunk = data[start:start + 16] + [random.getrandbits(8) for _ in range(16)]
+        user = (desc["alloc_num"] if number is None else number) | int(start == 0) << 8
+        beats.append(dict(data=sum(byte << 8 * k for k, byte in enumerate(chunk[:16])), user=user,
+                          last=last and start + 16 >= count))
+    return beats
+
+
+def apr_beat(number=None, last=False):
+    """One loose a priori beat, flagged when it carries a number."""
+    user = 0 if number is None else number | 1 << 8
+    return dict(data=random.getrandbits(128), user=user, last=last)
+
+
+class AprModel:
+    """The a priori stream's match, skip, drop, close and window rules, written from the
+    interface note. Each soft RE gets an outcome once settled: its bytes and the time of the
+    beat that completed them, ZAPR, or erased."""
+
+    def __init__(self):
+        self.ring = []
+        self.head = 0
+        self.open = False
+        self.taken = []
+        self.done = 0
+        self.outcome = {}
+        self.amisorder = 0
+        self.ashort = 0
+        self.anotlast = 0
+        self.beats_taken = 0
+        self.waits = 0
+
+    def soft_entry(self, seq):
+        for entry in self.ring:
+            if entry["first"] <= seq < entry["first"] + entry["res"]:
+                return entry
+        return None
+
+    def pending(self):
+        return len(self.ring) - self.head
+
+    def end(self, kind):
+        entry = self.ring[self.head]
+        for index in range(self.done, entry["res"]):
+            self.outcome[entry["first"] + index] = (kind,)
+        self.open = False
+        self.head += 1
+
+    def take(self, item, now):
+        entry = self.ring[self.head]
+        size = entry["size"]
+        self.taken.extend((item["data"] >> 8 * k) & 0xFF for k in range(16))
+        self.beats_taken += 1
+        complete = min(len(self.taken) // size, entry["res"])
+        for index in range(self.done, complete):
+            self.outcome[entry["first"] + index] = ("bytes", self.taken[index * size:(index + 1) * size], now)
+        self.done = complete
+        if complete == entry["res"]:
+            self.anotlast += int(not item["last"])
+            self.open = False
+            self.head += 1
+        elif item["last"]:
+            self.ashort += 1
+            self.end("zapr")
+
+    def offer(self, item, oldest, now):
+        """One offered beat while ENABLE is set; returns whether it is taken."""
+        if not self.pending():
+            return False
+        flagged = (item["user"] >> 8) & 1
+        number = item["user"] & 0xFF
+        if flagged:
+            if self.open:
+                self.amisorder += 1
+                self.end("erased")
+            numbers = [entry["number"] for entry in self.ring[self.head:]]
+            if number not in numbers:
+                self.amisorder += 1
+                return True
+            for _ in range(numbers.index(number)):
+                self.amisorder += 1
+                self.done = 0
+                self.end("erased")
+            entry = self.ring[self.head]
+            if (entry["first"] + 15 // entry["size"] - oldest) & SEQ_MASK >= APR_WINDOW:
+                self.waits += 1
+                return False
+            self.open = True
+            self.done = 0
+            self.taken = []
+            self.take(item, now)
+            return True
+        if not self.open:
+            return True
+        entry = self.ring[self.head]
+        last = min((len(self.taken) + 15) // entry["size"], entry["res"] - 1)
+        if (entry["first"] + last - oldest) & SEQ_MASK >= APR_WINDOW:
+            self.waits += 1
+            return False
+        self.take(item, now)
+        return True
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -207,7 +320,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
         # stall and hold are a probability or a function of the cycle
         self.knobs = dict(valid=1.0, qr_ready=1.0, rot_ready=1.0, stall=0.0, hold=0.0, egress=True,
-                          dispatch=True, dispatch_delay=(1, 6), enable=True)
+                          dispatch=True, dispatch_delay=(1, 6), enable=True, apr_valid=1.0)
         self.quiet()
 
     def quiet(self):
@@ -245,10 +358,17 @@ class Bench:
         self.quiet()
         dut.s_axis_tvalid.value = 1
         dut.ctrl_ingest_enable.value = 1
+        # A flagged a priori beat that would match and fit is offered throughout
+        dut.s_axis_apr_tvalid.value = 1
+        dut.s_axis_apr_tuser.value = 1 << 8
+        dut.ctrl_ingest_soft_tail.value = 1
+        dut.ctrl_ingest_soft_bytes.value = 8
+        dut.ctrl_ingest_soft_res.value = 12
         dut.rst_n.value = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             assert int(dut.s_axis_tready.value) == 0, "tready high in reset"
+            assert int(dut.s_axis_apr_tready.value) == 0, "a priori tready high in reset"
             assert int(dut.ingest_qr_valid.value) == 0
             assert int(dut.ingest_rotate_valid.value) == 0
         self.quiet()
@@ -272,18 +392,58 @@ class Bench:
         self.rx_before = False
         self.stalled_take_before = False
         self.hold_before = False
+        self.apr = AprModel()
+        self.announced = 0  # REs of every descriptor handed to run, in push order
+        self.apr_beats = deque()
+        self.apr_current = None
+        self.apr_events = dict(amisorder=0, ashort=0, anotlast=0)
+        self.apr_wait_cycles = 0
+        self.exact_cycles = 0
+
+    def soft_ring(self, descs):
+        """Pushes `descs`: each soft one enters the ring with the sequence number of its first RE."""
+        for desc in descs:
+            res = 12 * desc["num_prb"] * desc["num_sym"]
+            if desc["soft_en"]:
+                self.apr.ring.append(dict(number=desc["alloc_num"], first=self.announced & SEQ_MASK,
+                                          res=res, size=desc["layers"] * desc["qm"]))
+            self.announced += res
+        assert len(self.apr.ring) - self.apr.head <= QUEUE_DEPTH
+
+    def drive_ring(self):
+        dut = self.dut
+        numbers = firsts = counts = sizes = 0
+        for number, entry in enumerate(self.apr.ring[-QUEUE_DEPTH:]):
+            slot = (len(self.apr.ring) - min(QUEUE_DEPTH, len(self.apr.ring)) + number) % QUEUE_DEPTH
+            numbers |= entry["number"] << 8 * slot
+            firsts |= entry["first"] << 20 * slot
+            counts |= entry["res"] << 16 * slot
+            sizes |= entry["size"] << 6 * slot
+        dut.ctrl_ingest_soft_numbers.value = numbers
+        dut.ctrl_ingest_soft_first.value = firsts
+        dut.ctrl_ingest_soft_res.value = counts
+        dut.ctrl_ingest_soft_bytes.value = sizes
+        dut.ctrl_ingest_soft_tail.value = len(self.apr.ring) % 32
+
+    def apr_wait(self):
+        """The oldest RE not released has its input settled and still lacks a priori bytes."""
+        oldest = len(self.res)
+        return (oldest < len(self.model.res) and self.apr.soft_entry(oldest) is not None
+                and oldest not in self.apr.outcome)
 
     def draw(self, name):
         knob = self.knobs[name]
         return bool(knob(self.cycle)) if callable(knob) else random.random() < knob
 
-    async def run(self, descs, beats, max_cycles=20000, stop_after=None, first_tag=0):
+    async def run(self, descs, beats, max_cycles=20000, stop_after=None, first_tag=0, apr_beats=None):
         """Streams `beats` with `descs` pending and checks every cycle against the model."""
         dut = self.dut
         knobs = self.knobs
-        pend = deque((first_tag + number, desc) for number, desc in enumerate(descs))
+        pend = deque(((first_tag + number) % QUEUE_DEPTH, desc) for number, desc in enumerate(descs))
         model_pend = deque(pend)
         beats = deque(beats)
+        self.soft_ring(descs)
+        self.apr_beats.extend(apr_beats or [])
         current = None
         taken_now = 0
         for _ in range(max_cycles):
@@ -291,14 +451,15 @@ class Bench:
             self.cycle += 1
 
             # Drive this cycle's inputs
-            if current is None and beats and random.random() < knobs["valid"]:
+            enable = knobs["enable"](self.cycle) if callable(knobs["enable"]) else knobs["enable"]
+            if current is None and beats and self.draw("valid"):
                 current = beats.popleft()
             dut.s_axis_tvalid.value = int(current is not None)
             if current is not None:
                 dut.s_axis_tdata.value = current["data"]
                 dut.s_axis_tuser.value = current["user"]
                 dut.s_axis_tlast.value = int(current["last"])
-            dut.ctrl_ingest_enable.value = int(knobs["enable"])
+            dut.ctrl_ingest_enable.value = int(enable)
             dut.ctrl_ingest_pend_valid.value = int(bool(pend))
             if pend:
                 dut.ctrl_ingest_pend_tag.value = pend[0][0]
@@ -323,25 +484,57 @@ class Bench:
             dut.egress_ingest_stall.value = int(stall)
             hold = bool(knobs["hold"]) and self.draw("hold")
             dut.ctrl_ingest_budget_hold.value = int(hold)
+            if self.apr_current is None and self.apr_beats and self.draw("apr_valid"):
+                self.apr_current = self.apr_beats.popleft()
+            apr_item = self.apr_current
+            dut.s_axis_apr_tvalid.value = int(apr_item is not None)
+            dut.s_axis_apr_tdata.value = apr_item["data"] if apr_item else 0
+            dut.s_axis_apr_tuser.value = apr_item["user"] if apr_item else 0
+            dut.s_axis_apr_tlast.value = int(apr_item["last"]) if apr_item else 0
+            self.drive_ring()
 
             await ReadOnly()
             model = self.model
             tready = int(dut.s_axis_tready.value)
-            assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
+            # The model erases REs when a beat decides them, ingest later, so the
+            # time base is exact only while nothing was erased
+            exact = not model.erased
+            if exact:
+                assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
+                self.exact_cycles += 1
+            else:
+                self.now = int(dut.ingest_now.value)
             step = int(dut.ingest_now_step.value)
+            apr_wait = self.apr_wait()
+            self.apr_wait_cycles += int(apr_wait and exact)
+
+            # A priori stream
+            apr_ready = int(dut.s_axis_apr_tready.value)
+            if apr_item is not None:
+                taken = enable and self.apr.offer(apr_item, len(self.res), self.now)
+                assert apr_ready == int(taken), (
+                    f"a priori tready {apr_ready} at cycle {self.cycle}, {taken} expected: "
+                    f"oldest RE {len(self.res)}, pending {self.apr.pending()}, open {self.apr.open}")
+                if apr_ready:
+                    self.apr_current = None
+            elif not self.apr.pending() or not enable:
+                assert apr_ready == 0, f"a priori tready without a soft descriptor at cycle {self.cycle}"
+            self.apr_events["amisorder"] += int(dut.ingest_ctrl_err_amisorder.value)
+            self.apr_events["ashort"] += int(dut.ingest_ctrl_err_ashort.value)
+            self.apr_events["anotlast"] += int(dut.ingest_ctrl_err_anotlast.value)
 
             # Admission: exact while a received vector is due, never without an allocation
             if model.expect_rx() and not model.erased:
                 held_back = self.hold_before and not model.active["desc"]["unlimited"]
-                expect = int(knobs["enable"] and model.admit() and not self.stalled_take_before
+                expect = int(enable and model.admit() and not self.stalled_take_before
                              and not held_back)
                 assert tready == expect, (
                     f"tready {tready} at cycle {self.cycle}: pending {model.pending}, "
                     f"bucket {model.bucket}, outstanding {model.outstanding}, "
                     f"stalled take before {self.stalled_take_before}, hold before {self.hold_before}")
-            elif model.active is None and (not knobs["enable"] or not model_pend):
+            elif model.active is None and (not enable or not model_pend):
                 assert tready == 0, f"tready without an allocation at cycle {self.cycle}"
-            elif not knobs["enable"]:
+            elif not enable:
                 assert tready == 0
 
             # Handshakes
@@ -377,19 +570,24 @@ class Bench:
             assert model.pending >= 0 and model.outstanding >= 0
             self.max_pending = max(self.max_pending, model.pending)
             # A stalled cycle counts when it or the cycle before takes a received vector
-            advance = not stall or rx_now or self.rx_before
-            assert step == int(advance), f"time step at cycle {self.cycle}"
-            if advance:
+            advance = not (stall or apr_wait) or rx_now or self.rx_before
+            if exact:
+                assert step == int(advance), f"time step at cycle {self.cycle}"
+            if step:
                 self.now = (self.now + 1) & TIME_MASK
             self.rx_before = rx_now
-            self.stalled_take_before = rx_now and stall
+            self.stalled_take_before = rx_now and (stall or apr_wait)
             self.hold_before = hold
 
             if stop_after is not None and self.cycle >= stop_after:
                 if current is not None:
                     beats.appendleft(current)
+                if self.apr_current is not None:
+                    self.apr_beats.appendleft(self.apr_current)
+                    self.apr_current = None
                 return beats
             if (not beats and current is None and len(self.res) == len(model.res)
+                    and not self.apr_beats and self.apr_current is None
                     and len(self.groups) == len(model.groups)
                     and (not self.dispatch_queue or not knobs["dispatch"])
                     and (self.sendable == 0 or not knobs["egress"])):
@@ -407,6 +605,7 @@ class Bench:
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.quiet()
+            self.drive_ring()
             await ReadOnly()
             assert int(dut.ingest_now.value) == self.now
             assert int(dut.s_axis_tready.value) == 0
@@ -415,6 +614,25 @@ class Bench:
             self.stalled_take_before = False
             self.hold_before = False
 
+    def join_apr(self):
+        """The model's REs with the a priori outcome of every soft RE applied."""
+        joined = []
+        for number, want in enumerate(self.model.res):
+            want = dict(want, tag=dict(want["tag"]))
+            if want["tag"]["cfg"]["soft_en"]:
+                outcome = self.apr.outcome[number]
+                tag = want["tag"]
+                if outcome[0] == "erased":
+                    tag["erased"] = 1
+                elif not tag["erased"] and outcome[0] == "zapr":
+                    tag["zapr"] = 1
+                elif not tag["erased"]:
+                    want["la"] = sum(byte << 8 * k for k, byte in enumerate(outcome[1]))
+                    if (outcome[2] - tag["arrival"]) & TIME_MASK < 1 << 23:
+                        tag["arrival"] = outcome[2]
+            joined.append(want)
+        return joined
+
     def check(self):
         model = self.model
         assert len(self.groups) == len(model.groups)
@@ -422,7 +640,7 @@ class Bench:
             assert got == want, f"group {number}: {got} != {want}"
         assert len(self.res) == len(model.res)
         last_arrival = None
-        for number, (got, want) in enumerate(zip(self.res, model.res)):
+        for number, (got, want) in enumerate(zip(self.res, self.join_apr())):
             got_tag = dict(got["tag"])
             want_tag = dict(want["tag"])
             if want_tag["erased"]:
@@ -442,6 +660,9 @@ class Bench:
         assert self.notlasts == model.notlasts, \
             f"{self.notlasts} missing-tlast pulses, {model.notlasts} expected"
         assert self.caps == model.caps
+        assert self.apr_events == dict(amisorder=self.apr.amisorder, ashort=self.apr.ashort,
+                                       anotlast=self.apr.anotlast), \
+            f"a priori events {self.apr_events}"
 
     def check_complete(self, descs, first_tag=0):
         """Every allocation left its announced RE count in index order, last_in_alloc on the last."""
@@ -1161,3 +1382,314 @@ async def budget_hold_admission(dut):
     takes = {tag: [entry[0] for entry in tb.rx_log if entry[2] == tag] for tag in range(4)}
     assert len(takes[2]) == 12 and takes[2][-1] < dropped - 20
     assert takes[3] == list(range(dropped + 1, dropped + 13)), takes[3]
+
+
+# SOFT INPUT
+
+def soft(**fields):
+    return make_desc(soft_en=1, **fields)
+
+
+def interleave(first, second, share=0.5):
+    """Two beat lists merged at random, each in its own order."""
+    first, second, merged = deque(first), deque(second), []
+    while first or second:
+        pick = first if second and first and random.random() < share else (first or second)
+        merged.append(pick.popleft())
+    return merged
+
+
+def soft_records(tb, alloc):
+    return [record for record in tb.res if record["tag"]["alloc"] == alloc]
+
+
+@cocotb.test()
+async def soft_basic(dut):
+    tb = await bench(dut, 50)
+    tb.knobs.update(valid=0.8, apr_valid=0.5, rot_ready=0.7)
+    descs = [make_desc(layers=2, qm=4, num_prb=1, num_sym=1, alloc_num=1),
+             soft(layers=2, qm=4, group=6, num_prb=2, num_sym=2, alloc_num=2),
+             make_desc(layers=4, qm=8, num_prb=1, num_sym=1, alloc_num=3)]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    await tb.run(descs, beats, apr_beats=apr_stream(descs[1]))
+    tb.check_complete(descs)
+    records = soft_records(tb, 1)
+    assert len(records) == 48 and all(record["la"] and not record["tag"]["erased"] for record in records)
+    assert not any(record["la"] for record in soft_records(tb, 0) + soft_records(tb, 2))
+    assert tb.apr.beats_taken == 48 * 8 // 16
+
+
+@cocotb.test()
+async def soft_every_size(dut):
+    """Every RE size from 2 to 32 bytes, so REs split across beats at every offset."""
+    tb = await bench(dut, 51)
+    tb.knobs.update(valid=0.7, apr_valid=0.6, rot_ready=0.5, stall=0.2)
+    sizes = [(1, 2), (1, 4), (1, 6), (2, 4), (3, 4), (2, 8), (3, 6), (4, 6), (4, 8)]
+    descs = []
+    for number, (layers, qm) in enumerate(sizes):
+        descs.append(soft(layers=layers, qm=qm, group=random.choice((4, 6, 12)), num_prb=1,
+                          num_sym=random.randint(1, 2), cap=512, alloc_num=10 + number))
+        if number % 3 == 1:
+            descs.append(make_desc(layers=layers, qm=qm, num_prb=1, num_sym=1, alloc_num=90 + number))
+    for start in range(0, len(descs), 8):
+        part = descs[start:start + 8]
+        beats = [item for desc in part for item in alloc_stream(desc)]
+        apr = [item for desc in part if desc["soft_en"] for item in apr_stream(desc)]
+        await tb.run(part, beats, max_cycles=60000, apr_beats=apr, first_tag=start)
+    assert all(record["la"] for record in tb.res if record["tag"]["cfg"]["soft_en"])
+    assert tb.apr.pending() == 0
+
+
+@cocotb.test()
+async def apr_window_ahead(dut):
+    """A priori bytes run ahead until the window, 64 REs past the oldest RE not released."""
+    tb = await bench(dut, 52)
+    desc = soft(layers=1, qm=2, group=4, num_prb=12, num_sym=1, alloc_num=5)  # 144 REs, 2 bytes
+    start = tb.cycle
+    taken = []
+
+    def input_valid(cycle):
+        if cycle == start + 40:
+            taken.append(tb.apr.beats_taken)
+        return cycle > start + 40
+
+    tb.knobs.update(valid=input_valid, rot_ready=0.3)
+    await tb.run([desc], alloc_stream(desc), apr_beats=apr_stream(desc))
+    # Eight REs a beat: the beats up to RE 63 are taken, the ninth waits
+    assert taken == [8]
+    assert tb.apr.waits > 40
+    assert all(record["la"] for record in tb.res)
+
+
+@cocotb.test()
+async def apr_window_behind(dut):
+    """Received vectors run ahead up to the 32 REs between ingest and dispatch while the a
+    priori stream lags, and the time base stops while the oldest RE waits for its bytes alone."""
+    tb = await bench(dut, 53)
+    descs = [soft(layers=4, qm=8, group=4, num_prb=4, num_sym=1, cap=16, alloc_num=6),
+             make_desc(layers=2, qm=2, group=4, num_prb=1, num_sym=1, cap=8, alloc_num=7)]
+    start = tb.cycle
+    tb.knobs.update(apr_valid=lambda cycle: cycle > start + 400 and cycle % 3 == 0,
+                    dispatch_delay=(1, 3))
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    await tb.run(descs, beats, apr_beats=apr_stream(descs[0]))
+    assert tb.max_pending == PENDING_MAX
+    assert tb.apr_wait_cycles > 300
+    # REs received during the wait are stamped at least two counts apart
+    stalled = [entry for entry in tb.rx_log if entry[0] < start + 400]
+    for before, after in zip(stalled[PENDING_MAX - 8:], stalled[PENDING_MAX - 7:]):
+        assert after[3] - before[3] >= 1
+    # The hard REs behind the soft allocation leave after it, in order
+    assert [record["tag"]["alloc"] for record in tb.res] == [0] * 48 + [1] * 12
+
+
+@cocotb.test()
+async def apr_time_stop_spacing(dut):
+    """While time stops for a priori bytes, one received vector every second cycle."""
+    tb = await bench(dut, 54)
+    desc = soft(layers=1, qm=2, group=12, num_prb=4, num_sym=1, alloc_num=8)
+    start = tb.cycle
+    tb.knobs.update(apr_valid=lambda cycle: cycle > start + 120, dispatch_delay=(1, 2))
+    await tb.run([desc], alloc_stream(desc), apr_beats=apr_stream(desc))
+    waiting = [entry for entry in tb.rx_log if start + 20 < entry[0] < start + 110]
+    assert len(waiting) > 5
+    assert tb.apr_wait_cycles > 50
+    for before, after in zip(waiting, waiting[1:]):
+        assert after[0] - before[0] >= 2, f"takes in cycles {before[0]} and {after[0]}"
+        assert after[3] - before[3] == 2, f"stamps {before[3]} and {after[3]} while time stops"
+    # Each RE arrives with the beat that completed its bytes, after every received vector
+    arrivals = [record["tag"]["arrival"] for record in tb.res]
+    assert arrivals == sorted(arrivals) and arrivals[0] > waiting[-1][3]
+
+
+@cocotb.test()
+async def apr_skip(dut):
+    tb = await bench(dut, 55)
+    tb.knobs.update(apr_valid=0.7, rot_ready=0.8)
+    lost = soft(layers=2, qm=2, num_prb=1, num_sym=1, alloc_num=20)
+    lost_too = soft(layers=1, qm=4, num_prb=1, num_sym=2, alloc_num=21)
+    kept = soft(layers=3, qm=2, group=6, num_prb=1, num_sym=1, alloc_num=22)
+    descs = [lost, lost_too, kept]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    await tb.run(descs, beats, apr_beats=apr_stream(kept))
+    tb.check_complete(descs)
+    assert all(record["tag"]["erased"] for record in soft_records(tb, 0) + soft_records(tb, 1))
+    assert not any(record["tag"]["erased"] for record in soft_records(tb, 2))
+    assert tb.apr_events["amisorder"] == 2
+
+
+@cocotb.test()
+async def apr_close(dut):
+    """A flagged beat inside an a priori allocation closes it, and its REs not in leave erased."""
+    tb = await bench(dut, 56)
+    tb.knobs.update(valid=0.6, apr_valid=0.7)
+    first = soft(layers=2, qm=4, num_prb=1, num_sym=2, alloc_num=30)  # 24 REs of 8 bytes
+    second = soft(layers=1, qm=6, num_prb=1, num_sym=1, alloc_num=31)
+    descs = [first, second]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    apr = apr_stream(first)[:5] + apr_stream(second)
+    await tb.run(descs, beats, apr_beats=apr)
+    erased = [record["tag"]["index"] for record in soft_records(tb, 0) if record["tag"]["erased"]]
+    assert erased == list(range(10, 24))
+    assert tb.apr_events["amisorder"] == 1
+    assert all(record["la"] for record in soft_records(tb, 1))
+
+
+@cocotb.test()
+async def apr_no_match(dut):
+    """A flagged beat for no pending soft descriptor is dropped with the beats after it,
+    and beats before any flagged beat are dropped without an event."""
+    tb = await bench(dut, 57)
+    desc = soft(layers=2, qm=2, num_prb=1, num_sym=1, alloc_num=40)
+    junk = [apr_beat(), apr_beat(), apr_beat(41), apr_beat(), apr_beat(last=True), apr_beat(99)]
+    await tb.run([desc], alloc_stream(desc), apr_beats=junk + apr_stream(desc))
+    assert tb.apr_events["amisorder"] == 2
+    assert all(record["la"] for record in tb.res)
+
+
+@cocotb.test()
+async def apr_close_no_match(dut):
+    """A close whose beat matches nothing counts twice, and the closed allocation's REs not
+    in leave erased."""
+    tb = await bench(dut, 58)
+    desc = soft(layers=4, qm=4, num_prb=1, num_sym=1, alloc_num=45)  # 12 REs of 16 bytes
+    apr = apr_stream(desc)[:4] + [apr_beat(46)]
+    await tb.run([desc], alloc_stream(desc), apr_beats=apr)
+    assert [record["tag"]["erased"] for record in tb.res] == [0] * 4 + [1] * 8
+    assert tb.apr_events["amisorder"] == 2
+
+
+@cocotb.test()
+async def apr_short(dut):
+    tb = await bench(dut, 59)
+    desc = soft(layers=3, qm=6, num_prb=1, num_sym=1, alloc_num=50)  # 12 REs of 18 bytes
+    after = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=51)
+    beats = alloc_stream(desc) + alloc_stream(after)
+    apr = apr_stream(desc)[:6]
+    apr[-1]["last"] = True
+    await tb.run([desc, after], beats, apr_beats=apr + apr_stream(after))
+    # Six beats hold 96 bytes: five whole REs, the sixth runs with zero a priori
+    zapr = [record["tag"]["zapr"] for record in soft_records(tb, 0)]
+    assert zapr == [0] * 5 + [1] * 7
+    assert not any(record["la"] for record in soft_records(tb, 0)[5:])
+    assert tb.apr_events == dict(amisorder=0, ashort=1, anotlast=0)
+
+
+@cocotb.test()
+async def apr_notlast(dut):
+    tb = await bench(dut, 60)
+    desc = soft(layers=2, qm=6, num_prb=1, num_sym=1, alloc_num=55)
+    after = soft(layers=2, qm=2, num_prb=1, num_sym=1, alloc_num=56)
+    beats = alloc_stream(desc) + alloc_stream(after)
+    apr = apr_stream(desc, last=False) + apr_stream(after)
+    await tb.run([desc, after], beats, apr_beats=apr)
+    assert tb.apr_events == dict(amisorder=0, ashort=0, anotlast=1)
+    assert all(record["la"] for record in tb.res)
+
+
+@cocotb.test()
+async def apr_input_skip(dut):
+    """An allocation skipped on the input stream still takes its a priori bytes, and one
+    skipped on the a priori stream still takes its received vectors; both leave erased."""
+    tb = await bench(dut, 61)
+    tb.knobs.update(valid=0.7, apr_valid=0.6)
+    lost_input = soft(layers=2, qm=4, num_prb=1, num_sym=1, alloc_num=60)
+    lost_apr = soft(layers=1, qm=4, num_prb=1, num_sym=1, alloc_num=61)
+    kept = soft(layers=2, qm=2, num_prb=1, num_sym=1, alloc_num=62)
+    descs = [lost_input, lost_apr, kept]
+    beats = alloc_stream(lost_apr) + alloc_stream(kept)
+    apr = apr_stream(lost_input) + apr_stream(kept)
+    await tb.run(descs, beats, apr_beats=apr)
+    tb.check_complete(descs)
+    assert all(record["tag"]["erased"] for record in soft_records(tb, 0) + soft_records(tb, 1))
+    assert not any(record["la"] for record in soft_records(tb, 0) + soft_records(tb, 1))
+    assert all(record["la"] for record in soft_records(tb, 2))
+    assert tb.drops == 1 and tb.apr_events["amisorder"] == 1
+
+
+@cocotb.test()
+async def apr_enable(dut):
+    tb = await bench(dut, 62)
+    desc = soft(layers=2, qm=4, num_prb=1, num_sym=1, alloc_num=70)
+    start = tb.cycle
+    seen = []
+
+    def enable(cycle):
+        if cycle == start + 30:
+            seen.append((tb.apr.beats_taken, len(tb.res)))
+        return cycle > start + 30 and not start + 40 <= cycle < start + 50
+
+    tb.knobs.update(enable=enable, valid=0.5, apr_valid=0.5)
+    await tb.run([desc], alloc_stream(desc), apr_beats=apr_stream(desc))
+    assert seen == [(0, 0)]
+    assert all(record["la"] for record in tb.res)
+
+
+@cocotb.test()
+async def apr_random(dut):
+    """Random soft and hard allocations with a priori faults on every rule, and backpressure."""
+    tb = await bench(dut, 63)
+    tb.knobs.update(valid=0.7, apr_valid=0.6, rot_ready=0.6, stall=0.1, dispatch_delay=(1, 12))
+    tag = 0
+    for _ in range(6):
+        descs = []
+        apr = []
+        for _ in range(random.randint(1, 4)):
+            layers, qm = random.randint(1, 4), random.choice((2, 4, 6, 8))
+            desc = make_desc(layers=layers, qm=qm, group=random.choice((4, 6, 12)), num_prb=1,
+                             num_sym=random.randint(1, 2), cap=512, soft_en=int(random.random() < 0.7),
+                             alloc_num=random.getrandbits(8))
+            if desc["alloc_num"] in [item["alloc_num"] for item in descs]:
+                continue
+            descs.append(desc)
+            if not desc["soft_en"]:
+                continue
+            stream = apr_stream(desc)
+            fault = random.choice(["none", "none", "short", "notlast", "cut", "lost", "junk"])
+            if fault == "short" and len(stream) > 2:
+                stream = stream[:len(stream) // 2]
+                stream[-1]["last"] = True
+            elif fault == "notlast":
+                stream[-1]["last"] = False
+            elif fault == "cut":
+                stream = stream[:random.randint(1, len(stream))]
+            elif fault == "lost":
+                stream = []
+            elif fault == "junk":
+                stream = [apr_beat(), apr_beat(random.getrandbits(8))] + stream
+            apr += stream
+        # The a priori stream must end on a flagged beat when its last allocation was cut
+        if descs[-1]["soft_en"] and apr and not apr[-1]["last"] or descs and descs[-1]["soft_en"] and not apr:
+            closer = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=255)
+            if closer["alloc_num"] not in [desc["alloc_num"] for desc in descs]:
+                descs.append(closer)
+                apr += apr_stream(closer)
+        beats = [item for desc in descs for item in alloc_stream(desc)]
+        await tb.run(descs, beats, max_cycles=60000, apr_beats=apr, first_tag=tag)
+        tag = (tag + len(descs)) % QUEUE_DEPTH
+    assert tb.apr_events["amisorder"] + tb.apr_events["ashort"] + tb.apr_events["anotlast"] > 0
+
+
+@cocotb.test()
+async def apr_reset_mid_traffic(dut):
+    """Reset in the middle of both streams; afterwards a priori beats are dropped until a
+    flagged beat matches a new soft descriptor, and a beat in the first cycle is handled."""
+    tb = await bench(dut, 64)
+    tb.knobs.update(apr_valid=0.8, valid=0.8)
+    desc = soft(layers=4, qm=8, num_prb=2, num_sym=1, alloc_num=80)
+    apr = apr_stream(desc)
+    rest = await tb.run([desc], alloc_stream(desc), apr_beats=apr, stop_after=tb.cycle + 50)
+    assert tb.apr.open and tb.apr.beats_taken > 4
+    old_apr = list(tb.apr_beats)
+    await tb.reset(cycles=2)
+    # The rest of the old allocation on both streams, then a new one
+    again = soft(layers=2, qm=4, num_prb=1, num_sym=1, alloc_num=80)
+    await tb.run([again], list(rest) + alloc_stream(again), apr_beats=old_apr + apr_stream(again))
+    assert tb.apr_events["amisorder"] == 0
+    assert len(tb.res) == 12 and all(record["la"] for record in tb.res)
+
+    # A flagged beat offered from the first cycle after reset, with the descriptor already there
+    await tb.reset(cycles=2)
+    third = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=81)
+    await tb.run([third], alloc_stream(third), apr_beats=apr_stream(third))
+    assert len(tb.res) == 12 and all(record["la"] for record in tb.res)
