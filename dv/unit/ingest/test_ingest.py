@@ -1693,3 +1693,21 @@ async def apr_reset_mid_traffic(dut):
     third = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=81)
     await tb.run([third], alloc_stream(third), apr_beats=apr_stream(third))
     assert len(tb.res) == 12 and all(record["la"] for record in tb.res)
+
+
+@cocotb.test()
+async def apr_short_with_erasure(dut):
+    """An RE erased on the input stream leaves erased without ZAPR, even in the part of an
+    allocation that an early a priori tlast runs with zero a priori."""
+    tb = await bench(dut, 65)
+    desc = soft(layers=3, qm=6, group=6, num_prb=1, num_sym=2, alloc_num=66)  # 24 REs, 18 bytes
+    beats = alloc_stream(desc)
+    del beats[find(beats, 1, 0, 1)]
+    apr = apr_stream(desc)[:6]
+    apr[-1]["last"] = True
+    await tb.run([desc], beats, apr_beats=apr)
+    tb.check_complete([desc])
+    assert erased_indices(tb) == list(range(6, 12))
+    zapr = [record["tag"]["index"] for record in tb.res if record["tag"]["zapr"]]
+    assert zapr == list(range(5, 6)) + list(range(12, 24))
+    assert tb.apr_events["ashort"] == 1
