@@ -696,7 +696,6 @@ module hsd_ingest
   logic                   apr_continue;
   logic [QUEUE_DEPTH-1:0] slot_match;
   logic [QUEUE_DEPTH-1:0] slot_fits;
-  logic [QUEUE_DEPTH-1:0] match_by_age;
   logic                   match_any;
   logic [      TAG_W-1:0] match_age;
   logic [      TAG_W-1:0] match_slot;
@@ -741,7 +740,13 @@ module hsd_ingest
 
   // Match and window by slot
   // A slot is live while it is pending and not the open allocation, which a
-  // flagged beat closes before it is compared.
+  // flagged beat closes before it is compared. The oldest match is found
+  // through masks of older slots, which depend on the head alone, to keep
+  // tuser a short way from tready.
+  logic [QUEUE_DEPTH-1:0] slot_live;
+  logic [QUEUE_DEPTH-1:0] slot_oldest;
+  logic [QUEUE_DEPTH-1:0] slot_older  [QUEUE_DEPTH];
+
   always_comb begin
     for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
       logic [TAG_W-1:0] age;
@@ -749,27 +754,34 @@ module hsd_ingest
       age = TAG_W'(slot) - apr_head_q[TAG_W-1:0];
       first_last = ctrl_ingest_soft_first[slot] +
           RUN_SEQ_W'(res_in(6'(BEAT_BYTES - 1), ctrl_ingest_soft_bytes[slot]));
-      slot_match[slot] = {1'b0, age} < apr_pending && !(apr_open_q && age == '0)
-          && ctrl_ingest_soft_numbers[slot] == apr_number;
+      slot_live[slot] = {1'b0, age} < apr_pending && !(apr_open_q && age == '0);
       slot_fits[slot] = in_window(first_last, rel_seq_q);
-    end
-    for (int unsigned age = 0; age < QUEUE_DEPTH; age++) begin
-      match_by_age[age] = slot_match[apr_head_q[TAG_W-1:0]+TAG_W'(age)];
-    end
-  end
-
-  always_comb begin
-    match_any = 1'b0;
-    match_age = '0;
-    for (int age = QUEUE_DEPTH - 1; age >= 0; age--) begin
-      if (match_by_age[age]) begin
-        match_any = 1'b1;
-        match_age = TAG_W'(age);
+      for (int unsigned other = 0; other < QUEUE_DEPTH; other++) begin
+        slot_older[slot][other] = TAG_W'(other) - apr_head_q[TAG_W-1:0] < age;
       end
     end
   end
 
-  assign match_slot = apr_head_q[TAG_W-1:0] + match_age;
+  always_comb begin
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      slot_match[slot] = slot_live[slot] && ctrl_ingest_soft_numbers[slot] == apr_number;
+    end
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      slot_oldest[slot] = slot_match[slot] && !(|(slot_match & slot_older[slot]));
+    end
+  end
+
+  always_comb begin
+    match_slot = '0;
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (slot_oldest[slot]) begin
+        match_slot = match_slot | TAG_W'(slot);
+      end
+    end
+  end
+
+  assign match_any = |slot_match;
+  assign match_age = match_slot - apr_head_q[TAG_W-1:0];
 
   // Open allocation
   logic [RUN_SEQ_W-1:0] open_first_q;
@@ -816,7 +828,7 @@ module hsd_ingest
     if (!apr_active) begin
       s_axis_apr_tready = 1'b0;
     end else if (apr_flag) begin
-      s_axis_apr_tready = !match_any || slot_fits[match_slot];
+      s_axis_apr_tready = !match_any || |(slot_oldest & slot_fits);
     end else begin
       s_axis_apr_tready = !apr_open_q || fits_continue;
     end
