@@ -36,6 +36,9 @@ module hsd_alloc_ctrl
     output logic [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_first,
     output logic [QUEUE_DEPTH-1:0][INDEX_W-1:0] ctrl_ingest_soft_res,
     output logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_bytes,
+    output logic [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_lead_last,  // last RE of the first beat
+    output logic [QUEUE_DEPTH-1:0][3:0] ctrl_ingest_soft_lead_done,  // REs the first beat completes
+    output logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_lead_part,  // bytes it puts in the next RE
     output logic [TAG_W:0] ctrl_ingest_soft_tail,
     input logic [TAG_W:0] ingest_ctrl_err_amisorder,  // events of one cycle
     input logic ingest_ctrl_err_ashort,
@@ -63,6 +66,7 @@ module hsd_alloc_ctrl
   localparam logic [POOL_W-1:0] POOL_MAX_RESET = POOL_W'(1024);
   localparam logic [POOL_W-1:0] POOL_MAX_MIN = POOL_W'(512);
   localparam int unsigned ERR_EVENTS_W = 6;
+  localparam int unsigned APR_BEAT_BYTES = 16;
 
   // APB DECODE
   logic apb_active_q;
@@ -248,10 +252,34 @@ module hsd_alloc_ctrl
   logic [RUN_SEQ_W-1:0] seq_tail_q;
   logic [  INDEX_W-1:0] stage_res;
   logic [      TAG_W:0] soft_tail_q;
-  logic [          7:0] soft_numbers_q[QUEUE_DEPTH];
-  logic [RUN_SEQ_W-1:0] soft_first_q  [QUEUE_DEPTH];
-  logic [  INDEX_W-1:0] soft_res_q    [QUEUE_DEPTH];
-  logic [          5:0] soft_bytes_q  [QUEUE_DEPTH];
+  logic [          7:0] soft_numbers_q  [QUEUE_DEPTH];
+  logic [RUN_SEQ_W-1:0] soft_first_q    [QUEUE_DEPTH];
+  logic [  INDEX_W-1:0] soft_res_q      [QUEUE_DEPTH];
+  logic [          5:0] soft_bytes_q    [QUEUE_DEPTH];
+  logic [RUN_SEQ_W-1:0] soft_lead_last_q[QUEUE_DEPTH];
+  logic [          3:0] soft_lead_done_q[QUEUE_DEPTH];
+  logic [          5:0] soft_lead_part_q[QUEUE_DEPTH];
+  logic [          5:0] stage_bytes;
+  logic [          3:0] stage_lead_done;
+  logic [          3:0] stage_lead_last;
+
+  // Whole REs in the first `span` bytes of an a priori allocation. The first
+  // beat's figures are kept with the entry, so ingest can test a flagged beat
+  // against its window without dividing on the way to tready.
+  function automatic logic [3:0] res_in(input logic [5:0] span, input logic [5:0] size);
+    logic [3:0] count;
+    count = '0;
+    for (int unsigned k = 1; k <= APR_BEAT_BYTES / 2; k++) begin
+      if (9'(span) >= 9'(k) * 9'(size)) begin
+        count = 4'(k);
+      end
+    end
+    return count;
+  endfunction
+
+  assign stage_bytes = re_bytes(stage_desc_q.layers, stage_desc_q.qm);
+  assign stage_lead_done = res_in(6'(APR_BEAT_BYTES), stage_bytes);
+  assign stage_lead_last = res_in(6'(APR_BEAT_BYTES - 1), stage_bytes);
 
   assign stage_res = INDEX_W'(stage_desc_q.num_prb) * INDEX_W'(SUBCARRIERS_PER_PRB)
       * INDEX_W'(stage_desc_q.num_sym);
@@ -269,18 +297,25 @@ module hsd_alloc_ctrl
   always_ff @(posedge clk) begin
     if (push_accept && stage_desc_q.soft_en) begin
       soft_numbers_q[soft_tail_q[TAG_W-1:0]] <= stage_desc_q.alloc_num;
-      soft_first_q[soft_tail_q[TAG_W-1:0]]   <= seq_tail_q;
-      soft_res_q[soft_tail_q[TAG_W-1:0]]     <= stage_res;
-      soft_bytes_q[soft_tail_q[TAG_W-1:0]]   <= re_bytes(stage_desc_q.layers, stage_desc_q.qm);
+      soft_first_q[soft_tail_q[TAG_W-1:0]] <= seq_tail_q;
+      soft_res_q[soft_tail_q[TAG_W-1:0]] <= stage_res;
+      soft_bytes_q[soft_tail_q[TAG_W-1:0]] <= stage_bytes;
+      soft_lead_last_q[soft_tail_q[TAG_W-1:0]] <= seq_tail_q + RUN_SEQ_W'(stage_lead_last);
+      soft_lead_done_q[soft_tail_q[TAG_W-1:0]] <= stage_lead_done;
+      soft_lead_part_q[soft_tail_q[TAG_W-1:0]] <= 6'(APR_BEAT_BYTES)
+          - 6'(stage_lead_done) * stage_bytes;
     end
   end
 
   always_comb begin
     for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      ctrl_ingest_soft_numbers[slot] = soft_numbers_q[slot];
-      ctrl_ingest_soft_first[slot]   = soft_first_q[slot];
-      ctrl_ingest_soft_res[slot]     = soft_res_q[slot];
-      ctrl_ingest_soft_bytes[slot]   = soft_bytes_q[slot];
+      ctrl_ingest_soft_numbers[slot]   = soft_numbers_q[slot];
+      ctrl_ingest_soft_first[slot]     = soft_first_q[slot];
+      ctrl_ingest_soft_res[slot]       = soft_res_q[slot];
+      ctrl_ingest_soft_bytes[slot]     = soft_bytes_q[slot];
+      ctrl_ingest_soft_lead_last[slot] = soft_lead_last_q[slot];
+      ctrl_ingest_soft_lead_done[slot] = soft_lead_done_q[slot];
+      ctrl_ingest_soft_lead_part[slot] = soft_lead_part_q[slot];
     end
   end
 

@@ -35,6 +35,9 @@ module hsd_ingest
     input logic [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_first,
     input logic [QUEUE_DEPTH-1:0][INDEX_W-1:0] ctrl_ingest_soft_res,
     input logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_bytes,
+    input logic [QUEUE_DEPTH-1:0][RUN_SEQ_W-1:0] ctrl_ingest_soft_lead_last,
+    input logic [QUEUE_DEPTH-1:0][3:0] ctrl_ingest_soft_lead_done,
+    input logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_lead_part,
     input logic [TAG_W:0] ctrl_ingest_soft_tail,
     output logic [TAG_W:0] ingest_ctrl_err_amisorder,  // events of one cycle
     output logic ingest_ctrl_err_ashort,
@@ -686,7 +689,7 @@ module hsd_ingest
   logic [        TAG_W:0] apr_head_q;
   logic                   apr_open_q;
   logic                   apr_live_q;
-  logic [        TAG_W:0] apr_pending;
+  logic                   apr_any;  // a soft descriptor is pending on the stream
   logic                   apr_active;
   logic                   apr_flag;
   logic [            7:0] apr_number;
@@ -716,8 +719,8 @@ module hsd_ingest
     end
   end
 
-  assign apr_pending = ctrl_ingest_soft_tail - apr_head_q;
-  assign apr_active  = apr_live_q && ctrl_ingest_enable && apr_pending != '0;
+  assign apr_any = ctrl_ingest_soft_tail != apr_head_q;
+  assign apr_active = apr_live_q && ctrl_ingest_enable && apr_any;
 
   function automatic logic in_window(input logic [RUN_SEQ_W-1:0] seq,
                                      input logic [RUN_SEQ_W-1:0] oldest);
@@ -745,19 +748,29 @@ module hsd_ingest
   // tuser a short way from tready.
   logic [QUEUE_DEPTH-1:0] slot_live;
   logic [QUEUE_DEPTH-1:0] slot_oldest;
-  logic [QUEUE_DEPTH-1:0] slot_older  [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] slot_older   [QUEUE_DEPTH];
+
+  // A slot is pending when it lies from the head up to the tail, all of the
+  // ring when the two differ in the wrap bit alone.
+  logic [      TAG_W-1:0] head_slot;
+  logic [      TAG_W-1:0] tail_slot;
+  logic                   ring_wrapped;
+
+  assign head_slot = apr_head_q[TAG_W-1:0];
+  assign tail_slot = ctrl_ingest_soft_tail[TAG_W-1:0];
+  assign ring_wrapped = apr_head_q[TAG_W] != ctrl_ingest_soft_tail[TAG_W];
 
   always_comb begin
     for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      logic [TAG_W-1:0] age;
-      logic [RUN_SEQ_W-1:0] first_last;
-      age = TAG_W'(slot) - apr_head_q[TAG_W-1:0];
-      first_last = ctrl_ingest_soft_first[slot] +
-          RUN_SEQ_W'(res_in(6'(BEAT_BYTES - 1), ctrl_ingest_soft_bytes[slot]));
-      slot_live[slot] = {1'b0, age} < apr_pending && !(apr_open_q && age == '0);
-      slot_fits[slot] = in_window(first_last, rel_seq_q);
+      logic from_head;
+      logic before_tail;
+      from_head = TAG_W'(slot) >= head_slot;
+      before_tail = TAG_W'(slot) < tail_slot;
+      slot_live[slot] = (ring_wrapped ? from_head || before_tail : from_head && before_tail)
+          && !(apr_open_q && TAG_W'(slot) == head_slot);
+      slot_fits[slot] = in_window(ctrl_ingest_soft_lead_last[slot], rel_seq_q);
       for (int unsigned other = 0; other < QUEUE_DEPTH; other++) begin
-        slot_older[slot][other] = TAG_W'(other) - apr_head_q[TAG_W-1:0] < age;
+        slot_older[slot][other] = TAG_W'(other) - head_slot < TAG_W'(slot) - head_slot;
       end
     end
   end
@@ -781,7 +794,7 @@ module hsd_ingest
   end
 
   assign match_any = |slot_match;
-  assign match_age = match_slot - apr_head_q[TAG_W-1:0];
+  assign match_age = match_slot - head_slot;
 
   // Open allocation
   logic [RUN_SEQ_W-1:0] open_first_q;
@@ -789,9 +802,6 @@ module hsd_ingest
   logic [          5:0] open_bytes_q;
   logic [  INDEX_W-1:0] open_done_q;  // REs whose bytes are all in
   logic [          5:0] open_part_q;  // bytes of the next RE already in
-  logic [          5:0] beat_size;
-  logic [          5:0] beat_part;
-  logic [  INDEX_W-1:0] beat_done;
   logic [  INDEX_W-1:0] beat_res;
   logic [  INDEX_W-1:0] done_next;
   logic [  INDEX_W-1:0] last_touched;
@@ -802,14 +812,34 @@ module hsd_ingest
   logic                 apr_notlast;
   logic                 apr_end;
 
-  assign beat_size = apr_flag ? ctrl_ingest_soft_bytes[match_slot] : open_bytes_q;
-  assign beat_part = apr_flag ? 6'd0 : open_part_q;
-  assign beat_done = apr_flag ? '0 : open_done_q;
-  assign beat_res = apr_flag ? ctrl_ingest_soft_res[match_slot] : open_res_q;
-  assign done_next = beat_done + INDEX_W'(res_in(beat_part + 6'(BEAT_BYTES), beat_size));
-  assign part_next = beat_part + 6'(BEAT_BYTES) - 6'(res_in(
-      beat_part + 6'(BEAT_BYTES), beat_size
-  )) * beat_size;
+  // The first beat's figures come with the matching slot, picked by its
+  // one-hot mask to stay off the encoder.
+  logic [  INDEX_W-1:0] lead_res;
+  logic [          3:0] lead_done;
+  logic [          5:0] lead_part;
+  logic [  INDEX_W-1:0] continue_done;
+  logic [          5:0] continue_part;
+
+  always_comb begin
+    lead_res  = '0;
+    lead_done = '0;
+    lead_part = '0;
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (slot_oldest[slot]) begin
+        lead_res  = lead_res | ctrl_ingest_soft_res[slot];
+        lead_done = lead_done | ctrl_ingest_soft_lead_done[slot];
+        lead_part = lead_part | ctrl_ingest_soft_lead_part[slot];
+      end
+    end
+  end
+
+  assign continue_done = open_done_q + INDEX_W'(res_in(open_part_q + 6'(BEAT_BYTES), open_bytes_q));
+  assign continue_part = open_part_q + 6'(BEAT_BYTES) - 6'(res_in(
+      open_part_q + 6'(BEAT_BYTES), open_bytes_q
+  )) * open_bytes_q;
+  assign beat_res = apr_flag ? lead_res : open_res_q;
+  assign done_next = apr_flag ? INDEX_W'(lead_done) : continue_done;
+  assign part_next = apr_flag ? lead_part : continue_part;
 
   // The beat's last byte can lie past the allocation's count, which is
   // ignored, so the last RE it touches is clipped to the allocation.
@@ -854,7 +884,7 @@ module hsd_ingest
     if (apr_flag_eval) begin
       if (match_any) begin
         apr_events = {1'b0, match_age};
-        head_next  = apr_head_q + (TAG_W + 1)'(match_age);
+        head_next  = {apr_head_q[TAG_W] ^ (match_slot < head_slot), match_slot};
       end else begin
         apr_events = (TAG_W + 1)'(apr_open_q) + 1'b1;
         head_next  = apr_head_q + (TAG_W + 1)'(apr_open_q);
@@ -882,7 +912,7 @@ module hsd_ingest
   always_ff @(posedge clk) begin
     if (apr_start) begin
       open_first_q <= ctrl_ingest_soft_first[match_slot];
-      open_res_q   <= ctrl_ingest_soft_res[match_slot];
+      open_res_q   <= lead_res;
       open_bytes_q <= ctrl_ingest_soft_bytes[match_slot];
     end
     if (apr_start || apr_continue) begin
@@ -1002,8 +1032,8 @@ module hsd_ingest
 
   assign apr_front = apr_open_q ? open_first_q + RUN_SEQ_W'(open_done_q)
       : ctrl_ingest_soft_first[apr_head_q[TAG_W-1:0]];
-  assign release_block = apr_pending != '0 && apr_front == read_seq_q;
-  assign apr_wait = apr_pending != '0 && apr_front == rel_seq_q && run_seq_q != rel_seq_q;
+  assign release_block = apr_any && apr_front == read_seq_q;
+  assign apr_wait = apr_any && apr_front == rel_seq_q && run_seq_q != rel_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

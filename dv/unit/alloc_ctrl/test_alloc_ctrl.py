@@ -809,10 +809,17 @@ async def soft_ring(dut):
         firsts = packed_slots(dut.ctrl_ingest_soft_first, 20)
         counts = packed_slots(dut.ctrl_ingest_soft_res, 16)
         sizes = packed_slots(dut.ctrl_ingest_soft_bytes, 6)
+        lead_last = packed_slots(dut.ctrl_ingest_soft_lead_last, 20)
+        lead_done = packed_slots(dut.ctrl_ingest_soft_lead_done, 4)
+        lead_part = packed_slots(dut.ctrl_ingest_soft_lead_part, 6)
         for slot, entry in enumerate(ring[-16:]):
             index = (len(ring) - min(16, len(ring)) + slot) % 16
             assert (numbers[index], firsts[index], counts[index], sizes[index]) == entry, \
                 f"slot {index} after push {step}"
+            # The first a priori beat of 16 bytes: its last RE, whole REs and bytes left over
+            size = entry[3]
+            assert lead_last[index] == (entry[1] + 15 // size) % (1 << 20), f"slot {index}"
+            assert (lead_done[index], lead_part[index]) == (16 // size, 16 % size), f"slot {index}"
     assert len(ring) > 16
 
     # Reset empties the ring and restarts the count

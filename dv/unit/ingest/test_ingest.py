@@ -350,6 +350,9 @@ class Bench:
         dut.ctrl_ingest_soft_res.value = 0
         dut.ctrl_ingest_soft_bytes.value = 0
         dut.ctrl_ingest_soft_tail.value = 0
+        dut.ctrl_ingest_soft_lead_last.value = 0
+        dut.ctrl_ingest_soft_lead_done.value = 0
+        dut.ctrl_ingest_soft_lead_part.value = 0
 
     async def reset(self, cycles=3):
         """Reset, checking that no beat is taken meanwhile, then let the bucket fill."""
@@ -412,18 +415,25 @@ class Bench:
 
     def drive_ring(self):
         dut = self.dut
-        numbers = firsts = counts = sizes = 0
+        numbers = firsts = counts = sizes = lead_last = lead_done = lead_part = 0
         for number, entry in enumerate(self.apr.ring[-QUEUE_DEPTH:]):
             slot = (len(self.apr.ring) - min(QUEUE_DEPTH, len(self.apr.ring)) + number) % QUEUE_DEPTH
             numbers |= entry["number"] << 8 * slot
             firsts |= entry["first"] << 20 * slot
             counts |= entry["res"] << 16 * slot
             sizes |= entry["size"] << 6 * slot
+            # The first beat's last RE, whole REs and bytes left over
+            lead_last |= ((entry["first"] + 15 // entry["size"]) & SEQ_MASK) << 20 * slot
+            lead_done |= (16 // entry["size"]) << 4 * slot
+            lead_part |= (16 % entry["size"]) << 6 * slot
         dut.ctrl_ingest_soft_numbers.value = numbers
         dut.ctrl_ingest_soft_first.value = firsts
         dut.ctrl_ingest_soft_res.value = counts
         dut.ctrl_ingest_soft_bytes.value = sizes
         dut.ctrl_ingest_soft_tail.value = len(self.apr.ring) % 32
+        dut.ctrl_ingest_soft_lead_last.value = lead_last
+        dut.ctrl_ingest_soft_lead_done.value = lead_done
+        dut.ctrl_ingest_soft_lead_part.value = lead_part
 
     def apr_wait(self):
         """The oldest RE not released has its input settled and still lacks a priori bytes."""
