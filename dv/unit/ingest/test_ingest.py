@@ -1698,10 +1698,22 @@ async def apr_reset_mid_traffic(dut):
     assert tb.apr_events["amisorder"] == 0
     assert len(tb.res) == 12 and all(record["la"] for record in tb.res)
 
-    # A flagged beat offered from the first cycle after reset, with the descriptor already there
+    # A flagged beat offered from the first cycle after reset, with the descriptor already
+    # there, is taken in that cycle
     await tb.reset(cycles=2)
+    tb.knobs.update(apr_valid=1.0, valid=1.0)
     third = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=81)
+    first_cycle = tb.cycle + 1
+    taken = []
+
+    def watch(cycle):
+        if cycle == first_cycle + 1:
+            taken.append(tb.apr.beats_taken)
+        return True
+
+    tb.knobs.update(enable=watch)
     await tb.run([third], alloc_stream(third), apr_beats=apr_stream(third))
+    assert taken == [1]
     assert len(tb.res) == 12 and all(record["la"] for record in tb.res)
 
 
