@@ -410,7 +410,6 @@ module hsd_alloc_ctrl
   logic   [             31:0] alloc_count_q;
   logic   [             31:0] zapr_count_q;
   logic   [             31:0] err_count_q;
-  logic   [ ERR_EVENTS_W-1:0] err_events;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,17 +434,18 @@ module hsd_alloc_ctrl
   end
 
   // An a priori flagged beat can close one allocation and skip up to fifteen
-  // in one cycle, so its MISORDER events come as a count.
-  logic [ERR_BITS-1:0] err_single;
+  // in one cycle, so its MISORDER events come as a count. The events of the
+  // APB access are summed apart from the stream events, which come from
+  // flops, so the late access decode meets only a short sum.
+  logic [ERR_EVENTS_W-1:0] stream_events;
+  logic [             1:0] access_events;
 
-  always_comb begin
-    err_single = err_set;
-    err_single[ERR_AMISORDER] = 1'b0;
-  end
-
-  assign err_events = ERR_EVENTS_W'($unsigned(
-      $countones(err_single)
-  )) + ERR_EVENTS_W'(ingest_ctrl_err_amisorder);
+  assign stream_events = ERR_EVENTS_W'(ingest_ctrl_err_misorder) + ERR_EVENTS_W'(ingest_ctrl_err_short)
+      + ERR_EVENTS_W'(ingest_ctrl_err_notlast) + ERR_EVENTS_W'(err_set[ERR_NLIM])
+      + ERR_EVENTS_W'(ingest_ctrl_err_ashort) + ERR_EVENTS_W'(ingest_ctrl_err_anotlast)
+      + ERR_EVENTS_W'(ingest_ctrl_err_amisorder);
+  assign access_events = 2'(err_set[ERR_BADDESC]) + 2'(err_set[ERR_QFULL])
+      + 2'(err_set[ERR_POOLWR]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,7 +471,7 @@ module hsd_alloc_ctrl
       if (alloc_done_q1) begin
         alloc_count_q <= alloc_count_q + 1'b1;
       end
-      err_count_q <= err_count_q + 32'(err_events);
+      err_count_q <= err_count_q + 32'(stream_events) + 32'(access_events);
     end
   end
 
