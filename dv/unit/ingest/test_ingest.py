@@ -1733,3 +1733,29 @@ async def apr_short_with_erasure(dut):
     zapr = [record["tag"]["index"] for record in tb.res if record["tag"]["zapr"]]
     assert zapr == list(range(5, 6)) + list(range(12, 24))
     assert tb.apr_events["ashort"] == 1
+
+
+@cocotb.test()
+async def apr_staging_full(dut):
+    """The a priori stream fills the whole window ahead of the received vectors at the largest
+    RE sizes, so the staging holds 64 REs of bytes before any RE is released."""
+    tb = await bench(dut, 66)
+    tag = 0
+    for layers, qm in ((4, 8), (4, 6), (3, 6), (2, 6), (3, 2)):
+        desc = soft(layers=layers, qm=qm, group=4, num_prb=8, num_sym=1, cap=512,
+                    alloc_num=100 + tag)  # 96 REs
+        start = tb.cycle
+        before = tb.apr.beats_taken
+        counts = []
+
+        def input_valid(cycle, start=start, before=before, counts=counts):
+            if cycle == start + 300:
+                counts.append(tb.apr.beats_taken - before)
+            return cycle > start + 300
+
+        tb.knobs.update(valid=input_valid, rot_ready=0.5)
+        await tb.run([desc], alloc_stream(desc), apr_beats=apr_stream(desc), first_tag=tag)
+        # Every beat whose REs all lie below RE 64 is in, that is 64 REs of bytes
+        assert counts == [4 * layers * qm], counts
+        assert all(record["la"] for record in tb.res if record["tag"]["alloc"] == tag)
+        tag += 1
