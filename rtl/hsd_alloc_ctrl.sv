@@ -40,7 +40,7 @@ module hsd_alloc_ctrl
     output logic [QUEUE_DEPTH-1:0][3:0] ctrl_ingest_soft_lead_done,  // REs the first beat completes
     output logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_lead_part,  // bytes it puts in the next RE
     output logic [TAG_W:0] ctrl_ingest_soft_tail,
-    input logic [TAG_W:0] ingest_ctrl_err_amisorder,  // events of one cycle
+    input logic ingest_ctrl_err_amisorder,
     input logic ingest_ctrl_err_ashort,
     input logic ingest_ctrl_err_anotlast,
     // Egress
@@ -373,7 +373,7 @@ module hsd_alloc_ctrl
     err_set[ERR_NOTLAST]   = ingest_ctrl_err_notlast;
     err_set[ERR_NLIM]      = re_valid_q1 && re_nlim_q1;
     err_set[ERR_POOLWR]    = pool_write && pool_refused;
-    err_set[ERR_AMISORDER] = ingest_ctrl_err_amisorder != '0;
+    err_set[ERR_AMISORDER] = ingest_ctrl_err_amisorder;
     err_set[ERR_ASHORT]    = ingest_ctrl_err_ashort;
     err_set[ERR_ANOTLAST]  = ingest_ctrl_err_anotlast;
   end
@@ -433,10 +433,8 @@ module hsd_alloc_ctrl
     end
   end
 
-  // An a priori flagged beat can close one allocation and skip up to fifteen
-  // in one cycle, so its MISORDER events come as a count. The events of the
-  // APB access are summed apart from the stream events, which come from
-  // flops, so the late access decode meets only a short sum.
+  // The events of the APB access are summed apart from the stream events,
+  // which come from flops, so the late access decode meets only a short sum.
   logic [ERR_EVENTS_W-1:0] stream_events;
   logic [             1:0] access_events;
 

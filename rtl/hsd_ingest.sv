@@ -39,7 +39,7 @@ module hsd_ingest
     input logic [QUEUE_DEPTH-1:0][3:0] ctrl_ingest_soft_lead_done,
     input logic [QUEUE_DEPTH-1:0][5:0] ctrl_ingest_soft_lead_part,
     input logic [TAG_W:0] ctrl_ingest_soft_tail,
-    output logic [TAG_W:0] ingest_ctrl_err_amisorder,  // events of one cycle
+    output logic ingest_ctrl_err_amisorder,
     output logic ingest_ctrl_err_ashort,
     output logic ingest_ctrl_err_anotlast,
     // QR
@@ -93,11 +93,7 @@ module hsd_ingest
     logic [15:0] nv;
   } staged_re_t;
 
-  // A priori beat with the time it was taken
-  typedef struct packed {
-    time_t taken;
-    logic [BEAT_BYTES*LLR_W-1:0] bytes;
-  } apr_word_t;
+  typedef logic [BEAT_BYTES*LLR_W-1:0] apr_word_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -465,13 +461,20 @@ module hsd_ingest
 
   assign ingest_cap = cfg_q.cap;
 
-  // TIME BASE
+  // TIME BASES
   // A stalled cycle still counts when it takes a received vector or follows
   // one that did, so REs taken during a stall are stamped two counts apart.
+  // REs are stamped on ingest's own base, which also stops while the oldest
+  // RE waits for a priori bytes alone. The offset counts the cycles in which
+  // only that base stopped, so one add at release moves a stamp onto the
+  // block's base.
   time_t now_q;
+  time_t stamp_now_q;
+  time_t stamp_offset_q;
   logic  rx_taken_q1;
   logic  now_advance;
-  logic  time_stop;
+  logic  stamp_advance;
+  logic  time_stop;  // ingest's own base
   logic  apr_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -482,14 +485,31 @@ module hsd_ingest
     end
   end
 
-  assign time_stop   = egress_ingest_stall || apr_wait;
-  assign now_advance = !time_stop || rx_fire || rx_taken_q1;
+  assign time_stop     = egress_ingest_stall || apr_wait;
+  assign now_advance   = !egress_ingest_stall || rx_fire || rx_taken_q1;
+  assign stamp_advance = !time_stop || rx_fire || rx_taken_q1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
     end else if (now_advance) begin
       now_q <= now_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_now_q <= '0;
+    end else if (stamp_advance) begin
+      stamp_now_q <= stamp_now_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_offset_q <= '0;
+    end else if (now_advance && !stamp_advance) begin
+      stamp_offset_q <= stamp_offset_q + 1'b1;
     end
   end
 
@@ -674,7 +694,7 @@ module hsd_ingest
     re_q1.tag.last_in_alloc  <= re_last_in_alloc;
     re_q1.tag.erased         <= !rx_fire;
     re_q1.tag.zapr           <= 1'b0;
-    re_q1.tag.arrival        <= now_q;
+    re_q1.tag.arrival        <= stamp_now_q;
     re_q1.tag.cfg            <= cfg_q;
     re_q1.y                  <= ant_vec_t'(in_data);
     re_q1.nv                 <= beat_nv;
@@ -697,6 +717,10 @@ module hsd_ingest
   logic                   apr_flag_eval;
   logic                   apr_start;
   logic                   apr_continue;
+  logic                   apr_misindex;  // a beat of the open allocation out of order
+  logic                   apr_stray;  // a beat while no allocation is open
+  logic                   apr_quiet;  // no event of an earlier beat left to report
+  logic [        TAG_W:0] apr_owed_q;
   logic [QUEUE_DEPTH-1:0] slot_match;
   logic [QUEUE_DEPTH-1:0] slot_fits;
   logic                   match_any;
@@ -811,6 +835,8 @@ module hsd_ingest
   logic                 apr_short;
   logic                 apr_notlast;
   logic                 apr_end;
+  logic [          7:0] open_index_q;  // index of the next beat
+  logic                 apr_index_ok;
 
   // The first beat's figures come with the matching slot, picked by its
   // one-hot mask to stay off the encoder.
@@ -853,33 +879,41 @@ module hsd_ingest
   assign fits_continue = in_window(open_first_q + RUN_SEQ_W'(last_touched), rel_seq_q);
 
   // A flagged beat that matches nothing is dropped, like every beat while no
-  // allocation is open, so only a match or an open allocation waits.
+  // allocation is open and every beat out of order, so only a match or a beat
+  // of the open allocation in order waits for the window. Nothing is taken
+  // while the events of an earlier beat are still being reported.
+  assign apr_quiet = apr_owed_q == '0;
+  assign apr_index_ok = apr_number == open_index_q;
+
   always_comb begin
-    if (!apr_active) begin
+    if (!apr_active || !apr_quiet) begin
       s_axis_apr_tready = 1'b0;
     end else if (apr_flag) begin
       s_axis_apr_tready = !match_any || |(slot_oldest & slot_fits);
     end else begin
-      s_axis_apr_tready = !apr_open_q || fits_continue;
+      s_axis_apr_tready = !apr_open_q || !apr_index_ok || fits_continue;
     end
   end
 
   assign apr_fire = s_axis_apr_tvalid && s_axis_apr_tready;
-  assign apr_flag_eval = s_axis_apr_tvalid && apr_active && apr_flag;
+  assign apr_flag_eval = s_axis_apr_tvalid && apr_active && apr_quiet && apr_flag;
   assign apr_start = apr_fire && apr_flag && match_any;
-  assign apr_continue = apr_fire && !apr_flag && apr_open_q;
+  assign apr_continue = apr_fire && !apr_flag && apr_open_q && apr_index_ok;
+  assign apr_misindex = apr_fire && !apr_flag && apr_open_q && !apr_index_ok;
+  assign apr_stray = apr_fire && !apr_flag && !apr_open_q;
   assign apr_last_beat = done_next >= beat_res;
   assign apr_short = (apr_start || apr_continue) && s_axis_apr_tlast && !apr_last_beat;
   assign apr_notlast = (apr_start || apr_continue) && !s_axis_apr_tlast && apr_last_beat;
   assign apr_end = (apr_start || apr_continue) && (apr_last_beat || s_axis_apr_tlast);
 
-  // A close counts once, each skipped descriptor once, and a beat that
-  // matches nothing once.
+  // A close counts once, each skipped descriptor once, and a dropped beat
+  // once. A flagged beat is compared again in every cycle it waits, which
+  // finds its match at the head with nothing open and counts no more.
   logic [TAG_W:0] apr_events;
   logic [TAG_W:0] head_next;
 
   always_comb begin
-    apr_events = '0;
+    apr_events = (TAG_W + 1)'(apr_misindex || apr_stray);
     head_next  = apr_head_q;
     if (apr_flag_eval) begin
       if (match_any) begin
@@ -890,7 +924,7 @@ module hsd_ingest
         head_next  = apr_head_q + (TAG_W + 1)'(apr_open_q);
       end
     end
-    if (apr_end) begin
+    if (apr_end || apr_misindex) begin
       head_next = head_next + 1'b1;
     end
   end
@@ -903,7 +937,7 @@ module hsd_ingest
       apr_head_q <= head_next;
       if (apr_start || apr_continue) begin
         apr_open_q <= !apr_end;
-      end else if (apr_flag_eval) begin
+      end else if (apr_flag_eval || apr_misindex) begin
         apr_open_q <= 1'b0;
       end
     end
@@ -916,18 +950,27 @@ module hsd_ingest
       open_bytes_q <= ctrl_ingest_soft_bytes[match_slot];
     end
     if (apr_start || apr_continue) begin
-      open_done_q <= done_next;
-      open_part_q <= part_next;
+      open_done_q  <= done_next;
+      open_part_q  <= part_next;
+      open_index_q <= apr_start ? 8'd1 : open_index_q + 1'b1;
     end
   end
 
+  // The events of one flagged beat leave one a cycle, and the stream waits
+  // until the last has left.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingest_ctrl_err_amisorder <= '0;
+      apr_owed_q                <= '0;
+      ingest_ctrl_err_amisorder <= 1'b0;
       ingest_ctrl_err_ashort    <= 1'b0;
       ingest_ctrl_err_anotlast  <= 1'b0;
     end else begin
-      ingest_ctrl_err_amisorder <= apr_events;
+      if (!apr_quiet) begin
+        apr_owed_q <= apr_owed_q - 1'b1;
+      end else if (apr_events != '0) begin
+        apr_owed_q <= apr_events - 1'b1;
+      end
+      ingest_ctrl_err_amisorder <= !apr_quiet || apr_events != '0;
       ingest_ctrl_err_ashort    <= apr_short;
       ingest_ctrl_err_anotlast  <= apr_notlast;
     end
@@ -965,7 +1008,7 @@ module hsd_ingest
         apr_wr_beat_q <= apr_wr_beat_q + 1'b1;
         slot_done_q[apr_slot] <= apr_last_beat ? beat_res : done_next;
       end
-      if (apr_short) begin
+      if (apr_short || apr_misindex) begin
         slot_zapr_q[apr_slot] <= 1'b1;
       end
       if (stage_read && walk_last) begin
@@ -991,8 +1034,7 @@ module hsd_ingest
   logic      [APR_BEAT_W-1:0] read_beat;
   logic      [ APR_ROW_W-1:0] read_even_row;
 
-  assign apr_wdata.taken = now_q;
-  assign apr_wdata.bytes = s_axis_apr_tdata;
+  assign apr_wdata = s_axis_apr_tdata;
   assign read_beat = read_addr[APR_ADDR_W-1-:APR_BEAT_W];
   assign read_even_row = read_beat[APR_BEAT_W-1:1] + APR_ROW_W'(read_beat[0]);
 
@@ -1087,7 +1129,6 @@ module hsd_ingest
   logic       [                   5:0] join_size_q1;
   logic                                walk_bytes_in;
   logic       [2*BEAT_BYTES*LLR_W-1:0] join_window;
-  time_t                               join_taken;
   llr_bytes_t                          join_la;
 
   assign walk_bytes_in = walk_in_range && walk_index < slot_done_q[walk_slot];
@@ -1104,12 +1145,9 @@ module hsd_ingest
   always_comb begin
     apr_word_t lead_beat;
     apr_word_t trail_beat;
-    logic [5:0] last_byte;
     lead_beat   = join_odd_q1 ? apr_odd_rdata : apr_even_rdata;
     trail_beat  = join_odd_q1 ? apr_even_rdata : apr_odd_rdata;
-    join_window = {trail_beat.bytes, lead_beat.bytes};
-    last_byte   = 6'(join_offset_q1) + join_size_q1 - 1'b1;
-    join_taken  = last_byte >= 6'(BEAT_BYTES) ? trail_beat.taken : lead_beat.taken;
+    join_window = {trail_beat, lead_beat};
     for (int unsigned byte_index = 0; byte_index < RE_BYTES_MAX; byte_index++) begin
       logic [4:0] source;
       source = 5'(join_offset_q1) + 5'(byte_index);
@@ -1183,21 +1221,17 @@ module hsd_ingest
   end
 
   // An RE is erased when either stream erased it, and only a searched RE
-  // carries ZAPR or its bytes.
+  // carries ZAPR or its bytes. No cycle in which only ingest's base stops
+  // can fall between the read and the release, because the RE read is
+  // settled and older than the one waiting.
   always_comb begin
-    time_t arrival;
-    time_t ahead;
-    arrival = stage_rdata.tag.arrival;
-    ahead = join_taken - arrival;
     stage_joined.tag = stage_rdata.tag;
     stage_joined.y = stage_rdata.y;
     stage_joined.nv = stage_rdata.nv;
     stage_joined.tag.erased = stage_rdata.tag.erased || join_erase_q1;
     stage_joined.tag.zapr = join_zapr_q1 && !stage_rdata.tag.erased;
+    stage_joined.tag.arrival = stage_rdata.tag.arrival + stamp_offset_q;
     stage_joined.la = join_bytes_q1 && !stage_rdata.tag.erased ? join_la : '0;
-    if (join_bytes_q1 && !stage_rdata.tag.erased && !ahead[TIME_W-1]) begin
-      stage_joined.tag.arrival = join_taken;
-    end
   end
 
   assign ingest_rotate_valid = out_count_q != '0;

@@ -76,7 +76,7 @@ module hsd_top
   logic         [QUEUE_DEPTH-1:0][          3:0] ctrl_ingest_soft_lead_done;
   logic         [QUEUE_DEPTH-1:0][          5:0] ctrl_ingest_soft_lead_part;
   logic         [        TAG_W:0]                ctrl_ingest_soft_tail;
-  logic         [        TAG_W:0]                ingest_ctrl_err_amisorder;
+  logic                                          ingest_ctrl_err_amisorder;
   logic                                          ingest_ctrl_err_ashort;
   logic                                          ingest_ctrl_err_anotlast;
   logic                                          egress_ctrl_re_valid;

@@ -29,7 +29,7 @@ module hsd_alloc_ctrl_chk
     input logic                              ingest_ctrl_err_misorder,
     input logic                              ingest_ctrl_err_short,
     input logic                              ingest_ctrl_err_notlast,
-    input logic       [        TAG_W:0]      ingest_ctrl_err_amisorder,
+    input logic                              ingest_ctrl_err_amisorder,
     input logic                              ingest_ctrl_err_ashort,
     input logic                              ingest_ctrl_err_anotlast,
     input logic       [        TAG_W:0]      ctrl_ingest_soft_tail,
@@ -175,12 +175,8 @@ module hsd_alloc_ctrl_chk
   cover property (ingest_ctrl_err_notlast);
 
   // A PRIORI STREAM
-  // One flagged beat closes at most one allocation and skips at most fifteen.
-  amisorder_count_bound :
-  assert property (ingest_ctrl_err_amisorder <= (TAG_W + 1)'(QUEUE_DEPTH));
-
   amisorder_sets_bit :
-  assert property (ingest_ctrl_err_amisorder != '0 |=> err_q[ERR_AMISORDER]);
+  assert property (ingest_ctrl_err_amisorder |=> err_q[ERR_AMISORDER]);
 
   ashort_sets_bit :
   assert property (ingest_ctrl_err_ashort |=> err_q[ERR_ASHORT]);
@@ -198,8 +194,8 @@ module hsd_alloc_ctrl_chk
       ctrl_ingest_soft_tail
   ) + 1'b1);
 
-  err_amisorder_many_cover :
-  cover property (ingest_ctrl_err_amisorder > (TAG_W + 1)'(1));
+  err_amisorder_run_cover :
+  cover property (ingest_ctrl_err_amisorder [* 3]);
 
   err_ashort_cover :
   cover property (ingest_ctrl_err_ashort);

@@ -57,6 +57,8 @@ module hsd_ingest_chk
     input logic    [            4:0]                egress_ingest_bytes,
     input logic                                     egress_ingest_stall,
     input time_t                                    now_q,
+    input time_t                                    stamp_now_q,
+    input time_t                                    stamp_offset_q,
     input re_cfg_t                                  cfg_q,
     input logic                                     rx_fire,
     input logic                                     erase_fire,
@@ -152,18 +154,21 @@ module hsd_ingest_chk
   logic  stalled_take_q;
   logic  budget_hold_q;
   time_t now_expected_q;
+  time_t stamp_expected_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_taken_q     <= 1'b0;
-      stalled_take_q <= 1'b0;
-      budget_hold_q  <= 1'b0;
-      now_expected_q <= '0;
+      rx_taken_q       <= 1'b0;
+      stalled_take_q   <= 1'b0;
+      budget_hold_q    <= 1'b0;
+      now_expected_q   <= '0;
+      stamp_expected_q <= '0;
     end else begin
       rx_taken_q <= rx_fire;
       stalled_take_q <= rx_fire && (egress_ingest_stall || apr_wait);
       budget_hold_q <= ctrl_ingest_budget_hold;
-      now_expected_q <= now_expected_q
+      now_expected_q <= now_expected_q + time_t'(!egress_ingest_stall || rx_fire || rx_taken_q);
+      stamp_expected_q <= stamp_expected_q
           + time_t'(!(egress_ingest_stall || apr_wait) || rx_fire || rx_taken_q);
     end
   end
@@ -176,6 +181,12 @@ module hsd_ingest_chk
   // TIME BASE AND STALLS
   time_base_rule :
   assert property (now_q == now_expected_q);
+
+  stamp_base_rule :
+  assert property (stamp_now_q == stamp_expected_q);
+
+  stamp_offset_rule :
+  assert property (stamp_offset_q == now_q - stamp_now_q);
 
   stalled_take_not_followed :
   assert property (rx_fire && (egress_ingest_stall || apr_wait) |=> !rx_fire);
@@ -303,6 +314,22 @@ module hsd_ingest_chk
   assert property (apr_start || apr_continue |-> RUN_SEQ_W'(beat_last_seq - rel_seq_q)
                    < RUN_SEQ_W'(APR_WINDOW));
 
+  // Beats of the open allocation are counted here apart from the design.
+  logic [7:0] apr_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apr_index_q <= '0;
+    end else if (apr_start) begin
+      apr_index_q <= 8'd1;
+    end else if (apr_continue) begin
+      apr_index_q <= apr_index_q + 1'b1;
+    end
+  end
+
+  apr_continue_in_order :
+  assert property (apr_continue |-> s_axis_apr_tuser[7:0] == apr_index_q && apr_open_q);
+
   apr_take_is_handshake :
   assert property (apr_start || apr_continue |-> s_axis_apr_tvalid && s_axis_apr_tready);
 
@@ -399,6 +426,8 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .egress_ingest_bytes     (egress_ingest_bytes),
     .egress_ingest_stall     (egress_ingest_stall),
     .now_q                   (now_q),
+    .stamp_now_q             (stamp_now_q),
+    .stamp_offset_q          (stamp_offset_q),
     .cfg_q                   (cfg_q),
     .rx_fire                 (rx_fire),
     .erase_fire              (erase_fire),

@@ -701,12 +701,15 @@ async def budget_hold(dut):
 async def apr_errors(dut):
     apb = await start(dut)
 
-    # Each a priori error sets its own bit, and a MISORDER count adds in full
+    # Each a priori error sets its own bit, and a run of MISORDER events adds one a cycle
     await pulse(dut, dut.ingest_ctrl_err_ashort)
     assert await apb.read(ERR) == ASHORT
     await pulse(dut, dut.ingest_ctrl_err_anotlast)
     assert await apb.read(ERR) == ASHORT | ANOTLAST
-    await pulse(dut, dut.ingest_ctrl_err_amisorder, value=5)
+    await FallingEdge(dut.clk)
+    dut.ingest_ctrl_err_amisorder.value = 1
+    await ClockCycles(dut.clk, 5, rising=False)
+    dut.ingest_ctrl_err_amisorder.value = 0
     assert await apb.read(ERR) == ASHORT | ANOTLAST | AMISORDER
     assert await apb.read(ERR_COUNT) == 7
     await apb.write(ERR, ASHORT | AMISORDER)
@@ -719,7 +722,7 @@ async def apr_errors(dut):
         await apb.write(offset, word)
 
     def everything_now():
-        dut.ingest_ctrl_err_amisorder.value = 16
+        dut.ingest_ctrl_err_amisorder.value = 1
         dut.ingest_ctrl_err_ashort.value = 1
         dut.ingest_ctrl_err_anotlast.value = 1
         dut.ingest_ctrl_err_misorder.value = 1
@@ -731,7 +734,7 @@ async def apr_errors(dut):
                    dut.ingest_ctrl_err_short):
         signal.value = 0
     assert await apb.read(ERR) == BADDESC | AMISORDER | ASHORT | ANOTLAST | MISORDER | SHORT
-    assert await apb.read(ERR_COUNT) == 7 + 16 + 5
+    assert await apb.read(ERR_COUNT) == 7 + 6
     assert await apb.read(STATUS) == status(0, 0)
 
     # A set in the cycle of its own W1C clear wins
@@ -743,7 +746,7 @@ async def apr_errors(dut):
     dut.ingest_ctrl_err_amisorder.value = 0
     dut.ingest_ctrl_err_anotlast.value = 0
     assert await apb.read(ERR) == AMISORDER | ANOTLAST
-    assert await apb.read(ERR_COUNT) == 7 + 16 + 5 + 2
+    assert await apb.read(ERR_COUNT) == 7 + 6 + 2
 
     # Interrupt enables of the new bits
     await apb.write(ERR_EN, ASHORT)

@@ -212,7 +212,11 @@ def apr_stream(desc, number=None, data=None, last=True):
     beats = []
     for start in range(0, count, 16):
         chunk = data[start:start + 16] + [random.getrandbits(8) for _ in range(16)]
-        user = (desc["alloc_num"] if number is None else number) | int(start == 0) << 8
+        # The first beat carries the allocation number, the others their index
+        if start == 0:
+            user = (desc["alloc_num"] if number is None else number) | 1 << 8
+        else:
+            user = (start // 16) & 0xFF
         beats.append(dict(data=sum(byte << 8 * k for k, byte in enumerate(chunk[:16])), user=user,
                           last=last and start + 16 >= count))
     return beats
@@ -225,9 +229,9 @@ def apr_beat(number=None, last=False):
 
 
 class AprModel:
-    """The a priori stream's match, skip, drop, close and window rules, written from the
-    interface note. Each soft RE gets an outcome once settled: its bytes and the time of the
-    beat that completed them, ZAPR, or erased."""
+    """The a priori stream's match, skip, drop, close, index and window rules, written from the
+    interface note. Each soft RE gets an outcome once settled: its bytes, ZAPR, or erased.
+    The events of one beat are reported one a cycle, and no beat is taken meanwhile."""
 
     def __init__(self):
         self.ring = []
@@ -241,6 +245,11 @@ class AprModel:
         self.anotlast = 0
         self.beats_taken = 0
         self.waits = 0
+        self.index = 0  # index of the next beat of the open allocation
+        self.owed = 0  # events still to report
+        self.events_now = 0
+        self.misindexed = 0
+        self.stray = 0
 
     def soft_entry(self, seq):
         for entry in self.ring:
@@ -258,14 +267,29 @@ class AprModel:
         self.open = False
         self.head += 1
 
-    def take(self, item, now):
+    def event(self):
+        self.amisorder += 1
+        self.events_now += 1
+
+    def tick(self):
+        """End of a cycle; returns whether an AMISORDER event leaves in it."""
+        pulse = bool(self.owed or self.events_now)
+        if self.owed:
+            self.owed -= 1
+        elif self.events_now:
+            self.owed = self.events_now - 1
+        self.events_now = 0
+        return pulse
+
+    def take(self, item):
         entry = self.ring[self.head]
         size = entry["size"]
         self.taken.extend((item["data"] >> 8 * k) & 0xFF for k in range(16))
         self.beats_taken += 1
+        self.index = (self.index + 1) & 0xFF
         complete = min(len(self.taken) // size, entry["res"])
         for index in range(self.done, complete):
-            self.outcome[entry["first"] + index] = ("bytes", self.taken[index * size:(index + 1) * size], now)
+            self.outcome[entry["first"] + index] = ("bytes", self.taken[index * size:(index + 1) * size])
         self.done = complete
         if complete == entry["res"]:
             self.anotlast += int(not item["last"])
@@ -275,22 +299,22 @@ class AprModel:
             self.ashort += 1
             self.end("zapr")
 
-    def offer(self, item, oldest, now):
+    def offer(self, item, oldest):
         """One offered beat while ENABLE is set; returns whether it is taken."""
-        if not self.pending():
+        if not self.pending() or self.owed:
             return False
         flagged = (item["user"] >> 8) & 1
         number = item["user"] & 0xFF
         if flagged:
             if self.open:
-                self.amisorder += 1
+                self.event()
                 self.end("erased")
             numbers = [entry["number"] for entry in self.ring[self.head:]]
             if number not in numbers:
-                self.amisorder += 1
+                self.event()
                 return True
             for _ in range(numbers.index(number)):
-                self.amisorder += 1
+                self.event()
                 self.done = 0
                 self.end("erased")
             entry = self.ring[self.head]
@@ -300,16 +324,24 @@ class AprModel:
             self.open = True
             self.done = 0
             self.taken = []
-            self.take(item, now)
+            self.index = 0
+            self.take(item)
             return True
         if not self.open:
+            self.stray += 1
+            self.event()
+            return True
+        if number != self.index:
+            self.misindexed += 1
+            self.event()
+            self.end("zapr")
             return True
         entry = self.ring[self.head]
         last = min((len(self.taken) + 15) // entry["size"], entry["res"] - 1)
         if (entry["first"] + last - oldest) & SEQ_MASK >= APR_WINDOW:
             self.waits += 1
             return False
-        self.take(item, now)
+        self.take(item)
         return True
 
 
@@ -391,7 +423,11 @@ class Bench:
         self.sendable = 0
         self.cycle = 0
         self.max_pending = 0
-        self.rx_log = []  # (cycle, stalled, allocation tag, arrival) of every received vector taken
+        self.rx_log = []  # (cycle, stalled, allocation tag, stamp) of every received vector taken
+        self.offset = 0  # cycles in which only ingest's own time base stopped
+        self.release_offsets = []
+        self.apr_pulse_due = False
+        self.amisorder_log = []  # (cycle, pulse) of every cycle run
         self.rx_before = False
         self.stalled_take_before = False
         self.hold_before = False
@@ -513,7 +549,10 @@ class Bench:
                 assert int(dut.ingest_now.value) == self.now, f"time base at cycle {self.cycle}"
                 self.exact_cycles += 1
             else:
+                # Both time bases follow the design once the model has lost step
                 self.now = int(dut.ingest_now.value)
+                self.offset = int(dut.stamp_offset_q.value)
+            stamp_now = (self.now - self.offset) & TIME_MASK
             step = int(dut.ingest_now_step.value)
             apr_wait = self.apr_wait()
             self.apr_wait_cycles += int(apr_wait and exact)
@@ -521,7 +560,7 @@ class Bench:
             # A priori stream
             apr_ready = int(dut.s_axis_apr_tready.value)
             if apr_item is not None:
-                taken = enable and self.apr.offer(apr_item, len(self.res), self.now)
+                taken = enable and self.apr.offer(apr_item, len(self.res))
                 assert apr_ready == int(taken), (
                     f"a priori tready {apr_ready} at cycle {self.cycle}, {taken} expected: "
                     f"oldest RE {len(self.res)}, pending {self.apr.pending()}, open {self.apr.open}")
@@ -529,7 +568,10 @@ class Bench:
                     self.apr_current = None
             elif not self.apr.pending() or not enable:
                 assert apr_ready == 0, f"a priori tready without a soft descriptor at cycle {self.cycle}"
-            self.apr_events["amisorder"] += int(dut.ingest_ctrl_err_amisorder.value)
+            amisorder = int(dut.ingest_ctrl_err_amisorder.value)
+            assert amisorder == int(self.apr_pulse_due), f"AMISORDER pulse at cycle {self.cycle}"
+            self.apr_events["amisorder"] += amisorder
+            self.amisorder_log.append((self.cycle, amisorder))
             self.apr_events["ashort"] += int(dut.ingest_ctrl_err_ashort.value)
             self.apr_events["anotlast"] += int(dut.ingest_ctrl_err_anotlast.value)
 
@@ -551,16 +593,17 @@ class Bench:
             rx_now = False
             if current is not None and tready:
                 received = len(model.res) - model.erased
-                model.accept(current, self.now, model_pend)
+                model.accept(current, stamp_now, model_pend)
                 current = None
                 rx_now = len(model.res) - model.erased > received
                 if rx_now:
-                    self.rx_log.append((self.cycle, stall, model.res[-1]["tag"]["alloc"], self.now))
+                    self.rx_log.append((self.cycle, stall, model.res[-1]["tag"]["alloc"], stamp_now))
             if int(dut.ingest_qr_valid.value) and qr_ready:
                 self.groups.append(hsd_pack.unpack("qr_in_t", dut.ingest_qr_group.value))
             if int(dut.ingest_rotate_valid.value) and rot_ready:
                 record = hsd_pack.unpack("rx_re_t", dut.ingest_rotate_re.value)
                 self.res.append(record)
+                self.release_offsets.append(self.offset)
                 delay = random.randint(*knobs["dispatch_delay"])
                 bytes_ = record["tag"]["cfg"]["layers"] * record["tag"]["cfg"]["qm"]
                 self.dispatch_queue.append((self.cycle + delay, bytes_))
@@ -579,12 +622,18 @@ class Bench:
             model.outstanding -= sent
             assert model.pending >= 0 and model.outstanding >= 0
             self.max_pending = max(self.max_pending, model.pending)
-            # A stalled cycle counts when it or the cycle before takes a received vector
-            advance = not (stall or apr_wait) or rx_now or self.rx_before
+            # A stalled cycle counts when it or the cycle before takes a received vector.
+            # The block's time base stops for output stalls, ingest's own also while its
+            # oldest RE waits for a priori bytes alone.
+            advance = not stall or rx_now or self.rx_before
+            stamp_advance = not (stall or apr_wait) or rx_now or self.rx_before
             if exact:
                 assert step == int(advance), f"time step at cycle {self.cycle}"
             if step:
                 self.now = (self.now + 1) & TIME_MASK
+            if advance and not stamp_advance:
+                self.offset = (self.offset + 1) & TIME_MASK
+            self.apr_pulse_due = self.apr.tick()
             self.rx_before = rx_now
             self.stalled_take_before = rx_now and (stall or apr_wait)
             self.hold_before = hold
@@ -619,6 +668,10 @@ class Bench:
             await ReadOnly()
             assert int(dut.ingest_now.value) == self.now
             assert int(dut.s_axis_tready.value) == 0
+            amisorder = int(dut.ingest_ctrl_err_amisorder.value)
+            assert amisorder == int(self.apr_pulse_due), "AMISORDER pulse while idle"
+            self.apr_events["amisorder"] += amisorder
+            self.apr_pulse_due = self.apr.tick()
             self.now = (self.now + 1) & TIME_MASK
             self.rx_before = False
             self.stalled_take_before = False
@@ -629,6 +682,9 @@ class Bench:
         joined = []
         for number, want in enumerate(self.model.res):
             want = dict(want, tag=dict(want["tag"]))
+            # The stamp moves onto the block's time base at release
+            if want["tag"]["arrival"] is not None:
+                want["tag"]["arrival"] = (want["tag"]["arrival"] + self.release_offsets[number]) & TIME_MASK
             if want["tag"]["cfg"]["soft_en"]:
                 outcome = self.apr.outcome[number]
                 tag = want["tag"]
@@ -638,8 +694,6 @@ class Bench:
                     tag["zapr"] = 1
                 elif not tag["erased"]:
                     want["la"] = sum(byte << 8 * k for k, byte in enumerate(outcome[1]))
-                    if (outcome[2] - tag["arrival"]) & TIME_MASK < 1 << 23:
-                        tag["arrival"] = outcome[2]
             joined.append(want)
         return joined
 
@@ -1507,9 +1561,13 @@ async def apr_time_stop_spacing(dut):
     for before, after in zip(waiting, waiting[1:]):
         assert after[0] - before[0] >= 2, f"takes in cycles {before[0]} and {after[0]}"
         assert after[3] - before[3] == 2, f"stamps {before[3]} and {after[3]} while time stops"
-    # Each RE arrives with the beat that completed its bytes, after every received vector
+    # Every RE is stamped at its received vector, and the wait moves the stamps later on
+    # the block's time base, which kept running. A waiting cycle that takes a received
+    # vector, or follows one, counts on both bases.
+    assert tb.apr_wait_cycles > 50 and 40 < tb.offset < tb.apr_wait_cycles
     arrivals = [record["tag"]["arrival"] for record in tb.res]
-    assert arrivals == sorted(arrivals) and arrivals[0] > waiting[-1][3]
+    assert arrivals == sorted(arrivals)
+    assert [arrival - tb.offset for arrival in arrivals] == [entry[3] for entry in tb.rx_log]
 
 
 @cocotb.test()
@@ -1547,13 +1605,13 @@ async def apr_close(dut):
 
 @cocotb.test()
 async def apr_no_match(dut):
-    """A flagged beat for no pending soft descriptor is dropped with the beats after it,
-    and beats before any flagged beat are dropped without an event."""
+    """A flagged beat for no pending soft descriptor is dropped with the beats after it, and
+    every beat without the flag while no allocation is open is one event."""
     tb = await bench(dut, 57)
     desc = soft(layers=2, qm=2, num_prb=1, num_sym=1, alloc_num=40)
     junk = [apr_beat(), apr_beat(), apr_beat(41), apr_beat(), apr_beat(last=True), apr_beat(99)]
     await tb.run([desc], alloc_stream(desc), apr_beats=junk + apr_stream(desc))
-    assert tb.apr_events["amisorder"] == 2
+    assert tb.apr_events["amisorder"] == 6 and tb.apr.stray == 4
     assert all(record["la"] for record in tb.res)
 
 
@@ -1695,7 +1753,8 @@ async def apr_reset_mid_traffic(dut):
     # The rest of the old allocation on both streams, then a new one
     again = soft(layers=2, qm=4, num_prb=1, num_sym=1, alloc_num=80)
     await tb.run([again], list(rest) + alloc_stream(again), apr_beats=old_apr + apr_stream(again))
-    assert tb.apr_events["amisorder"] == 0
+    assert old_apr and not any(item["user"] >> 8 for item in old_apr)
+    assert tb.apr_events["amisorder"] == len(old_apr)
     assert len(tb.res) == 12 and all(record["la"] for record in tb.res)
 
     # A flagged beat offered from the first cycle after reset, with the descriptor already
@@ -1759,3 +1818,128 @@ async def apr_staging_full(dut):
         assert counts == [4 * layers * qm], counts
         assert all(record["la"] for record in tb.res if record["tag"]["alloc"] == tag)
         tag += 1
+
+
+def apr_pulses(tb):
+    return [cycle for cycle, pulse in tb.amisorder_log if pulse]
+
+
+@cocotb.test()
+async def apr_index_lost_beat(dut):
+    """A lost beat inside an allocation shows as a wrong index: one event, the allocation ends
+    with its REs not in running with zero a priori, and the beats after it are dropped one
+    event each up to the next flagged beat."""
+    tb = await bench(dut, 67)
+    tb.knobs.update(valid=0.7, apr_valid=0.8)
+    desc = soft(layers=2, qm=4, num_prb=1, num_sym=2, alloc_num=90)  # 24 REs of 8 bytes, 12 beats
+    after = soft(layers=1, qm=6, num_prb=1, num_sym=1, alloc_num=91)
+    beats = alloc_stream(desc) + alloc_stream(after)
+    apr = apr_stream(desc)
+    del apr[4]
+    await tb.run([desc, after], beats, apr_beats=apr + apr_stream(after))
+    tb.check_complete([desc, after])
+    # Four beats in order hold REs 0 to 7, the rest run with zero a priori
+    zapr = [record["tag"]["zapr"] for record in soft_records(tb, 0)]
+    assert zapr == [0] * 8 + [1] * 16
+    assert all(record["la"] for record in soft_records(tb, 0)[:8])
+    assert not any(record["la"] or record["tag"]["erased"] for record in soft_records(tb, 0)[8:])
+    assert all(record["la"] for record in soft_records(tb, 1))
+    assert tb.apr.misindexed == 1 and tb.apr.stray == 6
+    assert tb.apr_events == dict(amisorder=7, ashort=0, anotlast=0)
+
+
+@cocotb.test()
+async def apr_index_repeated_beat(dut):
+    """A repeated beat ends the allocation too, so no byte lands on the wrong bits."""
+    tb = await bench(dut, 68)
+    desc = soft(layers=4, qm=4, num_prb=1, num_sym=1, alloc_num=92)  # 12 REs of 16 bytes
+    closer = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=97)
+    apr = apr_stream(desc)
+    apr.insert(3, dict(apr[2]))
+    beats = alloc_stream(desc) + alloc_stream(closer)
+    await tb.run([desc, closer], beats, apr_beats=apr + apr_stream(closer))
+    zapr = [record["tag"]["zapr"] for record in soft_records(tb, 0)]
+    assert zapr == [0] * 3 + [1] * 9
+    assert all(record["la"] for record in soft_records(tb, 1))
+    assert tb.apr.misindexed == 1 and tb.apr_events["amisorder"] == 1 + 9
+
+
+@cocotb.test()
+async def apr_index_wraps(dut):
+    """The index counts modulo 256, so an allocation of 288 beats runs in order through the
+    wrap, while a beat that carries 256 in place of 0 after the wrap would not."""
+    tb = await bench(dut, 69)
+    tb.knobs.update(apr_valid=0.9, rot_ready=0.8)
+    desc = soft(layers=4, qm=8, group=12, num_prb=12, num_sym=1, cap=512, alloc_num=93)  # 144 REs
+    apr = apr_stream(desc)
+    assert len(apr) == 288 and apr[256]["user"] == 0 and apr[255]["user"] == 255
+    await tb.run([desc], alloc_stream(desc), max_cycles=60000, apr_beats=apr)
+    assert all(record["la"] and not record["tag"]["zapr"] for record in tb.res)
+    assert tb.apr_events == dict(amisorder=0, ashort=0, anotlast=0)
+    # The same allocation with beat 260 out of place ends at it
+    again = dict(desc, alloc_num=94)
+    closer = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=98)
+    apr = apr_stream(again)
+    apr[260]["user"] = 5
+    await tb.run([again, closer], alloc_stream(again) + alloc_stream(closer), max_cycles=60000,
+                 apr_beats=apr + apr_stream(closer), first_tag=1)
+    records = soft_records(tb, 1)
+    assert [record["tag"]["zapr"] for record in records] == [0] * 130 + [1] * 14
+    assert tb.apr.misindexed == 1 and tb.apr_events["amisorder"] == 1 + 27
+
+
+@cocotb.test()
+async def apr_skip_while_waiting(dut):
+    """The flagged beat of a later allocation skips an allocation whose a priori bytes were
+    lost while the beat itself lies outside the window. The skip erases the lost REs, which
+    opens the window, so neither stream hangs."""
+    tb = await bench(dut, 70)
+    tb.knobs.update(valid=0.9, apr_valid=1.0)
+    lost = soft(layers=1, qm=2, group=12, num_prb=12, num_sym=1, alloc_num=95)  # 144 REs
+    kept = soft(layers=2, qm=4, num_prb=1, num_sym=1, alloc_num=96)
+    descs = [lost, kept]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    await tb.run(descs, beats, apr_beats=apr_stream(kept))
+    tb.check_complete(descs)
+    assert all(record["tag"]["erased"] for record in soft_records(tb, 0))
+    assert all(record["la"] for record in soft_records(tb, 1))
+    assert tb.apr.waits > 0
+    assert tb.apr_events["amisorder"] == 1
+
+
+@cocotb.test()
+async def apr_close_and_skips_one_a_cycle(dut):
+    """A flagged beat that closes one allocation and skips two is three events on three
+    successive edges, and the stream takes nothing until the last has left."""
+    tb = await bench(dut, 71)
+    tb.knobs.update(valid=0.8)
+    descs = [soft(layers=2, qm=2, num_prb=1, num_sym=2, alloc_num=100 + number) for number in range(4)]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    apr = apr_stream(descs[0])[:2] + apr_stream(descs[3])
+    await tb.run(descs, beats, apr_beats=apr)
+    tb.check_complete(descs)
+    pulses = apr_pulses(tb)
+    assert len(pulses) == 3 and pulses == list(range(pulses[0], pulses[0] + 3))
+    assert tb.apr_events["amisorder"] == 3
+    erased = [record["tag"]["erased"] for record in tb.res]
+    assert erased == [0] * 8 + [1] * 16 + [1] * 48 + [0] * 24
+
+
+@cocotb.test()
+async def apr_pending_until_last_beat(dut):
+    """A soft descriptor is pending from its push until its last beat is taken. A surplus beat
+    after it finds no open allocation and is one event, and with no soft descriptor left the
+    stream holds tready low."""
+    tb = await bench(dut, 72)
+    first = soft(layers=2, qm=6, num_prb=1, num_sym=1, alloc_num=110)
+    second = soft(layers=1, qm=4, num_prb=1, num_sym=1, alloc_num=111)
+    descs = [first, second]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    surplus = apr_beat()
+    await tb.run(descs, beats, apr_beats=apr_stream(first) + [surplus] + apr_stream(second))
+    assert tb.apr.stray == 1 and tb.apr_events["amisorder"] == 1
+    assert all(record["la"] for record in tb.res)
+    # Nothing pending: the next beat waits
+    start = tb.cycle
+    await tb.run([], [], apr_beats=[apr_beat()], stop_after=start + 40)
+    assert tb.apr_beats and tb.apr_events["amisorder"] == 1
