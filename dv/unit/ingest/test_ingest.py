@@ -1943,3 +1943,29 @@ async def apr_pending_until_last_beat(dut):
     start = tb.cycle
     await tb.run([], [], apr_beats=[apr_beat()], stop_after=start + 40)
     assert tb.apr_beats and tb.apr_events["amisorder"] == 1
+
+
+@cocotb.test()
+async def apr_enable_holds_flagged_beat(dut):
+    """A flagged beat offered while ENABLE is 0 neither skips nor counts, and from the cycle
+    ENABLE is 1 it skips the lost allocation and starts its own."""
+    tb = await bench(dut, 73)
+    lost = soft(layers=2, qm=2, num_prb=1, num_sym=1, alloc_num=120)
+    kept = soft(layers=1, qm=4, num_prb=1, num_sym=1, alloc_num=121)
+    descs = [lost, kept]
+    start = tb.cycle
+    seen = []
+
+    def enable(cycle):
+        if cycle == start + 40:
+            seen.append((tb.apr.pending(), tb.apr.beats_taken, list(apr_pulses(tb))))
+        return cycle > start + 40
+
+    tb.knobs.update(enable=enable)
+    await tb.run(descs, [item for desc in descs for item in alloc_stream(desc)],
+                 apr_beats=apr_stream(kept))
+    assert seen == [(2, 0, [])]
+    assert apr_pulses(tb) == [start + 42]
+    assert all(record["tag"]["erased"] for record in soft_records(tb, 0))
+    assert all(record["la"] for record in soft_records(tb, 1))
+    assert tb.apr_events["amisorder"] == 1
