@@ -1066,9 +1066,9 @@ module hsd_ingest
 
   // RELEASE
   // The a priori frontier is the first soft RE whose bytes are not settled.
-  // Staging holds its oldest RE while it is that RE. Time stops while the
-  // oldest RE not yet released to rotation is that RE and has also been taken
-  // or erased on the input stream.
+  // Staging holds its oldest RE while it is that RE. Ingest's own time base
+  // stops while the oldest RE not yet released to rotation is that RE and has
+  // also been taken or erased on the input stream.
   logic [RUN_SEQ_W-1:0] apr_front;
   logic                 release_block;
 

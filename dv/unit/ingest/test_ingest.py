@@ -253,7 +253,7 @@ class AprModel:
 
     def soft_entry(self, seq):
         for entry in self.ring:
-            if entry["first"] <= seq < entry["first"] + entry["res"]:
+            if (seq - entry["first"]) & SEQ_MASK < entry["res"]:
                 return entry
         return None
 
@@ -263,7 +263,7 @@ class AprModel:
     def end(self, kind):
         entry = self.ring[self.head]
         for index in range(self.done, entry["res"]):
-            self.outcome[entry["first"] + index] = (kind,)
+            self.outcome[(entry["first"] + index) & SEQ_MASK] = (kind,)
         self.open = False
         self.head += 1
 
@@ -289,7 +289,7 @@ class AprModel:
         self.index = (self.index + 1) & 0xFF
         complete = min(len(self.taken) // size, entry["res"])
         for index in range(self.done, complete):
-            self.outcome[entry["first"] + index] = ("bytes", self.taken[index * size:(index + 1) * size])
+            self.outcome[(entry["first"] + index) & SEQ_MASK] = ("bytes", self.taken[index * size:(index + 1) * size])
         self.done = complete
         if complete == entry["res"]:
             self.anotlast += int(not item["last"])
@@ -425,6 +425,7 @@ class Bench:
         self.max_pending = 0
         self.rx_log = []  # (cycle, stalled, allocation tag, stamp) of every received vector taken
         self.offset = 0  # cycles in which only ingest's own time base stopped
+        self.seq_base = 0  # sequence number of the first RE after reset
         self.release_offsets = []
         self.apr_pulse_due = False
         self.amisorder_log = []  # (cycle, pulse) of every cycle run
@@ -473,8 +474,8 @@ class Bench:
 
     def apr_wait(self):
         """The oldest RE not released has its input settled and still lacks a priori bytes."""
-        oldest = len(self.res)
-        return (oldest < len(self.model.res) and self.apr.soft_entry(oldest) is not None
+        oldest = (self.seq_base + len(self.res)) & SEQ_MASK
+        return (len(self.res) < len(self.model.res) and self.apr.soft_entry(oldest) is not None
                 and oldest not in self.apr.outcome)
 
     def draw(self, name):
@@ -560,7 +561,7 @@ class Bench:
             # A priori stream
             apr_ready = int(dut.s_axis_apr_tready.value)
             if apr_item is not None:
-                taken = enable and self.apr.offer(apr_item, len(self.res))
+                taken = enable and self.apr.offer(apr_item, (self.seq_base + len(self.res)) & SEQ_MASK)
                 assert apr_ready == int(taken), (
                     f"a priori tready {apr_ready} at cycle {self.cycle}, {taken} expected: "
                     f"oldest RE {len(self.res)}, pending {self.apr.pending()}, open {self.apr.open}")
@@ -686,7 +687,7 @@ class Bench:
             if want["tag"]["arrival"] is not None:
                 want["tag"]["arrival"] = (want["tag"]["arrival"] + self.release_offsets[number]) & TIME_MASK
             if want["tag"]["cfg"]["soft_en"]:
-                outcome = self.apr.outcome[number]
+                outcome = self.apr.outcome[(self.seq_base + number) & SEQ_MASK]
                 tag = want["tag"]
                 if outcome[0] == "erased":
                     tag["erased"] = 1
@@ -1969,3 +1970,31 @@ async def apr_enable_holds_flagged_beat(dut):
     assert all(record["tag"]["erased"] for record in soft_records(tb, 0))
     assert all(record["la"] for record in soft_records(tb, 1))
     assert tb.apr_events["amisorder"] == 1
+
+
+@cocotb.test()
+async def apr_window_wraps(dut):
+    """The window compares sequence numbers modulo 2^20. The sequence counters are set just
+    below the wrap after reset, as after about a million REs, and an allocation of 144 REs
+    runs across it with the a priori bytes ahead."""
+    tb = await bench(dut, 74)
+    start_seq = (1 << 20) - 40
+    await FallingEdge(dut.clk)
+    for counter in (dut.rel_seq_q, dut.read_seq_q, dut.run_seq_q):
+        counter.value = start_seq
+    tb.now = (tb.now + 1) & TIME_MASK
+    tb.announced = tb.seq_base = start_seq
+    desc = soft(layers=1, qm=2, group=4, num_prb=12, num_sym=1, alloc_num=5)  # 144 REs, 2 bytes
+    start = tb.cycle
+    taken = []
+
+    def input_valid(cycle):
+        if cycle == start + 40:
+            taken.append(tb.apr.beats_taken)
+        return cycle > start + 40
+
+    tb.knobs.update(valid=input_valid, rot_ready=0.3)
+    await tb.run([desc], alloc_stream(desc), apr_beats=apr_stream(desc))
+    assert taken == [8]
+    assert tb.apr.waits > 40
+    assert all(record["la"] for record in tb.res)
