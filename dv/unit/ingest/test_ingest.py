@@ -1703,6 +1703,7 @@ async def apr_random(dut):
     for _ in range(6):
         descs = []
         apr = []
+        fault = "none"
         for _ in range(random.randint(1, 4)):
             layers, qm = random.randint(1, 4), random.choice((2, 4, 6, 8))
             desc = make_desc(layers=layers, qm=qm, group=random.choice((4, 6, 12)), num_prb=1,
@@ -1714,7 +1715,8 @@ async def apr_random(dut):
             if not desc["soft_en"]:
                 continue
             stream = apr_stream(desc)
-            fault = random.choice(["none", "none", "short", "notlast", "cut", "lost", "junk"])
+            fault = random.choice(["none", "none", "short", "notlast", "cut", "lost", "junk",
+                                   "gap", "repeat"])
             if fault == "short" and len(stream) > 2:
                 stream = stream[:len(stream) // 2]
                 stream[-1]["last"] = True
@@ -1726,9 +1728,16 @@ async def apr_random(dut):
                 stream = []
             elif fault == "junk":
                 stream = [apr_beat(), apr_beat(random.getrandbits(8))] + stream
+            elif fault == "gap" and len(stream) > 2:
+                del stream[random.randint(1, len(stream) - 2)]
+            elif fault == "repeat" and len(stream) > 1:
+                beat_index = random.randint(1, len(stream) - 1)
+                stream.insert(beat_index, dict(stream[beat_index - 1]))
             apr += stream
-        # The a priori stream must end on a flagged beat when its last allocation was cut
-        if descs[-1]["soft_en"] and apr and not apr[-1]["last"] or descs and descs[-1]["soft_en"] and not apr:
+        # The a priori stream must end on a flagged beat when its last soft allocation was cut,
+        # lost or lost step, because the REs behind it wait for a flagged beat and its later
+        # beats are taken only while a soft descriptor is pending
+        if fault in ("cut", "lost", "gap", "repeat") or apr and not apr[-1]["last"]:
             closer = soft(layers=1, qm=2, num_prb=1, num_sym=1, alloc_num=255)
             if closer["alloc_num"] not in [desc["alloc_num"] for desc in descs]:
                 descs.append(closer)
