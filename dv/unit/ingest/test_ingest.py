@@ -1700,7 +1700,7 @@ async def apr_random(dut):
     tb = await bench(dut, 63)
     tb.knobs.update(valid=0.7, apr_valid=0.6, rot_ready=0.6, stall=0.1, dispatch_delay=(1, 12))
     tag = 0
-    for _ in range(6):
+    for _ in range(14):
         descs = []
         apr = []
         fault = "none"
@@ -1745,7 +1745,8 @@ async def apr_random(dut):
         beats = [item for desc in descs for item in alloc_stream(desc)]
         await tb.run(descs, beats, max_cycles=60000, apr_beats=apr, first_tag=tag)
         tag = (tag + len(descs)) % QUEUE_DEPTH
-    assert tb.apr_events["amisorder"] + tb.apr_events["ashort"] + tb.apr_events["anotlast"] > 0
+    assert tb.apr_events["ashort"] and tb.apr_events["anotlast"]
+    assert tb.apr.misindexed and tb.apr.stray
 
 
 @cocotb.test()
