@@ -192,6 +192,11 @@ module hsd_ingest_chk
   stamp_offset_rule :
   assert property (stamp_offset_q == now_q - stamp_now_q);
 
+  // A moved stamp never lies ahead of the block's time base.
+  released_stamp_not_ahead :
+  assert property (ingest_rotate_valid |-> time_t'(now_q - ingest_rotate_re.tag.arrival)
+                   < time_t'(1 << (TIME_W - 1)));
+
   stalled_take_not_followed :
   assert property (rx_fire && (egress_ingest_stall || apr_wait) |=> !rx_fire);
 
