@@ -33,6 +33,7 @@ hsd_engine_turn.sv
 hsd_engine_operand.sv
 hsd_engine_topup.sv
 hsd_engine_done.sv
+hsd_engine_cost.sv
 hsd_leaf.sv
 hsd_engine.sv
 hsd_llr_arb.sv

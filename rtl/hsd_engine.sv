@@ -101,10 +101,22 @@ module hsd_engine
         load_re.off[off_index(k, j)] = dispatch_engine_load.rent.r[k][j];
       end
     end
-    load_re.invn  = dispatch_engine_load.rot.invn;
-    load_re.lsh   = dispatch_engine_load.rot.lsh;
+    load_re.invn = dispatch_engine_load.rot.invn;
+    load_re.lsh = dispatch_engine_load.rot.lsh;
     load_re.rclip = dispatch_engine_load.rot.rclip;
     load_re.grant = dispatch_engine_load.grant;
+    load_re.cost = '0;
+    load_re.prefer = '0;
+    if (load_cfg.soft_en) begin
+      for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+        for (int q = 0; q < int'(LEVEL_BITS); q++) begin
+          if (k < int'(load_cfg.layers) && q < int'(load_cfg.qm)) begin
+            load_re.cost[k][q]   = dispatch_engine_load.rot.cost[k*int'(load_cfg.qm)+q];
+            load_re.prefer[k][q] = dispatch_engine_load.rot.prefer[k*int'(load_cfg.qm)+q];
+          end
+        end
+      end
+    end
   end
 
   // A broadcast in the load cycle applies to the new RE too
@@ -143,6 +155,8 @@ module hsd_engine
   level_bits_t path_bits1, bit_valid1;
   logic [MAX_LAYERS-1:0] below1, above1;
   logic run1, setup1, finish1, cut1, turn1, flush1, late1, job1, select1;
+  logic first_select1;  // soft set-up step that also selects the level above
+  logic [LEVEL_W-1:0] read_level1;
   time_t late_by1;
   logic [LEVEL_W-1:0] target1;
 
@@ -171,17 +185,23 @@ module hsd_engine
     target1 = '0;
     if (setup1) begin
       job1 = 1'b1;
-      target1 = setup_level(pos1.step, cfg1.layers);
+      target1 = cfg1.soft_en ? soft_setup_level(pos1.step, cfg1.layers) :
+          setup_level(pos1.step, cfg1.layers);
     end else if (turn1 && pos1.level != '0 && !pos1.none) begin
       job1 = 1'b1;
       target1 = pos1.level - 1'b1;
-    end else if (turn1 && pos1.level == '0 && !pos1.started && cfg1.layers > 3'd1) begin
+    end else if (turn1 && pos1.level == '0 && !pos1.started && cfg1.layers > 3'd1 && !cfg1.soft_en) begin
       job1 = 1'b1;
       target1 = LEVEL_W'(1);
     end
   end
 
   assign select1 = turn1 && pos1.level != '0 && !pos1.none;
+
+  // A soft RE sets up one level more and runs the first selection of each
+  // level of the descent in the step after the one that builds it.
+  assign first_select1 = setup1 && cfg1.soft_en && pos1.step != '0;
+  assign read_level1 = first_select1 ? target1 + 1'b1 : pos1.level;
 
   // Enumeration flags of the pending level
   enum_state_t enum_state2;
@@ -195,7 +215,12 @@ module hsd_engine
   end
 
   // LISTS OF THE LEVEL BELOW
+  logic [LEVEL_W-1:0] target3, target4;
+  // The level leaves the cost tables of its entry at zero
+  /* verilator lint_off UNUSEDSIGNAL */
   level_entry_t entry_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  scost_t slice_cost4;
   index_t [1:0] first_zi4, first_zq4;
   dist_t [1:0] first_az4, first_bz4;
 
@@ -210,10 +235,13 @@ module hsd_engine
       .engine_level_term_u_s1(term_u1),
       .engine_level_diag_s1  (diag1),
       .level_engine_entry_s3 (entry_s3),
+      .engine_level_cost_s3  (re_q[ctx3].cost[target3]),
+      .engine_level_prefer_s3(re_q[ctx3].prefer[target3]),
       .level_engine_zi_s4    (first_zi4),
       .level_engine_zq_s4    (first_zq4),
       .level_engine_az_s4    (first_az4),
-      .level_engine_bz_s4    (first_bz4)
+      .level_engine_bz_s4    (first_bz4),
+      .level_engine_cost_s4  (slice_cost4)
   );
 
   // REGISTER FILE OF LEVEL LISTS
@@ -223,8 +251,10 @@ module hsd_engine
   // flops rather than at the macro pins. The context's next turn reads the
   // entry a cycle after the write.
   logic list_write3, list_write4;
-  logic [LEVEL_W-1:0] target3, target4;
-  level_entry_t entry2, entry4;
+  level_entry_t entry2, list_wdata4;
+  dist_t [SIDE_MAX-1:0] az4, bz4;
+  index_t [SIDE_MAX-1:0] zi4, zq4;
+  index_t [LEVEL_BITS-1:0] flip4;
 
   hsd_ram_1r1w #(
       .WIDTH($bits(level_entry_t)),
@@ -233,14 +263,14 @@ module hsd_engine
       .clk  (clk),
       .we   (list_write4),
       .waddr({ctx4, target4}),
-      .wdata(entry4),
-      .re   (turn1),
-      .raddr({ctx1, pos1.level}),
+      .wdata(list_wdata4),
+      .re   (turn1 || first_select1),
+      .raddr({ctx1, read_level1}),
       .rdata(entry2)
   );
 
   // Stage 1 to 2
-  logic turn2, setup2, cut2, job2;
+  logic turn2, setup2, cut2, job2, first_select2;
   logic [LEVEL_W-1:0] target2;
 
   // Stage-2 fields of a turn, taken from the context state in stage 1
@@ -252,18 +282,22 @@ module hsd_engine
   logic [3:0] qm2;
   dist_t above2, parent2, pend_ped2;
   logic [LEVEL_BITS-1:0] pend_bits2;
+  logic soft2;
+  index_t ex_i2, ex_q2;  // symbol of the first descent at the selected level
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn2  <= 1'b0;
+      turn2 <= 1'b0;
       setup2 <= 1'b0;
-      cut2   <= 1'b0;
-      job2   <= 1'b0;
+      cut2 <= 1'b0;
+      job2 <= 1'b0;
+      first_select2 <= 1'b0;
     end else begin
-      turn2  <= turn1;
+      turn2 <= turn1;
       setup2 <= setup1;
-      cut2   <= cut1;
-      job2   <= job1;
+      cut2 <= cut1;
+      job2 <= job1;
+      first_select2 <= first_select1;
     end
   end
 
@@ -276,11 +310,18 @@ module hsd_engine
   assign pos_turn1 = pos_q[ctx1];
 
   always_ff @(posedge clk) begin
-    if (turn1) begin
-      level2 <= pos_turn1.level;
+    if (turn1 || first_select1) begin
+      level2 <= read_level1;
       none2 <= pos_turn1.none;
       qm2 <= re1.tag.cfg.qm;
-      above2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, pos_turn1.level);
+      soft2 <= re1.tag.cfg.soft_en;
+      above2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, read_level1);
+      for (int k = 1; k < int'(MAX_LAYERS); k++) begin
+        if (int'(read_level1) == k) begin
+          ex_i2 <= pos_turn1.path_i[k];
+          ex_q2 <= pos_turn1.path_q[k];
+        end
+      end
       parent2 <= ped_above(pos_turn1.path_ped, re1.tag.cfg.layers, '0);
       pend_ped2 <= pos_turn1.pend_ped;
       pend_bits2 <= symbol_bits(re1.tag.cfg.qm, pos_turn1.pend_i, pos_turn1.pend_q);
@@ -293,6 +334,14 @@ module hsd_engine
   dist_t rel_base3;
   logic [LEVEL_BITS-1:0] ml_level3;
   logic bound_pass3;
+  dist_t base3;
+  dist_t leaf_clip2;
+  dist_t [MAX_SPHERES-1:0] leaf_sphere2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_re_t re2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign re2 = re_q[ctx2];
 
   hsd_engine_bound u_bound (
       .clk                      (clk),
@@ -302,7 +351,7 @@ module hsd_engine
       .leaf_bound_ml_dist_s1    (leaf_ml_dist1),
       .leaf_bound_clip_s1       (leaf_clip1),
       .leaf_bound_sphere_s1     (leaf_sphere1),
-      .engine_bound_valid_s1    (turn1),
+      .engine_bound_valid_s1    (turn1 || first_select1),
       .engine_bound_unlimited_s1(cfg1.unlimited),
       .engine_bound_avg_s1      (cfg1.avg),
       .engine_bound_nodes_s1    (nodes_q[ctx1]),
@@ -311,24 +360,36 @@ module hsd_engine
       .engine_bound_bit_valid_s1(bit_valid1),
       .engine_bound_mode_s1     (cfg1.radius_mode),
       .engine_bound_path_bits_s1(path_bits1),
+      .engine_bound_soft_s1     (cfg1.soft_en && !cfg1.post && cfg1.radius_mode != RADIUS_NONE),
+      .engine_bound_cost_s1     (re1.cost),
+      .engine_bound_prefer_s1   (re1.prefer),
+      .engine_bound_rclip_s1    (re1.rclip),
       .leaf_bound_lam_s2        (leaf_lam2),
       .leaf_bound_ml_bits_s2    (leaf_ml_bits2),
+      .leaf_bound_clip_s2       (leaf_clip2),
+      .leaf_bound_sphere_s2     (leaf_sphere2),
       .engine_bound_level_s2    (level2),
       .engine_bound_qm_s2       (qm2),
       .engine_bound_above_s2    (above2),
       .engine_bound_ped_s2      (pend_ped2),
       .engine_bound_pend_bits_s2(pend_bits2),
+      .engine_bound_cost_s2     (re2.cost[level2]),
+      .engine_bound_prefer_s2   (re2.prefer[level2]),
       .bound_engine_rel_bit_s3  (rel_bit3),
       .bound_engine_rel_clip_s3 (rel_clip3),
       .bound_engine_rel_base_s3 (rel_base3),
       .bound_engine_ml_bits_s3  (ml_level3),
-      .bound_engine_pass_s3     (bound_pass3)
+      .bound_engine_pass_s3     (bound_pass3),
+      .bound_engine_base_s3     (base3)
   );
 
   // SELECTION
   dist_t pick_ped4;
   logic  pick_exists4;
   logic [SIDE_MAX-1:0] col_valid4, row_valid4;
+  enum_state_t start4;
+  logic first_select4;
+  logic [LEVEL_W-1:0] select_level4;
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_re_t re4;
   re_cfg_t cfg4;
@@ -343,27 +404,35 @@ module hsd_engine
   hsd_engine_enum u_enum (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .engine_enum_valid_s2    (turn2 && level2 != '0 && !none2),
+      .engine_enum_valid_s2    ((turn2 && level2 != '0 && !none2) || first_select2),
+      .engine_enum_soft_s2     (soft2),
       .engine_enum_qm_s2       (qm2),
       .engine_enum_az_s2       (entry2.az),
       .engine_enum_bz_s2       (entry2.bz),
       .engine_enum_zi_s2       (entry2.zi),
       .engine_enum_zq_s2       (entry2.zq),
       .engine_enum_state_s2    (enum_state2),
+      .engine_enum_ci_s2       (entry2.ci),
+      .engine_enum_cq_s2       (entry2.cq),
+      .engine_enum_cq_low_s2   (entry2.cq_low),
+      .engine_enum_start_s2    (first_select2),
+      .engine_enum_ex_i_s2     (ex_i2),
+      .engine_enum_ex_q_s2     (ex_q2),
       .engine_enum_rel_bit_s3  (rel_bit3),
       .engine_enum_rel_clip_s3 (rel_clip3),
       .engine_enum_rel_base_s3 (rel_base3),
       .engine_enum_ml_bits_s3  (ml_level3),
-      .engine_enum_above_s4    (ped_above(pos4.path_ped, cfg4.layers, pos4.level)),
+      .engine_enum_above_s4    (ped_above(pos4.path_ped, cfg4.layers, select_level4)),
       .enum_engine_pick_s4     (pick4),
       .enum_engine_ped_s4      (pick_ped4),
       .enum_engine_exists_s4   (pick_exists4),
       .enum_engine_col_valid_s4(col_valid4),
-      .enum_engine_row_valid_s4(row_valid4)
+      .enum_engine_row_valid_s4(row_valid4),
+      .enum_engine_start_s4    (start4)
   );
 
   // Stage 2 to 3
-  logic turn3, setup3, cut3, job3;
+  logic turn3, setup3, cut3, job3, first_select3;
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_pos_t pos2_pick, pos3;
   re_cfg_t cfg2_pick, cfg3;
@@ -374,15 +443,17 @@ module hsd_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn3  <= 1'b0;
+      turn3 <= 1'b0;
       setup3 <= 1'b0;
-      cut3   <= 1'b0;
-      job3   <= 1'b0;
+      cut3 <= 1'b0;
+      job3 <= 1'b0;
+      first_select3 <= 1'b0;
     end else begin
-      turn3  <= turn2;
+      turn3 <= turn2;
       setup3 <= setup2;
-      cut3   <= cut2;
-      job3   <= job2;
+      cut3 <= cut2;
+      job3 <= job2;
+      first_select3 <= first_select2;
     end
   end
 
@@ -412,62 +483,83 @@ module hsd_engine
     end
   end
 
-  // The first turn is the first leaf, which always passes
-  assign pass3 = !pos3.started || (!pos3.none && bound_pass3);
+  // The first turn is the first leaf, which always passes. A soft leaf is
+  // chosen by the leaf processor in stage 2 and tested on its own distance.
+  index_t soft_leaf_i3, soft_leaf_q3;
+  dist_t soft_leaf_dist3, leaf_dist3;
+  level_bits_t leaf_bits_used3;
+
+  assign pass3 = !pos3.started || (!pos3.none
+      && ((cfg3.soft_en && pos3.level == '0) ? soft_leaf_dist3 < base3 : bound_pass3));
   assign leaf3 = turn3 && pos3.level == '0;
+
+  always_comb begin
+    leaf_bits_used3 = leaf_bits3;
+    leaf_dist3 = pos3.pend_ped;
+    if (cfg3.soft_en) begin
+      leaf_bits_used3[0] = symbol_bits(cfg3.qm, soft_leaf_i3, soft_leaf_q3);
+      leaf_dist3 = soft_leaf_dist3;
+    end
+  end
 
   // A descent writes the new level's lists, a setup step or the first leaf
   // the level that they build.
   assign list_write3 = job3 && (setup3 || !pos3.started || pass3);
 
   // LEAF PROCESSOR
-  // The bound unit takes the radius state in stage 1 only
-  /* verilator lint_off PINCONNECTEMPTY */
   hsd_leaf u_leaf (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .engine_leaf_ctx_s1    (ctx1),
-      .engine_leaf_load_stage(load_stage),
-      .engine_leaf_valid_s2  (turn2 && level2 == '0),
-      .engine_leaf_az_s2     (entry2.az),
-      .engine_leaf_bz_s2     (entry2.bz),
-      .engine_leaf_flip_s2   (entry2.flip),
-      .engine_leaf_parent_s2 (parent2),
-      .engine_leaf_valid_s3  (leaf3),
-      .engine_leaf_pass_s3   (pass3),
-      .engine_leaf_first_s3  (!pos3.started),
-      .engine_leaf_bits_s3   (leaf_bits3),
-      .engine_leaf_dist_s3   (pos3.pend_ped),
-      .engine_leaf_layers_s3 (cfg3.layers),
-      .engine_leaf_qm_s3     (cfg3.qm),
-      .engine_leaf_mode_s3   (cfg3.radius_mode),
-      .engine_leaf_rclip_s3  (rclip3),
-      .leaf_engine_lam_s1    (leaf_lam1),
-      .leaf_engine_ml_bits_s1(leaf_ml_bits1),
-      .leaf_engine_ml_dist_s1(leaf_ml_dist1),
-      .leaf_engine_clip_s1   (leaf_clip1),
-      .leaf_engine_sphere_s1 (leaf_sphere1),
-      .leaf_engine_lam_s2    (leaf_lam2),
-      .leaf_engine_ml_bits_s2(leaf_ml_bits2),
-      .leaf_engine_clip_s2   (),
-      .leaf_engine_sphere_s2 ()
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .engine_leaf_ctx_s1      (ctx1),
+      .engine_leaf_load_stage  (load_stage),
+      .engine_leaf_valid_s2    (turn2 && level2 == '0),
+      .engine_leaf_az_s2       (entry2.az),
+      .engine_leaf_bz_s2       (entry2.bz),
+      .engine_leaf_flip_s2     (entry2.flip),
+      .engine_leaf_parent_s2   (parent2),
+      .engine_leaf_soft_s2     (soft2),
+      .engine_leaf_qm_s2       (qm2),
+      .engine_leaf_zi_s2       (entry2.zi),
+      .engine_leaf_zq_s2       (entry2.zq),
+      .leaf_engine_soft_i_s3   (soft_leaf_i3),
+      .leaf_engine_soft_q_s3   (soft_leaf_q3),
+      .leaf_engine_soft_dist_s3(soft_leaf_dist3),
+      .engine_leaf_valid_s3    (leaf3),
+      .engine_leaf_pass_s3     (pass3),
+      .engine_leaf_first_s3    (!pos3.started),
+      .engine_leaf_bits_s3     (leaf_bits_used3),
+      .engine_leaf_dist_s3     (leaf_dist3),
+      .engine_leaf_layers_s3   (cfg3.layers),
+      .engine_leaf_qm_s3       (cfg3.qm),
+      .engine_leaf_mode_s3     (cfg3.radius_mode),
+      .engine_leaf_rclip_s3    (rclip3),
+      .leaf_engine_lam_s1      (leaf_lam1),
+      .leaf_engine_ml_bits_s1  (leaf_ml_bits1),
+      .leaf_engine_ml_dist_s1  (leaf_ml_dist1),
+      .leaf_engine_clip_s1     (leaf_clip1),
+      .leaf_engine_sphere_s1   (leaf_sphere1),
+      .leaf_engine_lam_s2      (leaf_lam2),
+      .leaf_engine_ml_bits_s2  (leaf_ml_bits2),
+      .leaf_engine_clip_s2     (leaf_clip2),
+      .leaf_engine_sphere_s2   (leaf_sphere2)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Stage 3 to 4
   logic turn4, setup4, cut4, job4, pass4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn4  <= 1'b0;
+      turn4 <= 1'b0;
       setup4 <= 1'b0;
-      cut4   <= 1'b0;
-      job4   <= 1'b0;
+      cut4 <= 1'b0;
+      job4 <= 1'b0;
+      first_select4 <= 1'b0;
     end else begin
-      turn4  <= turn3;
+      turn4 <= turn3;
       setup4 <= setup3;
-      cut4   <= cut3;
-      job4   <= job3;
+      cut4 <= cut3;
+      job4 <= job3;
+      first_select4 <= first_select3;
     end
   end
 
@@ -484,10 +576,51 @@ module hsd_engine
       target4 <= target3;
     end
     if (list_write3) begin
-      entry4 <= entry_s3;
+      az4   <= entry_s3.az;
+      bz4   <= entry_s3.bz;
+      zi4   <= entry_s3.zi;
+      zq4   <= entry_s3.zq;
+      flip4 <= entry_s3.flip;
     end
     if (turn3) begin
       pass4 <= pass3;
+    end
+  end
+
+  assign select_level4 = first_select4 ? target4 + 1'b1 : pos4.level;
+
+  // COST TABLES
+  // The tables of a level are formed from the context's bit costs as its
+  // lists are written, so they end at the register file and take no flops.
+  // The leaf level takes each cost into its squared offsets, because the leaf
+  // processor uses only the sums.
+  dcost_t [SIDE_MAX-1:0] ci4, cq4, cq_low4;
+
+  hsd_engine_cost u_cost (
+      .cost_qm    (cfg4.qm),
+      .cost_bit   (re4.cost[target4]),
+      .cost_prefer(re4.prefer[target4]),
+      .cost_zi    (zi4),
+      .cost_zq    (zq4),
+      .cost_ci    (ci4),
+      .cost_cq    (cq4),
+      .cost_cq_low(cq_low4)
+  );
+
+  always_comb begin
+    list_wdata4.cq_low = cq_low4;
+    list_wdata4.cq = cq4;
+    list_wdata4.ci = ci4;
+    list_wdata4.flip = flip4;
+    list_wdata4.zq = zq4;
+    list_wdata4.zi = zi4;
+    list_wdata4.bz = bz4;
+    list_wdata4.az = az4;
+    if (target4 == '0) begin
+      for (int p = 0; p < int'(SIDE_MAX); p++) begin
+        list_wdata4.az[p] = add_sat(az4[p], dist_t'(ci4[p]));
+        list_wdata4.bz[p] = add_sat(bz4[p], dist_t'(cq4[p]));
+      end
     end
   end
 
@@ -499,37 +632,50 @@ module hsd_engine
   node_t [ENUM_LEVELS-1:0] next_next4;
 
   hsd_engine_turn u_turn (
-      .engine_turn_valid   (turn4),
-      .engine_turn_setup   (setup4),
-      .engine_turn_job     (job4),
-      .engine_turn_target  (target4),
-      .engine_turn_pass    (pass4),
-      .engine_turn_layers  (cfg4.layers),
-      .engine_turn_limit   (cfg4.unlimited ? NODE_LIMIT : turn_grant[ctx4]),
-      .engine_turn_nodes   (nodes_q[ctx4]),
-      .engine_turn_pos     (pos4),
-      .engine_turn_enum    (enum_q[ctx4]),
-      .engine_turn_next    (next_q[ctx4]),
-      .engine_turn_col_pick(pick4.col),
-      .engine_turn_row_pick(pick4.row),
-      .engine_turn_amp_i   (pick4.amp_i),
-      .engine_turn_amp_q   (pick4.amp_q),
-      .engine_turn_pick_ped(pick_ped4),
-      .engine_turn_exists  (pick_exists4),
-      .engine_turn_col     (col_valid4),
-      .engine_turn_row     (row_valid4),
-      .engine_turn_zi      (first_zi4),
-      .engine_turn_zq      (first_zq4),
-      .engine_turn_az      (first_az4),
-      .engine_turn_bz      (first_bz4),
-      .turn_engine_pos     (pos_next4),
-      .turn_engine_enum    (enum_next4),
-      .turn_engine_next    (next_next4),
-      .turn_engine_nodes   (nodes_next4),
-      .turn_engine_finish  (finish4),
-      .turn_engine_done    (exhausted4)
+      .engine_turn_valid       (turn4),
+      .engine_turn_setup       (setup4),
+      .engine_turn_job         (job4),
+      .engine_turn_target      (target4),
+      .engine_turn_pass        (pass4),
+      .engine_turn_layers      (cfg4.layers),
+      .engine_turn_limit       (cfg4.unlimited ? NODE_LIMIT : turn_grant[ctx4]),
+      .engine_turn_nodes       (nodes_q[ctx4]),
+      .engine_turn_soft        (cfg4.soft_en),
+      .engine_turn_first_select(first_select4),
+      .engine_turn_select_level(select_level4),
+      .engine_turn_pos         (pos4),
+      .engine_turn_enum        (enum_q[ctx4]),
+      .engine_turn_next        (next_q[ctx4]),
+      .engine_turn_col_pick    (pick4.col),
+      .engine_turn_row_pick    (pick4.row),
+      .engine_turn_amp_i       (pick4.amp_i),
+      .engine_turn_amp_q       (pick4.amp_q),
+      .engine_turn_pick_ped    (pick_ped4),
+      .engine_turn_exists      (pick_exists4),
+      .engine_turn_col         (col_valid4),
+      .engine_turn_row         (row_valid4),
+      .engine_turn_start       (start4),
+      .engine_turn_zi          (first_zi4),
+      .engine_turn_zq          (first_zq4),
+      .engine_turn_az          (first_az4),
+      .engine_turn_bz          (first_bz4),
+      .engine_turn_cost        (slice_cost4),
+      .turn_engine_pos         (pos_next4),
+      .turn_engine_enum        (enum_next4),
+      .turn_engine_next        (next_next4),
+      .turn_engine_nodes       (nodes_next4),
+      .turn_engine_finish      (finish4),
+      .turn_engine_done        (exhausted4)
   );
 
+
+  logic setup_done4;
+
+  assign setup_done4 = cfg4.soft_en ? soft_setup_last(
+      pos4.step, cfg4.layers
+  ) : setup_last(
+      pos4.step, cfg4.layers
+  );
 
   // NEXT TURN OPERANDS
   // Stage 4 always holds the context that reaches stage 1 in the next cycle,
@@ -547,7 +693,7 @@ module hsd_engine
   always_comb begin
     pos0 = pos_next4;
     re0 = re_q[ctx4];
-    setup0 = mode_q[ctx4] == CTX_SETUP && !(setup4 && setup_last(pos4.step, cfg4.layers));
+    setup0 = mode_q[ctx4] == CTX_SETUP && !(setup4 && setup_done4);
     if (load0) begin
       pos0 = load_pos;
       re0 = load_re;
@@ -576,6 +722,7 @@ module hsd_engine
   hsd_engine_operand u_operand (
       .clk                     (clk),
       .engine_operand_setup    (setup0),
+      .engine_operand_soft     (re0.tag.cfg.soft_en),
       .engine_operand_pos      (pos0),
       .engine_operand_layers   (re0.tag.cfg.layers),
       .engine_operand_qm       (re0.tag.cfg.qm),
@@ -650,6 +797,12 @@ module hsd_engine
         re_q[0].tag.cfg.layers
       }),
       .engine_topup_step({pos_q[3].step, pos_q[2].step, pos_q[1].step, pos_q[0].step}),
+      .engine_topup_soft({
+        re_q[3].tag.cfg.soft_en,
+        re_q[2].tag.cfg.soft_en,
+        re_q[1].tag.cfg.soft_en,
+        re_q[0].tag.cfg.soft_en
+      }),
       .engine_topup_avg({
         re_q[3].tag.cfg.avg, re_q[2].tag.cfg.avg, re_q[1].tag.cfg.avg, re_q[0].tag.cfg.avg
       }),
@@ -700,7 +853,7 @@ module hsd_engine
           if (flush1 && ctx1 == CTX_W'(c)) begin
             mode_q[c] <= CTX_FREE;
           end
-          if (setup4 && ctx4 == CTX_W'(c) && setup_last(pos4.step, cfg4.layers)) begin
+          if (setup4 && ctx4 == CTX_W'(c) && setup_done4) begin
             mode_q[c] <= CTX_RUN;
           end
           if (cut4 && ctx4 == CTX_W'(c)) begin
@@ -773,6 +926,8 @@ module hsd_engine
       .engine_done_lam        (leaf_lam1),
       .engine_done_ml_bits    (leaf_ml_bits1),
       .engine_done_sphere     (leaf_sphere1),
+      .engine_done_cost       (re1.cost),
+      .engine_done_prefer     (re1.prefer),
       .engine_llr_valid       (engine_llr_valid),
       .engine_llr_age         (engine_llr_age),
       .llr_engine_grant       (llr_engine_grant),

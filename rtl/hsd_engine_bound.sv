@@ -21,22 +21,31 @@ module hsd_engine_bound
     input level_bits_t                   engine_bound_bit_valid_s1,  // bits of the RE's layers
     input logic        [            2:0] engine_bound_mode_s1,
     input level_bits_t                   engine_bound_path_bits_s1,
+    input logic                          engine_bound_soft_s1,       // soft with extrinsic clip
+    input level_cost_t                   engine_bound_cost_s1,
+    input level_bits_t                   engine_bound_prefer_s1,
+    input dist_t                         engine_bound_rclip_s1,
 
     // Stage 2
-    input level_dist_t                  leaf_bound_lam_s2,
-    input level_bits_t                  leaf_bound_ml_bits_s2,
-    input logic        [   LEVEL_W-1:0] engine_bound_level_s2,
-    input logic        [           3:0] engine_bound_qm_s2,
-    input dist_t                        engine_bound_above_s2,     // partial distance above
-    input dist_t                        engine_bound_ped_s2,       // pending node
-    input logic        [LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
+    input level_dist_t                   leaf_bound_lam_s2,
+    input level_bits_t                   leaf_bound_ml_bits_s2,
+    input dist_t                         leaf_bound_clip_s2,
+    input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s2,
+    input logic        [    LEVEL_W-1:0] engine_bound_level_s2,
+    input logic        [            3:0] engine_bound_qm_s2,
+    input dist_t                         engine_bound_above_s2,      // partial distance above
+    input dist_t                         engine_bound_ped_s2,        // pending node
+    input logic        [ LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
+    input cost_t       [ LEVEL_BITS-1:0] engine_bound_cost_s2,       // costs of the level
+    input logic        [ LEVEL_BITS-1:0] engine_bound_prefer_s2,
 
     // Stage 3
     output dist_t [LEVEL_BITS-1:0] bound_engine_rel_bit_s3,
     output dist_t [           1:0] bound_engine_rel_clip_s3,
     output dist_t                  bound_engine_rel_base_s3,
     output logic  [LEVEL_BITS-1:0] bound_engine_ml_bits_s3,
-    output logic                   bound_engine_pass_s3
+    output logic                   bound_engine_pass_s3,
+    output dist_t                  bound_engine_base_s3
 );
 
   // STAGE 1: largest counter distance of each group in the base, clipped
@@ -93,6 +102,42 @@ module hsd_engine_bound
     end
   end
 
+  // Soft REs with extrinsic output clip each bit on its own
+  dist_t [GROUPS-1:0] soft_group_s1;
+
+  always_comb begin
+    for (int k = 0; k < int'(MAX_LAYERS); k++) begin
+      for (int dim = 0; dim < 2; dim++) begin
+        dist_t largest;
+        largest = '0;
+        for (int d = 0; d < int'(DIM_BITS); d++) begin
+          int q;
+          dist_t clipped;
+          logic in_base;
+          q = 2 * d + dim;
+          in_base = engine_bound_bit_valid_s1[k][q] && (engine_bound_below_s1[k]
+              || (engine_bound_above_s1[k]
+                  && engine_bound_path_bits_s1[k][q] != leaf_bound_ml_bits_s1[k][q]));
+          clipped = dist_min(
+            leaf_bound_lam_s1[k][q],
+            soft_clip(
+              leaf_bound_ml_dist_s1,
+              leaf_bound_clip_s1,
+              engine_bound_rclip_s1,
+              leaf_bound_sphere_s1[sphere_of(
+                engine_bound_mode_s1, k, dim
+              )],
+              engine_bound_mode_s1 > RADIUS_FIXED,
+              engine_bound_cost_s1[k][q],
+              leaf_bound_ml_bits_s1[k][q] == engine_bound_prefer_s1[k][q])
+          );
+          if (in_base && clipped > largest) largest = clipped;
+        end
+        soft_group_s1[2*k+dim] = largest;
+      end
+    end
+  end
+
   // Radius of each dimension of the pending level. The compares take the
   // leaf state alone and the level only steers the pick, which keeps them
   // beside the level decode. In the tail D replaces every counter distance
@@ -135,12 +180,14 @@ module hsd_engine_bound
           RADIUS_FIXED: clip_s1[dim] = leaf_bound_clip_s1;
           default:      clip_s1[dim] = sphere_low ? sphere : leaf_bound_clip_s1;
         endcase
+        if (engine_bound_soft_s1) clip_s1[dim] = DMAX;
       end
     end
   end
 
-  logic valid_s2, tail_s2;
-  dist_t ml_dist_s2;
+  logic valid_s2, tail_s2, soft_s2, adaptive_s2;
+  logic [2:0] mode_s2;
+  dist_t ml_dist_s2, rclip_s2;
   dist_t [1:0] clip_s2;
   dist_t [GROUPS-1:0] group_s2;
 
@@ -154,9 +201,13 @@ module hsd_engine_bound
 
   always_ff @(posedge clk) begin
     if (engine_bound_valid_s1) begin
-      group_s2 <= group_s1;
+      group_s2 <= engine_bound_soft_s1 ? soft_group_s1 : group_s1;
+      soft_s2 <= engine_bound_soft_s1;
+      adaptive_s2 <= engine_bound_mode_s1 > RADIUS_FIXED;
+      rclip_s2 <= engine_bound_rclip_s1;
       clip_s2 <= clip_s1;
       tail_s2 <= tail_s1;
+      mode_s2 <= engine_bound_mode_s1;
       ml_dist_s2 <= leaf_bound_ml_dist_s1;
     end
   end
@@ -192,6 +243,23 @@ module hsd_engine_bound
     ml = leaf_bound_ml_bits_s2;
     row = lam[engine_bound_level_s2];
     ml_level_s2 = ml[engine_bound_level_s2];
+    if (soft_s2) begin
+      for (int q = 0; q < int'(LEVEL_BITS); q++) begin
+        row[q] = dist_min(
+          row[q],
+          soft_clip(
+            ml_dist_s2,
+            leaf_bound_clip_s2,
+            rclip_s2,
+            leaf_bound_sphere_s2[sphere_of(
+              mode_s2, int'(engine_bound_level_s2), q%2
+            )],
+            adaptive_s2,
+            engine_bound_cost_s2[q],
+            ml_level_s2[q] == engine_bound_prefer_s2[q])
+        );
+      end
+    end
     own_s2 = 1'b0;
     for (int dim = 0; dim < 2; dim++) begin
       rel_clip_s2[dim] = dist_above(clip_s2[dim], engine_bound_above_s2);
@@ -223,5 +291,6 @@ module hsd_engine_bound
 
   // STAGE 3
   assign bound_engine_pass_s3 = ped_s3 < base_s3 || own_s3;
+  assign bound_engine_base_s3 = base_s3;
 
 endmodule

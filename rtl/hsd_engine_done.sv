@@ -14,6 +14,8 @@ module hsd_engine_done
     input  level_dist_t                   engine_done_lam,
     input  level_bits_t                   engine_done_ml_bits,
     input  dist_t       [MAX_SPHERES-1:0] engine_done_sphere,
+    input  level_cost_t                   engine_done_cost,
+    input  level_bits_t                   engine_done_prefer,
 
     // LLR unit
     output logic                  engine_llr_valid,
@@ -35,16 +37,28 @@ module hsd_engine_done
   eng_done_t record;
   level_dist_t level_lam;
 
-  // An adaptive radius clips each reached counter distance to its sphere
+  // An adaptive radius clips each reached counter distance to its sphere. In
+  // a soft RE with extrinsic output the sphere moves by the bit's cost.
   always_comb begin
     logic [2:0] mode;
+    logic extrinsic;
     mode = engine_done_record.tag.cfg.radius_mode;
+    extrinsic = engine_done_record.tag.cfg.soft_en && !engine_done_record.tag.cfg.post;
     for (int k = 0; k < int'(MAX_LAYERS); k++) begin
       for (int q = 0; q < int'(LEVEL_BITS); q++) begin
+        dist_t sphere;
+        sphere = engine_done_sphere[sphere_of(mode, k, q)];
+        if (extrinsic) begin
+          sphere = soft_sphere(
+            engine_done_record.d_ml,
+            sphere,
+            engine_done_cost[k][q],
+            engine_done_ml_bits[k][q] == engine_done_prefer[k][q]
+          );
+        end
         level_lam[k][q] = engine_done_lam[k][q];
         if (mode > RADIUS_FIXED && engine_done_lam[k][q] != DMAX) begin
-          level_lam[k][q] =
-              dist_min(engine_done_lam[k][q], engine_done_sphere[sphere_of(mode, k, q)]);
+          level_lam[k][q] = dist_min(engine_done_lam[k][q], sphere);
         end
       end
     end
@@ -58,6 +72,8 @@ module hsd_engine_done
         && engine_done_record.nodes > nodes_t'(engine_done_record.tag.cfg.avg);
     record.ml_bits = '0;
     record.lam = {MAX_BITS{DMAX}};
+    record.cost = '0;
+    record.prefer = '0;
     for (int k = 0; k < int'(MAX_LAYERS); k++) begin
       for (int q = 0; q < int'(LEVEL_BITS); q++) begin
         case (engine_done_record.tag.cfg.qm)
@@ -65,23 +81,31 @@ module hsd_engine_done
             if (q < 2) begin
               record.ml_bits[k*2+q] = engine_done_ml_bits[k][q];
               record.lam[k*2+q] = level_lam[k][q];
+              record.cost[k*2+q] = engine_done_cost[k][q];
+              record.prefer[k*2+q] = engine_done_prefer[k][q];
             end
           end
           4'd4: begin
             if (q < 4) begin
               record.ml_bits[k*4+q] = engine_done_ml_bits[k][q];
               record.lam[k*4+q] = level_lam[k][q];
+              record.cost[k*4+q] = engine_done_cost[k][q];
+              record.prefer[k*4+q] = engine_done_prefer[k][q];
             end
           end
           4'd6: begin
             if (q < 6) begin
               record.ml_bits[k*6+q] = engine_done_ml_bits[k][q];
               record.lam[k*6+q] = level_lam[k][q];
+              record.cost[k*6+q] = engine_done_cost[k][q];
+              record.prefer[k*6+q] = engine_done_prefer[k][q];
             end
           end
           default: begin
             record.ml_bits[k*8+q] = engine_done_ml_bits[k][q];
             record.lam[k*8+q] = level_lam[k][q];
+            record.cost[k*8+q] = engine_done_cost[k][q];
+            record.prefer[k*8+q] = engine_done_prefer[k][q];
           end
         endcase
       end

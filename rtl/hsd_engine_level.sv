@@ -17,14 +17,17 @@ module hsd_engine_level
     input amp_t     [ TERMS-1:0] engine_level_term_u_s1,
     input logic     [DIAG_W-1:0] engine_level_diag_s1,
 
-    // Stage 3: register file entry
-    output level_entry_t level_engine_entry_s3,
+    // Stage 3: register file entry, and the a priori costs of the level
+    output level_entry_t                  level_engine_entry_s3,
+    input  cost_t        [LEVEL_BITS-1:0] engine_level_cost_s3,
+    input  logic         [LEVEL_BITS-1:0] engine_level_prefer_s3,
 
     // Stage 4: the first two zigzag positions of each dimension
     output index_t [1:0] level_engine_zi_s4,
     output index_t [1:0] level_engine_zq_s4,
     output dist_t  [1:0] level_engine_az_s4,
-    output dist_t  [1:0] level_engine_bz_s4
+    output dist_t  [1:0] level_engine_bz_s4,
+    output scost_t       level_engine_cost_s4  // cost of the slice
 );
 
   // STAGE 1: center and odd multiples of r
@@ -190,11 +193,15 @@ module hsd_engine_level
     end
   end
 
+  // The cost tables are added when the entry is written
   always_comb begin
-    level_engine_entry_s3.az   = az_s3;
-    level_engine_entry_s3.bz   = bz_s3;
-    level_engine_entry_s3.zi   = zig_i_s3;
-    level_engine_entry_s3.zq   = zig_q_s3;
+    level_engine_entry_s3.cq_low = '0;
+    level_engine_entry_s3.cq = '0;
+    level_engine_entry_s3.ci = '0;
+    level_engine_entry_s3.az = az_s3;
+    level_engine_entry_s3.bz = bz_s3;
+    level_engine_entry_s3.zi = zig_i_s3;
+    level_engine_entry_s3.zq = zig_q_s3;
     level_engine_entry_s3.flip = flip_s3;
   end
 
@@ -214,6 +221,11 @@ module hsd_engine_level
       level_engine_zq_s4 <= zig_q_s3[1:0];
       level_engine_az_s4 <= az_s3[1:0];
       level_engine_bz_s4 <= bz_s3[1:0];
+      level_engine_cost_s4 <= scost_t'(amp_cost(
+          qm_s3, zig_i_s3[0], engine_level_cost_s3, engine_level_prefer_s3, 0
+      )) + scost_t'(amp_cost(
+          qm_s3, zig_q_s3[0], engine_level_cost_s3, engine_level_prefer_s3, 1
+      ));
     end
   end
 

@@ -10,6 +10,7 @@ module hsd_engine_operand
 
     // The context's state as its next turn will see it
     input logic                                  engine_operand_setup,
+    input logic                                  engine_operand_soft,
     input ctx_pos_t                              engine_operand_pos,
     input logic     [           2:0]             engine_operand_layers,
     input logic     [           3:0]             engine_operand_qm,
@@ -43,12 +44,13 @@ module hsd_engine_operand
     target = '0;
     if (engine_operand_setup) begin
       job = 1'b1;
-      target = setup_level(pos.step, engine_operand_layers);
+      target = engine_operand_soft ? soft_setup_level(pos.step, engine_operand_layers) :
+          setup_level(pos.step, engine_operand_layers);
     end else if (pos.level != '0 && !pos.none) begin
       job = 1'b1;
       spec = 1'b1;
       target = pos.level - 1'b1;
-    end else if (pos.level == '0 && !pos.started) begin
+    end else if (pos.level == '0 && !pos.started && !engine_operand_soft) begin
       job = 1'b1;
       target = LEVEL_W'(1);
     end

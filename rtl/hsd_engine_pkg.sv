@@ -17,11 +17,16 @@ package hsd_engine_pkg;
   localparam int unsigned GROUPS = 2 * MAX_LAYERS;  // bits of one level and one dimension
   localparam int unsigned CANDS = 2 * SIDE_MAX;  // column minima, then row minima
   localparam int unsigned SETUP_W = 2;
+  localparam int unsigned DCOST_W = COST_W + 2;  // costs of one dimension, up to four bits
+  localparam int unsigned SCOST_W = COST_W + 3;  // cost of a symbol
 
   typedef logic [AMP_INDEX_W-1:0] index_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [MAX_LAYERS-1:0][LEVEL_BITS-1:0] level_bits_t;
   typedef dist_t [MAX_LAYERS-1:0][LEVEL_BITS-1:0] level_dist_t;
+  typedef cost_t [MAX_LAYERS-1:0][LEVEL_BITS-1:0] level_cost_t;
+  typedef logic [DCOST_W-1:0] dcost_t;
+  typedef logic [SCOST_W-1:0] scost_t;
 
   // Squared offset operand: the low part of x - r t and whether it fits
   typedef struct packed {
@@ -31,6 +36,9 @@ package hsd_engine_pkg;
 
   // Lists of one level, one register file entry
   typedef struct packed {
+    dcost_t [SIDE_MAX-1:0] cq_low;  // smallest quadrature cost from each zigzag position on
+    dcost_t [SIDE_MAX-1:0] cq;  // costs at each zigzag position
+    dcost_t [SIDE_MAX-1:0] ci;
     index_t [LEVEL_BITS-1:0] flip;  // zigzag position of the nearest flipped label
     index_t [SIDE_MAX-1:0] zq;  // amplitude index at each zigzag position
     index_t [SIDE_MAX-1:0] zi;
@@ -40,6 +48,9 @@ package hsd_engine_pkg;
 
   // Enumeration flags of one level
   typedef struct packed {
+    logic ex_valid;  // symbol of the first descent taken out
+    index_t ex_col;
+    index_t ex_row;
     count_t [SIDE_MAX-1:0] count;  // first row not given out, per column
     logic [SIDE_MAX-1:0] col_valid;
     logic [SIDE_MAX-1:0] row_valid;
@@ -49,6 +60,7 @@ package hsd_engine_pkg;
   typedef struct packed {
     logic   valid;
     dist_t  inc;
+    scost_t cost;
     index_t col;
     index_t row;
     index_t amp_i;
@@ -75,6 +87,8 @@ package hsd_engine_pkg;
     logic signed [LSH_W-1:0] lsh;
     dist_t rclip;
     nodes_t grant;
+    level_cost_t cost;
+    level_bits_t prefer;
   } ctx_re_t;
 
   // Search position of one context
@@ -236,11 +250,69 @@ package hsd_engine_pkg;
   // Flags of a level whose slice has been taken out
   function automatic enum_state_t fresh_level();
     enum_state_t state;
+    state.ex_valid = 1'b0;
+    state.ex_col = '0;
+    state.ex_row = '0;
     state.count = '0;
     state.count[0] = count_t'(1);
     state.col_valid = '1;
     state.row_valid = '1;
     return state;
+  endfunction
+
+  // Level whose lists a soft set-up step builds: the top level down to 0
+  function automatic logic [LEVEL_W-1:0] soft_setup_level(input logic [SETUP_W-1:0] step,
+                                                          input logic [2:0] layers);
+    return LEVEL_W'(int'(layers) - 1 - int'(step));
+  endfunction
+
+  function automatic logic soft_setup_last(input logic [SETUP_W-1:0] step,
+                                           input logic [2:0] layers);
+    return int'(step) == int'(layers) - 1;
+  endfunction
+
+  // A priori cost of one amplitude over the bits of one dimension of a level
+  function automatic dcost_t amp_cost(input logic [3:0] qm, input index_t index,
+                                      input cost_t [LEVEL_BITS-1:0] cost,
+                                      input logic [LEVEL_BITS-1:0] prefer, input int dim);
+    dcost_t sum;
+    sum = '0;
+    for (int d = 0; d < int'(DIM_BITS); d++) begin
+      if (2 * d + dim < int'(qm) && dim_bit(qm, index, d) != prefer[2*d+dim]) begin
+        sum = sum + dcost_t'(cost[2*d+dim]);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic dist_t add_cost_sat(input dist_t a, input scost_t b);
+    return add_sat(a, dist_t'(b));
+  endfunction
+
+  // Sphere of one bit of a soft RE with extrinsic output, D + rho moved up by
+  // the bit's cost where the ML bit is the preferred one and down otherwise.
+  // A sphere at DMAX has rho at DMAX, which only the move down brings below.
+  function automatic dist_t soft_sphere(input dist_t dml, input dist_t sphere, input cost_t cost,
+                                        input logic agree);
+    dist_t moved;
+    if (agree) begin
+      moved = add_sat(sphere, dist_t'(cost));
+    end else if (sphere == DMAX) begin
+      moved = (dml >= dist_t'(cost)) ? DMAX : DMAX - (dist_t'(cost) - dml);
+    end else begin
+      moved = (dist_above(sphere, dist_t'(cost)) > dml) ? sphere - dist_t'(cost) : dml;
+    end
+    return moved;
+  endfunction
+
+  // Clip of one bit of a soft RE with extrinsic output, moved as the sphere
+  function automatic dist_t soft_clip(input dist_t dml, input dist_t clip, input dist_t rclip,
+                                      input dist_t sphere, input logic adaptive, input cost_t cost,
+                                      input logic agree);
+    dist_t fixed, round;
+    fixed = agree ? add_sat(clip, dist_t'(cost)) : add_sat(dml, dist_above(rclip, dist_t'(cost)));
+    round = adaptive ? soft_sphere(dml, sphere, cost, agree) : DMAX;
+    return dist_min(fixed, round);
   endfunction
 
   // Off-diagonal entry of R, row k and column j above it

@@ -18,6 +18,7 @@ module hsd_engine_topup
     input logic [NUM_CTX-1:0] engine_topup_unlimited,
     input logic [NUM_CTX-1:0][2:0] engine_topup_layers,
     input logic [NUM_CTX-1:0][SETUP_W-1:0] engine_topup_step,  // set-up turns taken
+    input logic [NUM_CTX-1:0] engine_topup_soft,  // one more set-up turn
     input budget_t [NUM_CTX-1:0] engine_topup_avg,
     input budget_t [NUM_CTX-1:0] engine_topup_cap,
     input nodes_t [NUM_CTX-1:0] engine_topup_grant,  // with every top-up served
@@ -95,7 +96,8 @@ module hsd_engine_topup
       end
       setup_left = '0;
       if (engine_topup_setup[c]) begin
-        setup_left = REACH_W'(engine_topup_layers[c]) - REACH_W'(1) - REACH_W'(engine_topup_step[c]);
+        setup_left = REACH_W'(engine_topup_layers[c]) - REACH_W'(!engine_topup_soft[c])
+            - REACH_W'(engine_topup_step[c]);
       end
       reach = REACH_W'(engine_topup_nodes[c]) + turns;
       reach_room = (reach > REACH_W'(engine_topup_grant[c]) + setup_left)

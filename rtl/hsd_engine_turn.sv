@@ -8,12 +8,15 @@ module hsd_engine_turn
     // The turn and its test
     input logic                 engine_turn_valid,
     input logic                 engine_turn_setup,
-    input logic                 engine_turn_job,     // lists built in this turn
-    input logic   [LEVEL_W-1:0] engine_turn_target,  // their level
+    input logic                 engine_turn_job,           // lists built in this turn
+    input logic   [LEVEL_W-1:0] engine_turn_target,        // their level
     input logic                 engine_turn_pass,
     input logic   [        2:0] engine_turn_layers,
     input nodes_t               engine_turn_limit,
     input nodes_t               engine_turn_nodes,
+    input logic                 engine_turn_soft,
+    input logic                 engine_turn_first_select,  // soft set-up step that selects a level
+    input logic   [LEVEL_W-1:0] engine_turn_select_level,
 
     // Search state of the context
     input ctx_pos_t                      engine_turn_pos,
@@ -21,20 +24,22 @@ module hsd_engine_turn
     input node_t       [ENUM_LEVELS-1:0] engine_turn_next,
 
     // Selection of the pending level
-    input index_t                engine_turn_col_pick,
-    input index_t                engine_turn_row_pick,
-    input index_t                engine_turn_amp_i,
-    input index_t                engine_turn_amp_q,
-    input dist_t                 engine_turn_pick_ped,
-    input logic                  engine_turn_exists,
-    input logic   [SIDE_MAX-1:0] engine_turn_col,
-    input logic   [SIDE_MAX-1:0] engine_turn_row,
+    input index_t                     engine_turn_col_pick,
+    input index_t                     engine_turn_row_pick,
+    input index_t                     engine_turn_amp_i,
+    input index_t                     engine_turn_amp_q,
+    input dist_t                      engine_turn_pick_ped,
+    input logic                       engine_turn_exists,
+    input logic        [SIDE_MAX-1:0] engine_turn_col,
+    input logic        [SIDE_MAX-1:0] engine_turn_row,
+    input enum_state_t                engine_turn_start,
 
     // First two zigzag positions of the lists built in this turn
     input index_t [1:0] engine_turn_zi,
     input index_t [1:0] engine_turn_zq,
     input dist_t  [1:0] engine_turn_az,
     input dist_t  [1:0] engine_turn_bz,
+    input scost_t       engine_turn_cost,
 
     // Next state
     output ctx_pos_t                      turn_engine_pos,
@@ -60,7 +65,13 @@ module hsd_engine_turn
   node_t first_next;
   enum_state_t first_state;
 
-  assign child_ped = add3_sat(pos.pend_ped, engine_turn_az[0], engine_turn_bz[0]);
+  always_comb begin
+    logic [D_W+1:0] sum;
+    sum = {2'b0, pos.pend_ped} + {2'b0, engine_turn_az[0]} + {2'b0, engine_turn_bz[0]}
+        + (D_W + 2)'(engine_turn_cost);
+    child_ped = (sum[D_W+1:D_W] != '0) ? DMAX : sum[D_W-1:0];
+  end
+
   assign above_target = ped_above(pos.path_ped, engine_turn_layers, engine_turn_target);
   assign ped01 = add3_sat(above_target, engine_turn_az[0], engine_turn_bz[1]);
   assign ped10 = add3_sat(above_target, engine_turn_az[1], engine_turn_bz[0]);
@@ -96,7 +107,7 @@ module hsd_engine_turn
   assign skip = select && !engine_turn_pass && engine_turn_exists;
   assign up = engine_turn_valid && !descend && !skip;
   assign builds_level = engine_turn_job && engine_turn_target != '0
-      && (engine_turn_setup || !pos.started);
+      && (engine_turn_setup || !pos.started) && !engine_turn_soft;
 
   assign turn_engine_nodes = engine_turn_nodes + 1'b1;
   assign turn_engine_done = up && top;
@@ -125,6 +136,21 @@ module hsd_engine_turn
     end
     if (engine_turn_setup) begin
       turn_engine_pos.step = pos.step + 1'b1;
+    end
+    if (engine_turn_first_select) begin
+      turn_engine_enum[engine_turn_select_level-1'b1] = engine_turn_start;
+      turn_engine_enum[engine_turn_select_level-1'b1].col_valid = engine_turn_col;
+      turn_engine_enum[engine_turn_select_level-1'b1].row_valid = engine_turn_row;
+      if (engine_turn_exists) begin
+        turn_engine_enum[engine_turn_select_level-1'b1].count[engine_turn_col_pick] =
+            count_t'(engine_turn_row_pick) + 1'b1;
+      end
+      turn_engine_next[engine_turn_select_level-1'b1] = '{
+          valid: engine_turn_exists,
+          amp_i: engine_turn_amp_i,
+          amp_q: engine_turn_amp_q,
+          ped: engine_turn_pick_ped
+      };
     end
     if (engine_turn_valid) begin
       turn_engine_pos.started = 1'b1;

@@ -15,7 +15,16 @@ module hsd_leaf
     input dist_t  [  SIDE_MAX-1:0] engine_leaf_az_s2,
     input dist_t  [  SIDE_MAX-1:0] engine_leaf_bz_s2,
     input index_t [LEVEL_BITS-1:0] engine_leaf_flip_s2,
-    input dist_t                   engine_leaf_parent_s2, // partial distance of level 1
+    input dist_t                   engine_leaf_parent_s2,  // partial distance of level 1
+    input logic                    engine_leaf_soft_s2,
+    input logic   [           3:0] engine_leaf_qm_s2,
+    input index_t [  SIDE_MAX-1:0] engine_leaf_zi_s2,
+    input index_t [  SIDE_MAX-1:0] engine_leaf_zq_s2,
+
+    // Stage 3: leaf of a soft RE, chosen on the full costs
+    output index_t leaf_engine_soft_i_s3,
+    output index_t leaf_engine_soft_q_s3,
+    output dist_t  leaf_engine_soft_dist_s3,
 
     // Stage 3: the leaf, applied when it passes
     input logic              engine_leaf_valid_s3,
@@ -118,11 +127,93 @@ module hsd_leaf
     end
   end
 
+  // SOFT LEAF
+  // The level-0 lists of a soft RE hold A(t) + cI(t) and B(u) + cQ(u). Each
+  // dimension takes the amplitude of smallest full cost, ties to the earlier
+  // zigzag position. The leaf lies in the half of a bit with the smaller
+  // minimum, so the larger minimum of the two halves is the counter-symbol's
+  // and no decode of the leaf waits on the minimum.
+  function automatic dist_t sum_sat(input dist_t parent, input dist_t a, input dist_t b);
+    return add3_sat(parent, a, b);
+  endfunction
+
+  // Smallest of the masked positions and its position, ties to the lower one
+  function automatic logic [AMP_INDEX_W+D_W-1:0] tree_min(input dist_t [SIDE_MAX-1:0] value,
+                                                          input logic [SIDE_MAX-1:0] mask);
+    dist_t  [SIDE_MAX-1:0] low;
+    index_t [SIDE_MAX-1:0] at;
+    for (int p = 0; p < int'(SIDE_MAX); p++) begin
+      low[p] = mask[p] ? value[p] : DMAX;
+      at[p]  = index_t'(p);
+    end
+    for (int width = int'(SIDE_MAX) / 2; width >= 1; width = width / 2) begin
+      for (int p = 0; p < width; p++) begin
+        if (low[2*p+1] < low[2*p]) begin
+          low[p] = low[2*p+1];
+          at[p]  = at[2*p+1];
+        end else begin
+          low[p] = low[2*p];
+          at[p]  = at[2*p];
+        end
+      end
+    end
+    return {at[0], low[0]};
+  endfunction
+
+  index_t [1:0] best_s2;
+  dist_t [1:0] least_s2;  // smallest full cost of each dimension
+  dist_t [1:0][DIM_BITS-1:0] flip_low_s2;  // smallest full cost with the bit flipped
+  dist_t [LEVEL_BITS-1:0] soft_counter_s2;
+
+  always_comb begin
+    int top;
+    logic [SIDE_MAX-1:0] on;
+    dist_t [1:0][SIDE_MAX-1:0] full;
+    top = side_top(engine_leaf_qm_s2);
+    full[0] = engine_leaf_az_s2;
+    full[1] = engine_leaf_bz_s2;
+    for (int p = 0; p < int'(SIDE_MAX); p++) begin
+      on[p] = p <= top;
+    end
+    for (int dim = 0; dim < 2; dim++) begin
+      logic [AMP_INDEX_W+D_W-1:0] found;
+      dist_t zero_low, one_low;
+      found = tree_min(full[dim], on);
+      best_s2[dim] = found[AMP_INDEX_W+D_W-1:D_W];
+      least_s2[dim] = found[D_W-1:0];
+      for (int d = 0; d < int'(DIM_BITS); d++) begin
+        logic [SIDE_MAX-1:0] ones;
+        for (int p = 0; p < int'(SIDE_MAX); p++) begin
+          ones[p] = dim_bit(engine_leaf_qm_s2,
+                            (dim == 0) ? engine_leaf_zi_s2[p] : engine_leaf_zq_s2[p], d);
+        end
+        found = tree_min(full[dim], on & ~ones);
+        zero_low = found[D_W-1:0];
+        found = tree_min(full[dim], on & ones);
+        one_low = found[D_W-1:0];
+        flip_low_s2[dim][d] = (one_low > zero_low) ? one_low : zero_low;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < int'(LEVEL_BITS); q++) begin
+      if (q % 2 == 0) begin
+        soft_counter_s2[q] = sum_sat(engine_leaf_parent_s2, flip_low_s2[0][q/2], least_s2[1]);
+      end else begin
+        soft_counter_s2[q] = sum_sat(engine_leaf_parent_s2, least_s2[0], flip_low_s2[1][q/2]);
+      end
+    end
+  end
+
   dist_t [LEVEL_BITS-1:0] counter_s3;
 
   always_ff @(posedge clk) begin
     if (engine_leaf_valid_s2) begin
-      counter_s3 <= counter_s2;
+      counter_s3 <= engine_leaf_soft_s2 ? soft_counter_s2 : counter_s2;
+      leaf_engine_soft_i_s3 <= engine_leaf_zi_s2[best_s2[0]];
+      leaf_engine_soft_q_s3 <= engine_leaf_zq_s2[best_s2[1]];
+      leaf_engine_soft_dist_s3 <= sum_sat(engine_leaf_parent_s2, least_s2[0], least_s2[1]);
     end
   end
 

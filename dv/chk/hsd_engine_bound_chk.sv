@@ -19,18 +19,27 @@ module hsd_engine_bound_chk
     input level_bits_t                   engine_bound_bit_valid_s1,
     input logic        [            2:0] engine_bound_mode_s1,
     input level_bits_t                   engine_bound_path_bits_s1,
+    input logic                          engine_bound_soft_s1,
+    input level_cost_t                   engine_bound_cost_s1,
+    input level_bits_t                   engine_bound_prefer_s1,
+    input dist_t                         engine_bound_rclip_s1,
     input level_dist_t                   leaf_bound_lam_s2,
     input level_bits_t                   leaf_bound_ml_bits_s2,
+    input dist_t                         leaf_bound_clip_s2,
+    input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s2,
     input logic        [    LEVEL_W-1:0] engine_bound_level_s2,
     input logic        [            3:0] engine_bound_qm_s2,
     input dist_t                         engine_bound_above_s2,
     input dist_t                         engine_bound_ped_s2,
     input logic        [ LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
+    input cost_t       [ LEVEL_BITS-1:0] engine_bound_cost_s2,
+    input logic        [ LEVEL_BITS-1:0] engine_bound_prefer_s2,
     input dist_t       [ LEVEL_BITS-1:0] bound_engine_rel_bit_s3,
     input dist_t       [            1:0] bound_engine_rel_clip_s3,
     input dist_t                         bound_engine_rel_base_s3,
     input logic        [ LEVEL_BITS-1:0] bound_engine_ml_bits_s3,
-    input logic                          bound_engine_pass_s3
+    input logic                          bound_engine_pass_s3,
+    input dist_t                         bound_engine_base_s3
 );
 
   default clocking cb @(posedge clk);
@@ -48,6 +57,7 @@ module hsd_engine_bound_chk
   dist_t                  plain_rel_base_s3;
   logic  [LEVEL_BITS-1:0] plain_ml_bits_s3;
   logic                   plain_pass_s3;
+  dist_t                  plain_base_s3;
 
   hsd_engine_bound u_plain (
       .clk                      (clk),
@@ -66,18 +76,27 @@ module hsd_engine_bound_chk
       .engine_bound_bit_valid_s1(engine_bound_bit_valid_s1),
       .engine_bound_mode_s1     (engine_bound_mode_s1),
       .engine_bound_path_bits_s1(engine_bound_path_bits_s1),
+      .engine_bound_soft_s1     (engine_bound_soft_s1),
+      .engine_bound_cost_s1     (engine_bound_cost_s1),
+      .engine_bound_prefer_s1   (engine_bound_prefer_s1),
+      .engine_bound_rclip_s1    (engine_bound_rclip_s1),
       .leaf_bound_lam_s2        (leaf_bound_lam_s2),
       .leaf_bound_ml_bits_s2    (leaf_bound_ml_bits_s2),
+      .leaf_bound_clip_s2       (leaf_bound_clip_s2),
+      .leaf_bound_sphere_s2     (leaf_bound_sphere_s2),
       .engine_bound_level_s2    (engine_bound_level_s2),
       .engine_bound_qm_s2       (engine_bound_qm_s2),
       .engine_bound_above_s2    (engine_bound_above_s2),
       .engine_bound_ped_s2      (engine_bound_ped_s2),
       .engine_bound_pend_bits_s2(engine_bound_pend_bits_s2),
+      .engine_bound_cost_s2     (engine_bound_cost_s2),
+      .engine_bound_prefer_s2   (engine_bound_prefer_s2),
       .bound_engine_rel_bit_s3  (plain_rel_bit_s3),
       .bound_engine_rel_clip_s3 (plain_rel_clip_s3),
       .bound_engine_rel_base_s3 (plain_rel_base_s3),
       .bound_engine_ml_bits_s3  (plain_ml_bits_s3),
-      .bound_engine_pass_s3     (plain_pass_s3)
+      .bound_engine_pass_s3     (plain_pass_s3),
+      .bound_engine_base_s3     (plain_base_s3)
   );
 
   // TURN IN FLIGHT
@@ -114,7 +133,8 @@ module hsd_engine_bound_chk
   a_plain_unchanged :
   assert property (valid_s3_q && !tail_s3_q |-> bound_engine_pass_s3 == plain_pass_s3
       && bound_engine_rel_base_s3 == plain_rel_base_s3 && bound_engine_rel_clip_s3 == plain_rel_clip_s3
-      && bound_engine_rel_bit_s3 == plain_rel_bit_s3 && bound_engine_ml_bits_s3 == plain_ml_bits_s3);
+      && bound_engine_rel_bit_s3 == plain_rel_bit_s3 && bound_engine_ml_bits_s3 == plain_ml_bits_s3
+      && bound_engine_base_s3 == plain_base_s3);
 
 endmodule
 
@@ -135,16 +155,25 @@ bind hsd_engine hsd_engine_bound_chk u_bound_chk (
     .engine_bound_bit_valid_s1(u_bound.engine_bound_bit_valid_s1),
     .engine_bound_mode_s1     (u_bound.engine_bound_mode_s1),
     .engine_bound_path_bits_s1(u_bound.engine_bound_path_bits_s1),
+    .engine_bound_soft_s1     (u_bound.engine_bound_soft_s1),
+    .engine_bound_cost_s1     (u_bound.engine_bound_cost_s1),
+    .engine_bound_prefer_s1   (u_bound.engine_bound_prefer_s1),
+    .engine_bound_rclip_s1    (u_bound.engine_bound_rclip_s1),
     .leaf_bound_lam_s2        (u_bound.leaf_bound_lam_s2),
     .leaf_bound_ml_bits_s2    (u_bound.leaf_bound_ml_bits_s2),
+    .leaf_bound_clip_s2       (u_bound.leaf_bound_clip_s2),
+    .leaf_bound_sphere_s2     (u_bound.leaf_bound_sphere_s2),
     .engine_bound_level_s2    (u_bound.engine_bound_level_s2),
     .engine_bound_qm_s2       (u_bound.engine_bound_qm_s2),
     .engine_bound_above_s2    (u_bound.engine_bound_above_s2),
     .engine_bound_ped_s2      (u_bound.engine_bound_ped_s2),
     .engine_bound_pend_bits_s2(u_bound.engine_bound_pend_bits_s2),
+    .engine_bound_cost_s2     (u_bound.engine_bound_cost_s2),
+    .engine_bound_prefer_s2   (u_bound.engine_bound_prefer_s2),
     .bound_engine_rel_bit_s3  (u_bound.bound_engine_rel_bit_s3),
     .bound_engine_rel_clip_s3 (u_bound.bound_engine_rel_clip_s3),
     .bound_engine_rel_base_s3 (u_bound.bound_engine_rel_base_s3),
     .bound_engine_ml_bits_s3  (u_bound.bound_engine_ml_bits_s3),
-    .bound_engine_pass_s3     (u_bound.bound_engine_pass_s3)
+    .bound_engine_pass_s3     (u_bound.bound_engine_pass_s3),
+    .bound_engine_base_s3     (u_bound.bound_engine_base_s3)
 );

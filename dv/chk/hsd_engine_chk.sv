@@ -56,7 +56,18 @@ module hsd_engine_chk
     input logic [MAX_SPHERES-1:0] radius_armed4,
     input logic [MAX_SPHERES-1:0] radius_evidence4,
     input dist_t [MAX_SPHERES-1:0] radius_bound4,
-    input dist_t radius_ml_dist4
+    input dist_t radius_ml_dist4,
+    input dist_t [CANDS-1:0] cand_inc3,
+    input dist_t [CANDS-1:0] cand_bound3,
+    input logic list_write4,
+    input logic soft4,
+    input logic first_select4,
+    input logic setup4,
+    input dcost_t [SIDE_MAX-1:0] table_ci4,
+    input dcost_t [SIDE_MAX-1:0] table_cq4,
+    input logic leaf_soft3,
+    input logic [3:0] leaf_qm3,
+    input dist_t [LEVEL_BITS-1:0] leaf_counter3
 );
 
   localparam logic [1:0] MODE_FREE = 2'd0;
@@ -80,16 +91,22 @@ module hsd_engine_chk
   assert property (engine_llr_valid && !llr_engine_grant |=> engine_llr_valid);
 
   offer_moves_older :
-  assert property (engine_llr_valid && !llr_engine_grant |=>
-      engine_llr_age == $past(engine_llr_age) || age_older(engine_llr_age, $past(engine_llr_age)));
+  assert property (engine_llr_valid && !llr_engine_grant |=> engine_llr_age == $past(
+      engine_llr_age
+  ) || age_older(
+      engine_llr_age, $past(engine_llr_age)
+  ));
 
   grant_to_offer :
   assert property (llr_engine_grant |-> engine_llr_valid);
 
   // The record of the cycle after a grant is the offered one or an older one
   completion_offered_age :
-  assert property (llr_engine_grant |=> engine_llr_done.tag.seq[AGE_W-1:0] == $past(engine_llr_age)
-      || age_older(engine_llr_done.tag.seq[AGE_W-1:0], $past(engine_llr_age)));
+  assert property (llr_engine_grant |=> engine_llr_done.tag.seq[AGE_W-1:0] == $past(
+      engine_llr_age
+  ) || age_older(
+      engine_llr_done.tag.seq[AGE_W-1:0], $past(engine_llr_age)
+  ));
 
   completion_within_grant :
   assert property (llr_engine_grant |=> engine_llr_done.nodes <= engine_llr_done.grant);
@@ -101,8 +118,9 @@ module hsd_engine_chk
 
   // An offer that moves to an older record before its grant
   older_offer_cover :
-  cover property (engine_llr_valid && !llr_engine_grant ##1
-      engine_llr_age != $past(engine_llr_age));
+  cover property (engine_llr_valid && !llr_engine_grant ##1 engine_llr_age != $past(
+      engine_llr_age
+  ));
 
   // NODE COUNT
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
@@ -160,6 +178,27 @@ module hsd_engine_chk
   // The first turn of an RE is the leaf of the first descent
   first_turn_at_leaf :
   assert property (first_turn3 |-> first_level3 == '0 && !first_none3);
+
+  // SOFT INPUT
+  // A bound takes the costs on top of its increment
+  for (genvar c = 0; c < CANDS; c++) begin : g_bound
+    bound_not_below_increment :
+    assert property (select3 |-> cand_bound3[c] >= cand_inc3[c]);
+  end
+
+  // A hard RE writes zero cost tables
+  hard_tables_zero :
+  assert property (list_write4 && !soft4 |-> table_ci4 == '0 && table_cq4 == '0);
+
+  // The first selections of a level run only in a soft RE's set-up
+  first_select_in_soft_setup :
+  assert property (first_select4 |-> soft4 && setup4);
+
+  // A soft leaf has the smallest full cost of its level, so no counter-symbol is closer
+  for (genvar q = 0; q < LEVEL_BITS; q++) begin : g_soft_leaf
+    soft_leaf_nearest :
+    assert property (leaf_commit3 && leaf_soft3 && q < int'(leaf_qm3) |-> leaf_counter3[q] >= leaf_dist3);
+  end
 
   // RADIUS
   // A set sphere keeps a radius above zero, so a tie leaf never sets one.
@@ -314,5 +353,16 @@ bind hsd_engine hsd_engine_chk u_chk (
     .radius_armed4(u_leaf.armed_s4),
     .radius_evidence4(u_leaf.sphere_leaf_down_s4 | u_leaf.sphere_counter_down_s4),
     .radius_bound4(u_leaf.sphere_bound_s4),
-    .radius_ml_dist4(u_leaf.dml_old_s4)
+    .radius_ml_dist4(u_leaf.dml_old_s4),
+    .cand_inc3(u_enum.inc_s3),
+    .cand_bound3(u_enum.bound_s3),
+    .list_write4(list_write4),
+    .soft4(cfg4.soft_en),
+    .first_select4(first_select4),
+    .setup4(setup4),
+    .table_ci4(ci4),
+    .table_cq4(cq4),
+    .leaf_soft3(cfg3.soft_en),
+    .leaf_qm3(cfg3.qm),
+    .leaf_counter3(u_leaf.counter_s3)
 );
