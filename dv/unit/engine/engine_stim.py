@@ -3,15 +3,19 @@ directed cases, each a seed kept from a search over seeded channels."""
 
 from dataclasses import dataclass, field
 
+import copy
+
 import numpy as np
 
 import hsd_model as hm
+import soft_model as sm
 from hsd_channel import noise_variance, random_channel, random_re
 from hsd_pack import pack, zero
 
 TIME_MASK = (1 << 24) - 1
 ANY_TURNS = 3000  # node limit of the searches that judge a seed
 MAX_BITS = 32
+COST_MAX = (1 << 24) - 1  # a priori cost of one bit, metric units
 
 
 @dataclass
@@ -31,6 +35,13 @@ class Case:
     avg: int = 0  # 0 takes min(cap, 64)
     origin: str = ""  # how to build the case again
     results: dict = field(default_factory=dict, repr=False)
+    soft: bool = False
+    post: bool = False  # a posteriori output, the hard radius
+    costs: list = None  # per bit by level, k Qm + q
+    prefer: list = None
+    path: list = None  # first descent of a soft RE, by level
+    load_rot: object = None  # rotation record with that descent
+    hard_reference: bool = False  # judged against the hard search
 
 
 def make_case(rng, seq, layers, qm, radius_mode=0, snr_db=20.0, grant=None, cap=512,
@@ -67,14 +78,21 @@ def load_bits(case):
     cfg["avg"] = average_budget(case)
     cfg["cap"] = case.cap
     cfg["clip"] = 64
+    cfg["soft_en"] = int(case.soft)
+    cfg["post"] = int(case.post)
 
+    source = case.load_rot if case.soft else case.rot
     rot = zero("rot_out_t")
     rot["tag"] = tag
     for k in range(L):
-        rot["yh"][k] = _cplx(case.rot.yh[k])
-        rot["babai"][k] = {"i": case.rot.babai[k][0], "q": case.rot.babai[k][1]}
-        rot["e"][k] = _cplx(case.rot.e[k])
-        rot["ped"][k] = case.rot.ped[k]
+        rot["yh"][k] = _cplx(source.yh[k])
+        rot["babai"][k] = {"i": source.babai[k][0], "q": source.babai[k][1]}
+        rot["e"][k] = _cplx(source.e[k])
+        rot["ped"][k] = source.ped[k]
+    if case.soft:
+        for b in range(L * case.qm):
+            rot["cost"][b] = case.costs[b]
+        rot["prefer"] = sum(bit << b for b, bit in enumerate(case.prefer))
     rot["invn"] = case.rot.invn
     rot["lsh"] = case.rot.lsh
     rot["rclip"] = case.rot.rclip
@@ -108,7 +126,12 @@ def run(case, radius_mode=None, limit=None):
     key = (mode, limit)
     if key not in case.results:
         avg = None if case.unlimited else average_budget(case)
-        case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit, avg)
+        if case.soft and not case.hard_reference:
+            case.results[key] = sm.soft_search(case.qr, case.rot, case.qm, mode, case.costs, case.prefer,
+                                               node_limit=limit, avg=avg, first_path=case.path,
+                                               extrinsic=not case.post)
+        else:
+            case.results[key] = hm.search(case.qr, case.rot, case.qm, mode, limit, avg)
     return case.results[key]
 
 
@@ -118,8 +141,93 @@ def expected(case, nodes=None, grant=None):
 
 
 def completion_lam(case, res):
-    lam = hm.engine_lam(res, case.qm, case.layers, case.radius_mode)
+    if case.soft and not case.post:
+        lam = soft_engine_lam(case, res)
+    else:
+        lam = hm.engine_lam(res, case.qm, case.layers, case.radius_mode)
     return lam + [hm.DMAX] * (MAX_BITS - len(lam))
+
+
+def soft_engine_lam(case, res):
+    # Counter distances of the record, each reached one clipped to its sphere,
+    # which moves by the bit's cost in extrinsic mode
+    spheres = hm.sphere_of_bits(case.radius_mode, case.layers, case.qm)
+    if spheres is None:
+        return list(res.lam)
+    out = []
+    for b, value in enumerate(res.lam):
+        if value != hm.DMAX:
+            rho = res.rho[spheres[b]]
+            a = case.costs[b]
+            if res.ml_bits[b] == case.prefer[b]:
+                bound = res.d_ml + rho + a
+            else:
+                bound = res.d_ml + max(0, rho - a)
+            value = min(value, bound, hm.DMAX)
+        out.append(value)
+    return out
+
+
+# SOFT INPUT
+
+def apriori_costs(case, la, frac_a):
+    # Cost and preferred bit of every bit from its a priori byte
+    scale = max(1, case.rot.nv_m) << (case.rot.nv_e + 2 * case.qr.sh)
+    shift = 16 + frac_a
+    costs = [min(COST_MAX, (abs(max(-127, int(v))) * scale + (1 << (shift - 1))) >> shift) for v in la]
+    prefer = [1 if v < 0 else 0 for v in la]
+    return costs, prefer
+
+
+def soft_start(case, path):
+    # Rotation record of a soft RE whose first descent is the given path above
+    # the leaf, with the leaf of the leaf processor and partial distances that
+    # include the costs
+    L, qm = case.layers, case.qm
+    amps = hm.amplitudes(qm)
+    cost_i, cost_q = sm.cost_tables(case.costs, case.prefer, qm, L)
+    diag = [case.qr.R[k][k][0] for k in range(L)]
+    syms = [None] * L
+    peds = [0] * (L + 1)
+    centers = [None] * L
+    for k in range(L - 1, 0, -1):
+        sym = tuple(path[k])
+        e = hm._center(case.qr, case.rot.yh, syms, k)
+        centers[k] = e
+        syms[k] = sym
+        peds[k] = min(hm.DMAX, peds[k + 1] + hm.increment(e, diag[k], *sym)
+                      + cost_i[k][amps.index(sym[0])] + cost_q[k][amps.index(sym[1])])
+    e = hm._center(case.qr, case.rot.yh, syms, 0)
+    centers[0] = e
+    leaf = sm._leaf_choice(e, diag[0], amps, cost_i[0], cost_q[0])
+    syms[0] = leaf[0]
+    peds[0] = min(hm.DMAX, peds[1] + leaf[1][leaf[3]] + leaf[2][leaf[4]])
+    rot = copy.copy(case.rot)
+    rot.babai = syms
+    rot.e = centers
+    rot.ped = peds[:L]
+    return syms, rot
+
+
+def make_soft(case, costs, prefer, path, post=False, hard_reference=False):
+    # The same RE searched as a soft RE
+    case.soft = True
+    case.post = post
+    case.costs = list(costs)
+    case.prefer = list(prefer)
+    case.hard_reference = hard_reference
+    case.results = {}
+    case.path, case.load_rot = soft_start(case, path)
+    return case
+
+
+def random_path(rng, case):
+    return [tuple(int(v) for v in rng.choice(hm.AMP_TABLE[case.qm], 2)) for _ in range(case.layers)]
+
+
+def lookahead(case, la, frac_a):
+    tables = sm.cost_tables(case.costs, case.prefer, case.qm, case.layers)
+    return sm.lookahead_path(case.qr, case.rot, case.qm, la, frac_a, tables)
 
 
 def unlimited_count(case, radius_mode=None, limit=ANY_TURNS):

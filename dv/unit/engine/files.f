@@ -11,6 +11,7 @@ rtl/hsd_engine_turn.sv
 rtl/hsd_engine_operand.sv
 rtl/hsd_engine_topup.sv
 rtl/hsd_engine_done.sv
+rtl/hsd_engine_cost.sv
 rtl/hsd_leaf.sv
 rtl/hsd_engine.sv
 dv/chk/hsd_engine_chk.sv

@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 import engine_stim as stim
 import hsd_model as hm
 from engine_stim import TIME_MASK, completion_lam, expected, load_bits, make_case
-from hsd_channel import random_channel
+from hsd_channel import random_channel, random_re
 import hsd_pack as hp
 from hsd_pack import unpack
 
@@ -187,16 +187,21 @@ def first_turn(bench, seq):
     return load + 1 + (phase - load - 1) % TURN_CYCLES
 
 
+def extra_setup(case):
+    """Set-up turns past L - 1: a soft RE of two or more layers also sets up level 1 before its first leaf."""
+    return int(case.soft and case.layers >= 2)
+
+
 def turn_start(bench, seq, nodes):
     """Start of the turn that counts the given node, the set-up turns standing for the first L - 1."""
-    return first_turn(bench, seq) + TURN_CYCLES * (nodes - 1)
+    return first_turn(bench, seq) + TURN_CYCLES * (nodes - 1 + extra_setup(bench.sent[seq]))
 
 
 def nodes_at_cut(bench, seq, finish_by=None):
     """Node count of an RE cut at its finish-by time, from its load cycle and context."""
     layers = bench.sent[seq].layers
     finish = bench.finish_by[seq] if finish_by is None else finish_by
-    first_node_turn = first_turn(bench, seq) + TURN_CYCLES * (layers - 1)
+    first_node_turn = first_turn(bench, seq) + TURN_CYCLES * (layers - 1 + extra_setup(bench.sent[seq]))
     node_turns = max(0, -(-since(first_node_turn, finish) // TURN_CYCLES))
     return layers - 1 + node_turns
 
@@ -263,6 +268,13 @@ def differences(rec, case, topup=0, served=None):
     for name, value in (("rclip", case.rot.rclip), ("invn", case.rot.invn), ("lsh", case.rot.lsh)):
         if rec[name] != value:
             out.append((name, rec[name], value))
+    costs = (case.costs if case.soft else []) + [0] * (stim.MAX_BITS - (len(case.costs) if case.soft else 0))
+    if rec["cost"] != costs:
+        b = next(i for i in range(len(costs)) if rec["cost"][i] != costs[i])
+        out.append((f"cost[{b}]", rec["cost"][b], costs[b]))
+    prefer = sum(bit << b for b, bit in enumerate(case.prefer)) if case.soft else 0
+    if rec["prefer"] != prefer:
+        out.append(("prefer", hex(rec["prefer"]), hex(prefer)))
     if rec["order"][:case.layers] != case.qr.order:
         out.append(("order", rec["order"][:case.layers], case.qr.order))
     zdiag = sum(1 << k for k in range(case.layers) if case.qr.zdiag[k])
@@ -909,3 +921,220 @@ async def random_regression(dut):
             case = stim.build(shape, seed, layers, qm, radius_mode, snr, cap, cap, order_mode, seq, "regression")
         cases.append(case)
     await run_cases(dut, cases, ready_prob=0.7, max_gap=3, seed=REGRESSION_SEED)
+
+
+# SOFT INPUT
+
+def soft_case(rng, seq, layers, qm, radius_mode, snr, grant=None, cap=512, post=False, strength=None,
+              path="lookahead", frac_a=2, name="soft"):
+    """A soft RE with a priori bytes of the given typical magnitude (0 to 127, None for random
+    magnitudes), signs drawn to agree with the sent symbols three times in four, and the named
+    first descent."""
+    H, symbols, y, nv, _ = random_re(rng, layers, qm, snr)
+    case = make_case(rng, seq, layers, qm, radius_mode, snr, grant, cap, H=H, y=y, name=name)
+    sent = [bit for sym in symbols for bit in hm.SYMBOL_BITS[qm][tuple(sym)]]
+    sent = [sent[case.qr.order[k] * qm + q] for k in range(layers) for q in range(qm)]
+    la = []
+    for bit in sent:
+        size = int(rng.integers(0, 128)) if strength is None else min(127, int(abs(rng.normal(strength, 8))))
+        sign = 1 if bit == 0 else -1
+        if rng.random() < 0.25:
+            sign = -sign
+        la.append(int(np.clip(sign * size, -128, 127)))
+    costs, prefer = stim.apriori_costs(case, la, frac_a)
+    case.costs, case.prefer = costs, prefer
+    if path == "lookahead":
+        start = stim.lookahead(case, la, frac_a)
+    elif path == "babai":
+        start = [tuple(sym) for sym in case.rot.babai]
+    else:
+        start = stim.random_path(rng, case)
+    stim.make_soft(case, costs, prefer, start, post)
+    case.origin = (f"soft L{layers} Qm{qm} radius {radius_mode} snr {snr} post {int(post)} "
+                   f"strength {strength} path {path} grant {grant} cap {cap}")
+    return case
+
+
+def soft_small(case, limit=1500):
+    res = stim.run(case, limit=limit)
+    return res.ending == "done"
+
+
+@cocotb.test()
+async def soft_zero_costs(dut):
+    """Soft REs with every a priori byte at zero and Babai's descent give the hard search's results."""
+    rng = np.random.default_rng(101)
+    rnd = random.Random(101)
+    cases = []
+    seq = 0
+    while len(cases) < 48:
+        layers = rnd.choice([1, 2, 3, 4])
+        qm = rnd.choice([2, 4, 6, 8])
+        radius_mode = seq % 8
+        unlimited = seq % 3 == 0
+        grant = None if unlimited else rnd.randint(layers, 120)
+        case = make_case(rng, seq, layers, qm, radius_mode, rnd.choice([10.0, 20.0, 30.0]), grant,
+                         name="soft-zero")
+        if unlimited and not small_unlimited(case, 800):
+            continue
+        nbits = layers * qm
+        stim.make_soft(case, [0] * nbits, [0] * nbits, [tuple(sym) for sym in case.rot.babai],
+                       post=bool(rnd.getrandbits(1)), hard_reference=True)
+        cases.append(case)
+        seq += 1
+    await run_cases(dut, cases)
+
+
+@cocotb.test()
+async def soft_unlimited(dut):
+    """Complete soft trees under every radius code and both output modes, node for node with the model."""
+    rng = np.random.default_rng(111)
+    rnd = random.Random(111)
+    cases = []
+    seq = 0
+    while len(cases) < 64:
+        layers = rnd.choice([1, 2, 2, 3, 4])
+        qm = rnd.choice([2, 4, 6, 8])
+        case = soft_case(rng, seq, layers, qm, seq % 8, rnd.choice([5.0, 10.0, 20.0, 30.0]),
+                         post=bool(seq % 16 >= 8), strength=rnd.choice([None, 4, 20, 60, 120]),
+                         path=rnd.choice(["lookahead", "lookahead", "babai", "random"]))
+        if soft_small(case):
+            cases.append(case)
+            seq += 1
+    await run_cases(dut, cases)
+
+
+@cocotb.test()
+async def soft_budgeted(dut):
+    """Soft REs that end on their grant, some past their average budget in the tail."""
+    rng = np.random.default_rng(121)
+    rnd = random.Random(121)
+    cases = []
+    seq = 0
+    for layers in (1, 2, 3, 4):
+        for qm in (2, 4, 6, 8):
+            for radius_mode in hm.RADIUS_CODES:
+                grant = max(layers, rnd.choice([layers, layers + 1, layers + 5, 20, 64, 150]))
+                cap = grant if rnd.random() < 0.5 else 512
+                case = soft_case(rng, seq, layers, qm, radius_mode, rnd.choice([5.0, 12.0, 20.0, 30.0]),
+                                 grant=grant, cap=cap, post=bool(rnd.getrandbits(1)),
+                                 strength=rnd.choice([None, 10, 40, 120]),
+                                 path=rnd.choice(["lookahead", "babai", "random"]))
+                if rnd.random() < 0.5:
+                    case.avg = rnd.randint(layers, grant)
+                cases.append(case)
+                seq += 1
+    await run_cases(dut, cases)
+
+
+@cocotb.test()
+async def soft_clip_levels(dut):
+    """Every clipped radius code in both output modes, with costs below, near and above the clip
+    radius on bits that agree and disagree with the ML bit."""
+    rng = np.random.default_rng(131)
+    rnd = random.Random(131)
+    cases = []
+    seq = 0
+    while len(cases) < 56:
+        layers = rnd.choice([2, 3, 4])
+        qm = rnd.choice([4, 6, 8])
+        radius_mode = 1 + seq % 7
+        case = make_case(rng, seq, layers, qm, radius_mode, rnd.choice([10.0, 20.0, 30.0]),
+                         clip=rnd.choice([1, 8, 32, 64, 127]), name="soft-clip")
+        if not small_unlimited(case, 800):
+            continue
+        ml = stim.run(case).ml_bits
+        rclip = case.rot.rclip
+        costs, prefer = [], []
+        for b in range(layers * qm):
+            scale = rnd.choice([0.0, 0.25, 0.9, 1.0, 1.1, 3.0])
+            costs.append(min(stim.COST_MAX, int(rclip * scale) + rnd.randint(0, 2)))
+            prefer.append(ml[b] if rnd.random() < 0.5 else 1 - ml[b])
+        post = seq % 14 >= 7
+        stim.make_soft(case, costs, prefer, [tuple(sym) for sym in case.rot.babai], post)
+        case.name = "soft-clip"
+        if soft_small(case):
+            cases.append(case)
+            seq += 1
+    await run_cases(dut, cases)
+
+
+@cocotb.test()
+async def soft_excluded_path(dut):
+    """First descents away from the slices, so each level starts with another symbol taken out,
+    and the largest costs."""
+    rng = np.random.default_rng(141)
+    rnd = random.Random(141)
+    cases = []
+    seq = 0
+    while len(cases) < 48:
+        layers = rnd.choice([2, 3, 4])
+        qm = rnd.choice([2, 4, 6, 8])
+        case = make_case(rng, seq, layers, qm, seq % 8, rnd.choice([10.0, 20.0, 30.0]),
+                         grant=None if seq % 2 else rnd.randint(layers, 200), name="soft-path")
+        nbits = layers * qm
+        if seq % 4 == 3:
+            costs = [stim.COST_MAX] * nbits
+        else:
+            costs = [int(v) for v in rng.integers(0, 1 << rnd.choice([8, 16, 24]), nbits)]
+        prefer = [int(v) for v in rng.integers(0, 2, nbits)]
+        stim.make_soft(case, costs, prefer, stim.random_path(rng, case), post=bool(seq % 3 == 0))
+        if case.unlimited and not soft_small(case):
+            continue
+        cases.append(case)
+        seq += 1
+    await run_cases(dut, cases)
+
+
+
+@cocotb.test()
+async def soft_finish_by_cut(dut):
+    """Soft REs cut at their finish-by time after the extra set-up turn, each replayed by the model."""
+    bench = Bench(dut, 151)
+    await bench.start()
+    rng = np.random.default_rng(151)
+    rnd = random.Random(151)
+    cases = []
+    for seq in range(24):
+        layers = rnd.choice([1, 2, 3, 4, 4])
+        case = soft_case(rng, seq, layers, rnd.choice([6, 8]), seq % 8, 5.0, grant=500, cap=512,
+                         post=bool(seq % 2), strength=rnd.choice([None, 30]),
+                         path=rnd.choice(["lookahead", "random"]))
+        case.arrival = 0
+        case.finish_by = 120 + 37 * seq
+        cases.append(case)
+    await bench.drive(cases, max_gap=5)
+    await bench.wait_all(len(cases))
+    score(bench, allow_cut=True)
+    cut = [rec for rec in bench.done if rec["cut"]]
+    dut._log.info(f"{len(cut)} of {len(cases)} soft REs cut")
+    assert len(cut) >= len(cases) // 2, f"only {len(cut)} of {len(cases)} REs were cut"
+
+
+@cocotb.test()
+async def soft_topups(dut):
+    """Soft REs topped up late, short or never, replayed by the model with their final grants."""
+    bench = Bench(dut, 161)
+    await bench.start()
+    Responder(bench, refill=0.004)
+    rng = np.random.default_rng(161)
+    rnd = random.Random(161)
+    cases = []
+    for seq in range(40):
+        layers = rnd.choice([2, 3, 4, 4])
+        qm = rnd.choice([4, 6, 8])
+        avg = rnd.randint(layers, 40)
+        cap = rnd.choice([avg, avg + rnd.randint(1, 40), 300])
+        case = soft_case(rng, seq, layers, qm, rnd.choice(hm.RADIUS_CODES), rnd.choice([5.0, 10.0, 15.0]),
+                         grant=avg, cap=cap, post=bool(rnd.getrandbits(1)), strength=rnd.choice([None, 20, 80]),
+                         path=rnd.choice(["lookahead", "babai", "random"]))
+        case.avg = avg
+        cases.append(case)
+    await bench.drive(cases, max_gap=20)
+    await bench.wait_all(len(cases))
+    await ClockCycles(dut.clk, 20)
+    score(bench)
+    done = {rec["tag"]["seq"]: rec for rec in bench.done}
+    topped = [seq for seq in bench.topup if done[seq]["held"] > bench.sent[seq].grant]
+    dut._log.info(f"{len(topped)} soft REs topped up")
+    assert topped, "no soft RE was topped up"
