@@ -216,6 +216,11 @@ module hsd_engine
 
   // LISTS OF THE LEVEL BELOW
   logic [LEVEL_W-1:0] target3, target4;
+  cost_t [LEVEL_BITS-1:0] level_cost3, level_cost4;  // bit costs of the level being built
+  logic [LEVEL_BITS-1:0] level_prefer3, level_prefer4;
+
+  assign level_cost3   = re_q[ctx3].cost[target3];
+  assign level_prefer3 = re_q[ctx3].prefer[target3];
   // The level leaves the cost tables of its entry at zero
   /* verilator lint_off UNUSEDSIGNAL */
   level_entry_t entry_s3;
@@ -235,8 +240,8 @@ module hsd_engine
       .engine_level_term_u_s1(term_u1),
       .engine_level_diag_s1  (diag1),
       .level_engine_entry_s3 (entry_s3),
-      .engine_level_cost_s3  (re_q[ctx3].cost[target3]),
-      .engine_level_prefer_s3(re_q[ctx3].prefer[target3]),
+      .engine_level_cost_s3  (level_cost3),
+      .engine_level_prefer_s3(level_prefer3),
       .level_engine_zi_s4    (first_zi4),
       .level_engine_zq_s4    (first_zq4),
       .level_engine_az_s4    (first_az4),
@@ -287,16 +292,22 @@ module hsd_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn2 <= 1'b0;
+      turn2  <= 1'b0;
       setup2 <= 1'b0;
-      cut2 <= 1'b0;
-      job2 <= 1'b0;
+      cut2   <= 1'b0;
+      job2   <= 1'b0;
+    end else begin
+      turn2  <= turn1;
+      setup2 <= setup1;
+      cut2   <= cut1;
+      job2   <= job1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       first_select2 <= 1'b0;
     end else begin
-      turn2 <= turn1;
-      setup2 <= setup1;
-      cut2 <= cut1;
-      job2 <= job1;
       first_select2 <= first_select1;
     end
   end
@@ -443,16 +454,22 @@ module hsd_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn3 <= 1'b0;
+      turn3  <= 1'b0;
       setup3 <= 1'b0;
-      cut3 <= 1'b0;
-      job3 <= 1'b0;
+      cut3   <= 1'b0;
+      job3   <= 1'b0;
+    end else begin
+      turn3  <= turn2;
+      setup3 <= setup2;
+      cut3   <= cut2;
+      job3   <= job2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       first_select3 <= 1'b0;
     end else begin
-      turn3 <= turn2;
-      setup3 <= setup2;
-      cut3 <= cut2;
-      job3 <= job2;
       first_select3 <= first_select2;
     end
   end
@@ -549,16 +566,22 @@ module hsd_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn4 <= 1'b0;
+      turn4  <= 1'b0;
       setup4 <= 1'b0;
-      cut4 <= 1'b0;
-      job4 <= 1'b0;
+      cut4   <= 1'b0;
+      job4   <= 1'b0;
+    end else begin
+      turn4  <= turn3;
+      setup4 <= setup3;
+      cut4   <= cut3;
+      job4   <= job3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       first_select4 <= 1'b0;
     end else begin
-      turn4 <= turn3;
-      setup4 <= setup3;
-      cut4 <= cut3;
-      job4 <= job3;
       first_select4 <= first_select3;
     end
   end
@@ -576,11 +599,13 @@ module hsd_engine
       target4 <= target3;
     end
     if (list_write3) begin
-      az4   <= entry_s3.az;
-      bz4   <= entry_s3.bz;
-      zi4   <= entry_s3.zi;
-      zq4   <= entry_s3.zq;
+      az4 <= entry_s3.az;
+      bz4 <= entry_s3.bz;
+      zi4 <= entry_s3.zi;
+      zq4 <= entry_s3.zq;
       flip4 <= entry_s3.flip;
+      level_cost4 <= level_cost3;
+      level_prefer4 <= level_prefer3;
     end
     if (turn3) begin
       pass4 <= pass3;
@@ -598,8 +623,8 @@ module hsd_engine
 
   hsd_engine_cost u_cost (
       .cost_qm    (cfg4.qm),
-      .cost_bit   (re4.cost[target4]),
-      .cost_prefer(re4.prefer[target4]),
+      .cost_bit   (level_cost4),
+      .cost_prefer(level_prefer4),
       .cost_zi    (zi4),
       .cost_zq    (zq4),
       .cost_ci    (ci4),

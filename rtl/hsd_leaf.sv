@@ -298,7 +298,7 @@ module hsd_leaf
   // STAGE 4: radius update
   logic radius_s4, first_s4, new_ml_s4;
   logic [2:0] mode_s4;
-  dist_t leaf_s4, dml_old_s4, gain_s4;
+  dist_t leaf_s4, dml_old_s4;
   logic [GROUPS-1:0] group_differs_s4, group_leaf_down_s4;
   logic  [1:0] counter_down_s4;
   dist_t [1:0] counter_low_s4;
@@ -318,7 +318,6 @@ module hsd_leaf
       mode_s4 <= engine_leaf_mode_s3;
       leaf_s4 <= leaf_s3;
       dml_old_s4 <= dml_s3;
-      gain_s4 <= dml_s3 - leaf_s3;
       group_differs_s4 <= group_differs_s3;
       group_leaf_down_s4 <= group_leaf_down_s3;
       counter_down_s4 <= counter_down_s3;
@@ -364,7 +363,17 @@ module hsd_leaf
     end
   end
 
-  dist_t [MAX_SPHERES-1:0] sphere_new_s4, sphere_bound_s4;
+  dist_t [MAX_SPHERES-1:0] sphere_new_s4, sphere_bound_s4, shifted_s4;
+
+  // A set sphere follows a new ML point, D + rho less the old D plus the new
+  // one. The sum is formed here in one carry chain, because a difference of
+  // the distances in stage 3 would follow the context select there.
+  always_comb begin
+    for (int s = 0; s < int'(MAX_SPHERES); s++) begin
+      shifted_s4[s] = dist_t'({1'b0, sphere_s4[s]} + {1'b0, leaf_s4} - {1'b0, dml_old_s4});
+    end
+  end
+
   logic [MAX_SPHERES-1:0] sphere_set_new_s4, armed_new_s4;
 
   // A leaf that lowers a counter distance of an armed sphere is that
@@ -388,7 +397,7 @@ module hsd_leaf
           sphere_set_new_s4[s] = 1'b1;
           armed_new_s4[s] = 1'b0;
         end else begin
-          sphere_new_s4[s] = sphere_set_s4[s] ? sphere_s4[s] - gain_s4 : DMAX;
+          sphere_new_s4[s] = sphere_set_s4[s] ? shifted_s4[s] : DMAX;
           if (scheme2) armed_new_s4[s] = 1'b1;
         end
       end else if (armed_s4[s]
