@@ -218,6 +218,7 @@ module hsd_engine
   logic [LEVEL_W-1:0] target3, target4;
   cost_t [LEVEL_BITS-1:0] level_cost3, level_cost4;  // bit costs of the level being built
   logic [LEVEL_BITS-1:0] level_prefer3, level_prefer4;
+  logic [3:0] level_qm4;
 
   assign level_cost3   = re_q[ctx3].cost[target3];
   assign level_prefer3 = re_q[ctx3].prefer[target3];
@@ -606,6 +607,7 @@ module hsd_engine
       flip4 <= entry_s3.flip;
       level_cost4 <= level_cost3;
       level_prefer4 <= level_prefer3;
+      level_qm4 <= re_q[ctx3].tag.cfg.qm;
     end
     if (turn3) begin
       pass4 <= pass3;
@@ -622,7 +624,7 @@ module hsd_engine
   dcost_t [SIDE_MAX-1:0] ci4, cq4, cq_low4;
 
   hsd_engine_cost u_cost (
-      .cost_qm    (cfg4.qm),
+      .cost_qm    (level_qm4),
       .cost_bit   (level_cost4),
       .cost_prefer(level_prefer4),
       .cost_zi    (zi4),
