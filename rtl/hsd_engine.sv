@@ -110,9 +110,12 @@ module hsd_engine
     if (load_cfg.soft_en) begin
       for (int k = 0; k < int'(MAX_LAYERS); k++) begin
         for (int q = 0; q < int'(LEVEL_BITS); q++) begin
-          if (k < int'(load_cfg.layers) && q < int'(load_cfg.qm)) begin
-            load_re.cost[k][q]   = dispatch_engine_load.rot.cost[k*int'(load_cfg.qm)+q];
-            load_re.prefer[k][q] = dispatch_engine_load.rot.prefer[k*int'(load_cfg.qm)+q];
+          // Each modulation takes constant bit positions, which stay inside the record
+          for (int width = 2; width <= int'(LEVEL_BITS); width += 2) begin
+            if (int'(load_cfg.qm) == width && k < int'(load_cfg.layers) && q < width) begin
+              load_re.cost[k][q]   = dispatch_engine_load.rot.cost[k*width+q];
+              load_re.prefer[k][q] = dispatch_engine_load.rot.prefer[k*width+q];
+            end
           end
         end
       end
