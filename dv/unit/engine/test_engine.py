@@ -1138,3 +1138,37 @@ async def soft_topups(dut):
     topped = [seq for seq in bench.topup if done[seq]["held"] > bench.sent[seq].grant]
     dut._log.info(f"{len(topped)} soft REs topped up")
     assert topped, "no soft RE was topped up"
+
+
+@cocotb.test()
+async def soft_shapes(dut):
+    """Soft REs on the directed channel shapes (zero diagonals, ties, full-scale entries) with random
+    costs and first descents, unlimited where the tree is small and budgeted otherwise."""
+    rnd = random.Random(171)
+    rng = np.random.default_rng(171)
+    cases = []
+    for seq in range(96):
+        layers = rnd.choice([1, 2, 3, 4])
+        qm = rnd.choice([2, 4, 6, 8])
+        shape = rnd.choice(SHAPES[5:] + ["full_scale"])
+        if shape == "equal_columns" and layers == 1:
+            shape = "random"
+        radius_mode = rnd.choice(hm.RADIUS_CODES)
+        grant = rnd.randint(layers, 200)
+        case = stim.build(shape, rnd.randrange(1 << 30), layers, qm, radius_mode, rnd.choice([5.0, 20.0, 30.0]),
+                          None, 512, rnd.choice([0, 1]), seq, "soft-shape")
+        nbits = layers * qm
+        costs = [int(v) for v in rng.integers(0, 1 << rnd.choice([4, 12, 20, 24]), nbits)]
+        if rnd.random() < 0.2:
+            costs = [stim.COST_MAX] * nbits
+        prefer = [int(v) for v in rng.integers(0, 2, nbits)]
+        path = stim.random_path(rng, case) if rnd.random() < 0.5 else [tuple(s) for s in case.rot.babai]
+        stim.make_soft(case, costs, prefer, path, post=bool(rnd.getrandbits(1)))
+        if not soft_small(case, 800):
+            case.unlimited = False
+            case.grant = grant
+            case.cap = 512
+            case.results = {}
+        case.origin += f" soft costs<2^{max(costs).bit_length()} post {int(case.post)}"
+        cases.append(case)
+    await run_cases(dut, cases, ready_prob=0.7, max_gap=3, seed=171)
