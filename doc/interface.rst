@@ -436,9 +436,10 @@ bit   name      set by
 4     NOTLAST   a symbol's last beat without ``tlast``
 5     NLIM      an unlimited RE reached the node limit
 6     POOLWR    a refused write of POOL_MAX
-7     AMISORDER a priori stream: a skipped or closed allocation, or a
-                flagged beat that matches no pending soft descriptor, each
-                one event
+7     AMISORDER a priori stream: a skipped or closed allocation, a
+                flagged beat that matches no pending soft descriptor, a
+                beat with the wrong index, and each beat dropped while no
+                a priori allocation is open, each one event
 8     ASHORT    a priori stream: ``tlast`` before an allocation's last beat
 9     ANOTLAST  a priori stream: an allocation's last beat without
                 ``tlast``

@@ -16,13 +16,15 @@ table=dv/mutants/mutants.tsv
 # The engine's sub-units are units of their own. The rest of the engine is its
 # top level and the small helpers that it and the sub-units share.
 engine_parts="bound enum level turn done topup"
-units="alloc_ctrl ingest qr rotate rstore dispatch engine $(printf 'engine_%s ' $engine_parts)leaf llr rob egress"
+units="alloc_ctrl ingest qr rotate rstore dispatch engine $(printf 'engine_%s ' $engine_parts)leaf llr rob rob_apr egress"
 
 files_of() {
   case $1 in
     engine) echo rtl/hsd_engine.sv rtl/hsd_engine_pkg.sv rtl/hsd_engine_min.sv rtl/hsd_engine_dim.sv \
-      rtl/hsd_engine_square.sv rtl/hsd_engine_operand.sv ;;
+      rtl/hsd_engine_square.sv rtl/hsd_engine_operand.sv rtl/hsd_engine_cost.sv ;;
     engine_*) echo "rtl/hsd_$1.sv" ;;
+    rob) echo rtl/hsd_rob.sv ;;
+    rob_apr) echo rtl/hsd_rob_apr.sv ;;
     *) echo rtl/hsd_"$1".sv rtl/hsd_"$1"_*.sv ;;
   esac
 }
@@ -55,7 +57,7 @@ next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^
 # Each unit's own testbench, where it has one
 test_of() {
   case $1 in
-    alloc_ctrl | ingest | qr | rotate | rstore | dispatch | engine | llr | rob | egress) echo "unit-$1" ;;
+    alloc_ctrl | ingest | qr | rotate | rstore | dispatch | engine | llr | rob | rob_apr | egress) echo "unit-$1" ;;
     leaf | engine_*) echo "unit-engine" ;;
   esac
 }
