@@ -18,6 +18,7 @@ module hsd_engine_tail_chk
     input logic [NUM_CTX-1:0] live,
     input logic [NUM_CTX-1:0] setup,
     input logic [NUM_CTX-1:0][SETUP_W-1:0] step,
+    input logic [NUM_CTX-1:0] soft_re,  // a soft RE sets up one level more
     input nodes_t [NUM_CTX-1:0] grant,  // with every top-up served
     input budget_t [NUM_CTX-1:0] cap,
     input time_t [NUM_CTX-1:0] finish_by,
@@ -111,7 +112,8 @@ module hsd_engine_tail_chk
       phase = ctx1 - CTX_W'(c);
       before_finish = int'($signed(finish_by[c] - now)) + int'(phase);
       turns = (before_finish > 0) ? (before_finish + 3) / 4 : 0;
-      reach = int'(nodes_q[c]) + turns - (setup[c] ? int'(layers[c]) - 1 - int'(step[c]) : 0);
+      reach = int'(nodes_q[c]) + turns
+          - (setup[c] ? int'(layers[c]) - 1 + int'(soft_re[c]) - int'(step[c]) : 0);
       room = int'(cap[c]) - int'(grant[c]);
       if (reach - int'(grant[c]) < room) room = reach - int'(grant[c]);
       if (room > int'(TOPUP_MAX)) room = int'(TOPUP_MAX);
@@ -215,6 +217,12 @@ bind hsd_engine hsd_engine_tail_chk u_tail_chk (
       mode_q[3] == CTX_SETUP, mode_q[2] == CTX_SETUP, mode_q[1] == CTX_SETUP, mode_q[0] == CTX_SETUP
     }),
     .step({pos_q[3].step, pos_q[2].step, pos_q[1].step, pos_q[0].step}),
+    .soft_re({
+      re_q[3].tag.cfg.soft_en,
+      re_q[2].tag.cfg.soft_en,
+      re_q[1].tag.cfg.soft_en,
+      re_q[0].tag.cfg.soft_en
+    }),
     .grant({re_q[3].grant, re_q[2].grant, re_q[1].grant, re_q[0].grant}),
     .cap({re_q[3].tag.cfg.cap, re_q[2].tag.cfg.cap, re_q[1].tag.cfg.cap, re_q[0].tag.cfg.cap}),
     .finish_by(finish_by_q),
