@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from hsd_env import (CLK_PS, ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_POOLWR, ERR_QFULL, ERR_SHORT, ID_VALUE,
                      KIND_RX, POOL_MAX_RESET, QUEUE_DEPTH, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3,
                      REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_ID, REG_POOL, REG_POOL_MAX, REG_PUSH, REG_RE_COUNT,
-                     REG_STATUS, Beat, Desc, Env, apply_view, bounded, ingest_view, now)
+                     REG_STATUS, REG_ZAPR_COUNT, Beat, Desc, Env, apply_view, bounded, ingest_view, now)
 from test_counters import (completion_trial, finish_with_misorder, missing_tlast, position_of, send_steps,
                            short_symbol)
 
@@ -37,6 +37,7 @@ REGISTERS = {
     "DESC2": (0x048, "RW"),
     "DESC3": (0x04C, "RW"),
     "PUSH": (0x050, "WO"),
+    "ZAPR_COUNT": (0x054, "RO"),
 }
 
 # register: {field: (high bit, low bit)}
@@ -48,17 +49,20 @@ FIELDS = {
     "NODES_HI": {"": (15, 0)},
     "DESC0": {"FIRST_PRB": (8, 0), "NPRB": (24, 16)},
     "DESC1": {"NSYM": (3, 0), "L": (6, 4), "QM": (11, 8), "GROUP": (15, 12), "ORDER": (17, 16),
-              "UNLIMITED": (20, 20), "STAT_EN": (21, 21), "F": (25, 24), "RADIUS": (30, 28)},
+              "UNLIMITED": (20, 20), "STAT_EN": (21, 21), "SOFT": (22, 22), "POST": (23, 23), "F": (25, 24),
+              "FA": (27, 26), "RADIUS": (30, 28)},
     "DESC2": {"AVG": (9, 0), "CAP": (25, 16)},
     "DESC3": {"CLIP": (6, 0), "ALLOC_NUM": (15, 8)},
     "STAT": {"NODES": (17, 0), "GRANT": (35, 18), "TAG": (39, 36), "EXH": (40, 40), "CAPL": (41, 41),
              "CUT": (42, 42), "ERAS": (43, 43), "ZDIAG": (44, 44), "NLIM": (45, 45), "DONE": (46, 46),
-             "TAIL": (47, 47), "INDEX": (63, 48)},
+             "TAIL": (47, 47), "INDEX": (63, 48), "HARD": (95, 64), "ZAPR": (96, 96)},
 }
-ERR_BITS = {"BADDESC": 0, "QFULL": 1, "MISORDER": 2, "SHORT": 3, "NOTLAST": 4, "NLIM": 5, "POOLWR": 6}
+ERR_BITS = {"BADDESC": 0, "QFULL": 1, "MISORDER": 2, "SHORT": 3, "NOTLAST": 4, "NLIM": 5, "POOLWR": 6,
+            "AMISORDER": 7, "ASHORT": 8, "ANOTLAST": 9}
+ERR_MASK = (1 << len(ERR_BITS)) - 1
 CONSTANTS = {
     "ID_VALUE": 0x48534401, "CTRL_RESET": 0, "ERR_EN_RESET": 0, "POOL_MAX_RESET": 1024, "DESC_RESET": 0,
-    "ERR_ALL": 0x7F, "POOL_MAX_MIN": 512, "POOL_MAX_MAX": 4095,
+    "ERR_ALL": ERR_MASK, "POOL_MAX_MIN": 512, "POOL_MAX_MAX": 4095,
     "ORDER_NATURAL": 0, "ORDER_SORTED": 1, "ORDER_MIN_RESIDUAL": 2, "RADIUS_NONE": 0, "RADIUS_FIXED": 1,
     "DEFAULT_ORDER": 2, "DEFAULT_RADIUS": 4, "DEFAULT_F": 3, "DEFAULT_CLIP": 127, "DEFAULT_AVG": 64,
     "DEFAULT_CAP": 512, "MAX_PRB_END": 273, "MAX_NSYM": 14, "MAX_LAYERS": 4, "MAX_BUDGET": 512,
@@ -113,6 +117,9 @@ def header_mismatches(path):
         expect(f"HSD_{name}", offset)
     for register, fields in FIELDS.items():
         for field, (high, low) in fields.items():
+            # The header gives the 128-bit status beat as two 64-bit words
+            if register == "STAT" and low >= 64:
+                high, low = high - 64, low - 64
             mask = ((1 << (high - low + 1)) - 1) << low
             if field and high == low and f"HSD_{register}_{field}_MASK" not in header:
                 expect(f"HSD_{register}_{field}", mask)
@@ -310,6 +317,7 @@ BAD_DESCRIPTORS = {
     "unlimited with AVG CAP 0": dict(unlimited=True, radius=1, avg=0, cap=0),
     "unlimited with CAP 1000": dict(unlimited=True, radius=1, avg=64, cap=1000),
     "unlimited with order 3": dict(unlimited=True, radius=1, order=3),
+    "POST without SOFT": dict(post=True, apr_frac=3),
 }
 GOOD_DESCRIPTORS = {
     "PRB 136 + 137": dict(first_prb=136, nprb=137),
@@ -318,7 +326,7 @@ GOOD_DESCRIPTORS = {
     "three layers QM 6 group 6": dict(layers=3, qm=6, group=6, avg=3, cap=3),
     "unlimited with AVG L": dict(unlimited=True, radius=1, layers=4, avg=4, cap=512),
     "F 0 clip 127": dict(frac=0, clip=127),
-    "F 3 clip 1": dict(frac=3, clip=1),
+    "F 3 clip 1 SOFT POST FA 3": dict(frac=3, clip=1, soft=True, post=True, apr_frac=3),
     "radius 0": dict(radius=0),
     "radius 3": dict(radius=3),
     "radius 4": dict(radius=4),
@@ -532,7 +540,7 @@ async def test_reset_in_access_phase(dut):
 
 
 # RANDOM ACCESSES AGAINST A REGISTER MODEL
-DESC_MASKS = (0x01FF01FF, 0x7333FF7F, 0x03FF03FF, 0x0000FF7F)
+DESC_MASKS = (0x01FF01FF, 0x7FF3FF7F, 0x03FF03FF, 0x0000FF7F)
 
 
 def desc_fields_ok(words):
@@ -540,12 +548,13 @@ def desc_fields_ok(words):
     first, nprb = words[0] & 0x1FF, (words[0] >> 16) & 0x1FF
     nsym, layers, qm, group = words[1] & 0xF, (words[1] >> 4) & 7, (words[1] >> 8) & 0xF, (words[1] >> 12) & 0xF
     order, frac = (words[1] >> 16) & 3, (words[1] >> 24) & 3
+    soft, post = (words[1] >> 22) & 1, (words[1] >> 23) & 1
     avg, cap = words[2] & 0x3FF, (words[2] >> 16) & 0x3FF
     clip = words[3] & 0x7F
     return (1 <= layers <= 4 and qm in (2, 4, 6, 8) and group in (4, 6, 12)
             and 1 <= nprb and first + nprb <= 273 and 1 <= nsym <= 14
             and 12 * nprb % max(group, 1) == 0 and order in (0, 1, 2)
-            and layers <= avg <= cap <= 512 and 1 <= clip <= 127 and frac <= 3)
+            and layers <= avg <= cap <= 512 and 1 <= clip <= 127 and frac <= 3 and (soft or not post))
 
 
 class RegisterModel:
@@ -579,7 +588,7 @@ class RegisterModel:
         elif addr == REG_ERR:
             self.err &= ~data
         elif addr == REG_ERR_EN:
-            self.err_en = data & 0x7F
+            self.err_en = data & ERR_MASK
         elif addr in (REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3):
             index = (addr - REG_DESC0) // 4
             self.desc[index] = data & DESC_MASKS[index]
@@ -613,8 +622,9 @@ def random_desc_word(rng, index):
     if index == 1:
         fields = (rng.choice((0, 1, 14, 15)), rng.choice((0, 1, 2, 4, 5, 7)), rng.choice((2, 4, 6, 8, 0, 3, 15)),
                   rng.choice((4, 6, 12, 0, 5, 8)), rng.choice((0, 1, 2, 3)), rng.getrandbits(1),
-                  rng.getrandbits(1), rng.getrandbits(2), rng.getrandbits(3))
-        shifts = (0, 4, 8, 12, 16, 20, 21, 24, 28)
+                  rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(2),
+                  rng.getrandbits(2), rng.getrandbits(3))
+        shifts = (0, 4, 8, 12, 16, 20, 21, 22, 23, 24, 26, 28)
         return sum(value << shift for value, shift in zip(fields, shifts))
     if index == 2:
         avg = rng.choice((0, 1, 3, 4, 5, 64, 511, 512, 513, 1023))
@@ -635,13 +645,13 @@ def random_access(rng, model):
     if choice < 0.47:
         return (REG_POOL_MAX, True, rng.choice((511, 512, 1024, 4095, 0, rng.randrange(4096))))
     if choice < 0.52:
-        return (REG_ERR, True, rng.getrandbits(8) & rng.getrandbits(8))
+        return (REG_ERR, True, rng.getrandbits(11) & rng.getrandbits(11))
     if choice < 0.57:
         return (rng.choice((REG_ERR_EN, REG_CTRL)), True, rng.getrandbits(32))
     if choice < 0.6:
-        return (rng.choice([REG_ID, REG_STATUS, REG_POOL, REG_ERR_COUNT, 0x054, 0x0FC, 0x844]), True,
+        return (rng.choice([REG_ID, REG_STATUS, REG_POOL, REG_ERR_COUNT, REG_ZAPR_COUNT, 0x058, 0x0FC, 0x844]), True,
                 rng.getrandbits(32))
-    return (rng.choice(sorted(REG_ADDRESSES) + [0x054, 0x400, 0x804]), False, 0)
+    return (rng.choice(sorted(REG_ADDRESSES) + [0x058, 0x400, 0x804]), False, 0)
 
 
 @cocotb.test()
@@ -738,7 +748,7 @@ async def test_irq_walk(dut):
             if choice < 0.4:
                 value = rng.getrandbits(32)
                 await apb.write(REG_ERR_EN, value)
-                enable = value & 0x7F
+                enable = value & ERR_MASK
                 what = f"ERR_EN 0x{value:08x}"
             elif choice < 0.7:
                 value = rng.getrandbits(7) & rng.getrandbits(7)

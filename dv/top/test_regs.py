@@ -3,17 +3,17 @@ from cocotb.triggers import ClockCycles
 
 from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_POOLWR, ERR_QFULL, ID_VALUE, POOL_MAX_RESET, QUEUE_DEPTH,
                      REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_EN, REG_ID, REG_POOL,
-                     REG_POOL_MAX, REG_STATUS, REG_TAIL_COUNT, Desc, Env, bounded, misorder_trial)
+                     REG_POOL_MAX, REG_STATUS, REG_TAIL_COUNT, REG_ZAPR_COUNT, Desc, Env, bounded, misorder_trial)
 
 RW_MASKS = {
     REG_CTRL: 0x1,
-    REG_ERR_EN: 0x7F,
+    REG_ERR_EN: 0x3FF,
     REG_DESC0: 0x01FF01FF,
-    REG_DESC1: 0x7333FF7F,
+    REG_DESC1: 0x7FF3FF7F,
     REG_DESC2: 0x03FF03FF,
     REG_DESC3: 0x0000FF7F,
 }
-UNDEFINED = (0x054, 0x058, 0x100, 0x7FC, 0xFFC)
+UNDEFINED = (0x058, 0x05C, 0x100, 0x7FC, 0xFFC)
 
 
 @cocotb.test()
@@ -33,8 +33,9 @@ async def test_register_map(dut):
                 seen = await apb.read(offset)
                 assert seen == pattern & mask, \
                     f"register 0x{offset:03x}: wrote 0x{pattern:08x}, read 0x{seen:08x}, mask 0x{mask:08x}"
-        await apb.write(REG_TAIL_COUNT, 0xFFFFFFFF)
-        assert await apb.read(REG_TAIL_COUNT) == 0, "TAIL_COUNT not 0 after reset or taken a write"
+        for offset, name in ((REG_TAIL_COUNT, "TAIL_COUNT"), (REG_ZAPR_COUNT, "ZAPR_COUNT")):
+            await apb.write(offset, 0xFFFFFFFF)
+            assert await apb.read(offset) == 0, f"{name} not 0 after reset or taken a write"
         for offset in UNDEFINED:
             await apb.write(offset, 0xFFFFFFFF)
             assert await apb.read(offset) == 0, f"undefined address 0x{offset:03x} does not read 0"
