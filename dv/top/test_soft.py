@@ -540,7 +540,7 @@ async def test_post_without_soft(dut):
         assert (await env.apb.read(REG_STATUS) >> 8) & 0x1F == 0, "the refused push took a queue entry"
 
         for fields in (dict(soft=True), dict(soft=True, post=True, apr_frac=3), dict(soft=True, apr_frac=1)):
-            desc = replace(bad, post=False, **fields)
+            desc = replace(bad, **{"post": False, **fields})
             await env.apb.write(REG_DESC1, desc.words()[1] | 1 << 31)
             seen = await env.apb.read(REG_DESC1)
             assert seen == desc.words()[1], f"DESC1 reads 0x{seen:08x}, wrote 0x{desc.words()[1]:08x}"
