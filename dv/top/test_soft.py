@@ -1,11 +1,11 @@
 from dataclasses import replace
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
 from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_BADDESC, ERR_MISORDER, ERR_SHORT, ID_VALUE,
                      REG_CTRL, REG_CUT_COUNT, REG_DESC1, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_STATUS,
-                     REG_ZAPR_COUNT, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, set_arrivals)
+                     REG_ZAPR_COUNT, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, now, set_arrivals)
 
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 ERR_ALL = (1 << 10) - 1
@@ -460,10 +460,24 @@ async def test_reset_apr_traffic(dut):
         env = await soft_env(dut)
         old = env.make(soft(nprb=8, nsym=2, layers=4, qm=4, avg=32, cap=128, alloc_num=101), snr_db=15)
         await env.submit(old)
-        inputs = env.spawn(env.send(old))
+        inputs = env.spawn(env.driver.send(old.beats, old))
         apr_task = env.spawn(env.send_apr(old))
-        await ClockCycles(dut.clk, 600)
-        assert old.apr_beat_cycles and not apr_task.done(), "the a priori stream was not under way at reset"
+
+        # The window and the 32-RE limit pace the a priori stream, so no fixed cycle is sure to fall inside it.
+        # Wait for the transfer of its middle beat instead, and reset right behind it. The short wait after the
+        # edge lets the driver log the beat of that edge first.
+        middle = len(old.apr_beats) // 2
+        waited = 0
+        while len(old.apr_beat_cycles) < middle and not apr_task.done():
+            await RisingEdge(dut.clk)
+            await Timer(1, "ps")
+            waited += 1
+            assert waited < 20_000, f"only {len(old.apr_beat_cycles)} a priori beats taken in {waited} cycles"
+        assert len(old.apr_beat_cycles) == middle and not apr_task.done(), \
+            "the a priori stream was not under way at reset"
+        assert old.apr_beat_cycles[-1] == now(), "no a priori beat was transferred in the cycle before reset"
+        env.log.info(f"reset after a priori beat {middle} of {len(old.apr_beats)} at cycle {now()}, first beat at "
+                     f"cycle {old.apr_beat_cycles[0]}")
 
         # Reset with the read and the beat set up for the first cycle after release
         env.driver.abort = env.driver.busy
@@ -473,12 +487,13 @@ async def test_reset_apr_traffic(dut):
         await env.assert_reset(6)
         new = env.make(soft(nprb=1, layers=3, qm=4, avg=24, cap=96, post=True, alloc_num=102), snr_db=20)
         stale = old.apr_beats[len(old.apr_beat_cycles) + 2:len(old.apr_beat_cycles) + 6]
-        apr_task = env.spawn(env.apr.send(stale + new.apr_beats))
+        new_apr_task = env.spawn(env.apr.send(stale + new.apr_beats))
         data, error = await env.apb._access(REG_ZAPR_COUNT, False, first_edge=False)
         assert data == 0 and not error, f"first read after reset gave ZAPR_COUNT {data}, pslverr {error}"
         assert env.apb.last_waits == RELEASE_WAITS, \
             f"first read after reset took {env.apb.last_waits} wait states, expected {RELEASE_WAITS}"
         assert not await inputs, "the input stream finished before reset"
+        assert not await apr_task, "the a priori stream of the old allocation finished before reset"
         assert await env.apb.read(0) == ID_VALUE
 
         # Nothing is taken before a soft descriptor is pending and the block is enabled
@@ -489,7 +504,7 @@ async def test_reset_apr_traffic(dut):
         await env.apb.write(REG_CTRL, 1)
         await env.submit(new)
         await env.send(new)
-        await apr_task
+        await new_apr_task
         await env.drain()
         env.finish()
         view = env.sb.apr_view()
