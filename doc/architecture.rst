@@ -215,6 +215,47 @@ writes its entry only after the LLR unit has taken its last record. A record
 written in the cycle of a grant to the same engine is not the one read,
 because the grant reads the oldest entry that was held before that cycle.
 
+Soft input
+----------
+
+A soft allocation (interface note, A priori stream) runs on the same data
+path as a hard one. Each unit does its part for an RE whose configuration
+has SOFT set, and a hard RE sees no change.
+
+* Ingest takes the a priori stream on its own port and follows the soft
+  descriptors pending on it in its own place in the queue, which allocation
+  control keeps with each soft entry's first sequence number. The bytes go
+  into a priori staging, a 64-entry RAM indexed by sequence number, so the
+  stream can run up to 64 REs ahead of the oldest RE that ingest has not
+  released. An RE leaves for rotation with its bytes, or with zeros and
+  ZAPR when its a priori allocation ended early.
+* Ingest stamps each RE on a time base of its own, which stops for output
+  stalls and also while the oldest RE waits for a priori bytes alone. An
+  offset counter holds the cycles in which only that base stopped, and the
+  RE's stamp is moved by the offset gained between its acceptance and its
+  release, so the REs behind a late decoder keep their search time and the
+  REs already released keep their finish-by times.
+* Rotation turns each byte into a cost in metric units and a preferred bit,
+  by level, adds the symbol costs to the partial distances of its first
+  descent and ends it in the soft leaf, at one RE every 2 cycles with its
+  latency of 16 cycles.
+* An engine stores the 32 costs of each context once. When it writes a
+  level's lists it writes the level's in-phase and quadrature costs in
+  zigzag order beside them, with the suffix minima of the quadrature costs,
+  so the selection forms each column's and row's lower bound from its list
+  entry and a masked minimum of the in-phase costs. For a soft RE the
+  selection does not take the shortcut of the smallest live candidate,
+  because the bounds no longer follow the increments. The level-0 lists
+  hold ``A(t) + cI(t)``, and the leaf processor takes the leaf and each
+  bit's counter-symbol from their minima. Each level of the first descent
+  is set up by a selection with the descent's symbol taken out, which costs
+  a soft RE one set-up turn more than a hard one (L in place of L - 1); the
+  dispatcher's trim and the engine's top-up reach count it.
+* The completion record carries the costs and preferred bits, and the LLR
+  unit moves the clip radius of each bit by its cost, forms ``L_D`` and
+  subtracts the aligned a priori LLR (a priori RAM, above). The status beat
+  carries the ML bits in output order and ZAPR.
+
 Flow control
 ------------
 

@@ -2,7 +2,9 @@
 
 Himalaya-SD is a soft-output MIMO sphere detector for a 5G NR handset modem.
 It takes four receive antennas and one to four layers, QPSK to 256-QAM, and
-produces an 8-bit max-log LLR for every coded bit. It is sized for one full
+produces an 8-bit max-log LLR for every coded bit. An allocation can also
+take a priori LLRs from the channel decoder and return extrinsic or a
+posteriori LLRs, for iterative detection and decoding. It is sized for one full
 carrier, 91.728 million REs per second on one 384 MHz clock (ASAP7). Sixteen
 depth-first search engines share the work, and a node budget with a
 finish-by time bounds the work of every RE, so rate and latency never depend
@@ -68,24 +70,41 @@ on the channel.
   all-against-all arbiter over the sixteen engines and the erasure path.
 - LLR formation with rounding, one-step minimum and clip level, layer
   de-permutation and NR bit order, dense packing with a partial-beat flush,
-  and an optional per-RE status stream.
+  and an optional per-RE status stream of 128 bits with the RE's hard bits.
+- Soft input per allocation: a priori LLRs on a second AXI4-Stream port
+  (`s_axis_apr`) with its own match, skip, close and beat-index checks and
+  a 64-RE window, staged in ingest and joined to each RE. The search adds
+  an a priori cost per decided bit, keeps lower bounds for every column
+  and row it skips, and picks the leaf and its counter-symbols on the full
+  metric. The LLR unit forms the unclipped a posteriori LLR and sends it or
+  the extrinsic LLR, with the clip radius moved by each bit's cost. Ingest
+  stamps REs on a time base of its own that also stops while the decoder is
+  late, so REs queued behind are not cut for its delay. The look-ahead
+  metric is not in the block (Known issues).
 
 The interface is specified in `doc/interface.rst`, the arithmetic in
 `doc/algorithm.rst`, the units in `doc/architecture.rst`, the review of the
 plan in `doc/design_review.rst` and the verification in
 `doc/verification.rst` and `doc/test_plan.rst`. `doc/soft_input_study.rst`
-is a model study for soft input, which the block does not have.
+is the model study behind soft input, with the integer look-ahead descent
+that the block does not have yet.
 
 ## Release
 
-This is release 1.0. Every feature of the specification is in, no known
-issue is data corruption or a hang, and every check of the requirements ran:
-lint, elaboration, the tests, formal proofs, coverage, mutants, the measured
-figures, synthesis of the full block, layout unit by unit with the proofs of
-the routed netlists, and the gate-level tests. Since the release was first
-named, finished REs reach the LLR unit oldest first and the latency target
-holds in every test. The runs that were not repeated on the final RTL are
-named under Measured results and Layout. The known issues below remain.
+Release 1.0 is the block without soft input. Every feature of its
+specification was in, no known issue was data corruption or a hang, and
+every check of the requirements ran: lint, elaboration, the tests, formal
+proofs, coverage, mutants, the measured figures, synthesis of the full
+block, layout unit by unit with the proofs of the routed netlists, and the
+gate-level tests. Since then finished REs reach the LLR unit oldest first,
+and soft input has been added.
+
+Soft input is not part of a release yet. The look-ahead metric is not
+built, the soft budgeted-accuracy target is missed, and the full-size
+measurement, the synthesis of the whole block, the layout and the
+gate-level runs were not repeated on the RTL with soft input. The runs of
+the figures below are named with each of them, and the known issues are
+listed at the end.
 
 ## Use
 
@@ -201,13 +220,15 @@ accuracy rows use the recommended settings of `doc/interface.rst`
 scheme 1, clip level 127 with 3 fraction bits, average budget 64, cap 512,
 POOL_MAX at its reset value of 1,024). Throughput and latency use four
 back-to-back copies of a 52-PRB, two-symbol allocation at 4 layers and
-256-QAM with the sink always ready. Every run of the table was made on the
-final RTL, with three exceptions: the unit synthesis runs that the note under
-their own table names, the layout rows that the Layout section names, and
-`make measure HSD_FULL=1` and `make top-soak HSD_FULL=1 SEED=7`, which ran
-on RTL that differs from the final one only in QR's padding of the slot
-numbers that QR never reaches from reset. The coverage and mutant figures
-come from the `.ci/run` on the final RTL.
+256-QAM with the sink always ready. The soft-input rows ran in `make test` on
+the RTL with soft input, at the reduced sizes they name, and were not run at
+full size. Every other row was measured on the RTL before soft input was
+added, which leaves hard allocations unchanged bit for bit (the hard tests of
+`make test` pass on the new RTL). Of those, `make measure HSD_FULL=1` and
+`make top-soak HSD_FULL=1 SEED=7` ran on RTL that differs only in QR's
+padding of the slot numbers that QR never reaches from reset, and the unit
+synthesis table below gives its own runs. The coverage and mutant figures
+come from the `.ci/run` of this RTL.
 
 | figure | target | measured | run |
 | --- | --- | --- | --- |
@@ -221,6 +242,12 @@ come from the `.ci/run` on the final RTL.
 | hard decisions off the exhaustive ML point, unlimited, radius none (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | LLRs within one LSB of floating-point max-log, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
 | raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 9.094e-3 against 7.957e-3 (1.14 x), 8 REs differ | `make measure HSD_FULL=1` |
+| soft input, sustained cycles per RE, a priori at 0.5 bits per bit, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.125 / 4.137 / 4.000 at 12 of 52 PRBs | `make test` (`test_reduced_soft_throughput`) |
+| soft input, sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.184 / 4.170 / 3.615 at 12 of 52 PRBs | `make test` (`test_reduced_soft_throughput`) |
+| soft input, worst RE latency from the later of its last beats, cap 512, group 4 / 12 | at most 2,248 cycles | 1,705 / 1,526 cycles at 12 of 52 PRBs | `make test` (`test_reduced_soft_latency`) |
+| soft input, hard decisions off the exhaustive a posteriori point of the quantized inputs and costs, unlimited, radius none (4 layers 16-QAM, 2 layers 64- and 256-QAM, 48 REs each) | 0 | 0 / 0 / 0 | `make test` (`test_reduced_soft_exactness`) |
+| soft input, a posteriori LLRs within one LSB of floating-point max-log with a priori, same runs | at least 99% | 100% / 100% / 100% | `make test` (`test_reduced_soft_exactness`) |
+| soft input, a posteriori raw BER, 4 layers, 64-QAM, 20 dB, budget 64, against unlimited search | at most 1.15 x unlimited | 2.821e-3 against 8.681e-4 (3.25 x) over 384 REs, missed; extrinsic MI 0.9666 budgeted, 0.9896 unlimited | `make test` (`test_reduced_soft_ber`, a known failure) |
 | QR rate, 4 layers, every order mode | one group per 16 cycles | one group per 16 cycles | `make unit-qr` |
 | QR latency from the pilot beat, natural and sorted / minimum residual | as stated in `doc/architecture.rst` | 64 / 97 cycles | `make unit-qr` |
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
@@ -245,26 +272,32 @@ memory macros).
 
 | unit | cells | flops | area um2 | slack | worst path |
 | --- | --- | --- | --- | --- | --- |
-| `hsd_alloc_ctrl` | 6,754 | 1,674 | 1,010 | +443 ps | `re_valid_q1` to `nodes_total_q` |
-| `hsd_ingest` | 13,713 | 3,773 | 2,927 | +219 ps | `held_valid_q` to `held_user_q` |
+| `hsd_alloc_ctrl` | 11,204 | 3,004 | 1,665 | +291 ps | `re_valid_q1` to `nodes_total_q` |
+| `hsd_ingest` | 22,065 | 4,919 | 5,245 | +157 ps | `open_bytes_q` to `s_axis_apr_tready` |
 | `hsd_qr` | 736,618 | 92,117 | 110,890 | +153 ps | `u_select.best_rec_q` to `u_select.u_wchain.hm_re_q` |
-| `hsd_rotate` | 103,124 | 16,245 | 15,232 | +167 ps | `prod_q1` to `half_q2` |
+| `hsd_rotate` | 202,918 | 33,078 | 29,258 | +154 ps | the product of W and y |
 | `hsd_rstore` | 423 | 17 | 1,414 | +1,073 ps | `qr_rstore_entry` to `rstore_qr_ready` (ports) |
-| `hsd_dispatch` | 10,183 | 2,711 | 1,488 | +146 ps | `credit_borrowed_q` to `dispatch_engine_topup_valid` |
-| `hsd_engine` | 161,598 | 19,812 | 31,186 | +166 ps | `u_leaf.at_s3_q` to `u_leaf.gain_s4` |
-| `hsd_llr` | 52,456 | 5,220 | 7,430 | +137 ps | `half_ctl_q1` to `lane_prod_lo_q2` |
-| `hsd_rob` | 2,453 | 523 | 8,656 | +1,152 ps | `read_slot_q` to `rob_egress_rd_data` (port) |
-| `hsd_egress` | 14,239 | 3,552 | 2,070 | +174 ps | `stage_count_q` to `rec_mem_q` |
+| `hsd_dispatch` | 16,245 | 4,578 | see note | +138 ps | see note |
+| `hsd_engine` | 389,718 | 25,742 | 64,123 | +173 ps | into the leaf's counter registers |
+| `hsd_llr` | 73,874 | 6,744 | see note | +155 ps | `hold_phase_q0` to `lane_delta_q1` |
+| `hsd_rob` | 2,519 | 523 | see note | +978 ps | see note |
+| `hsd_rob_apr` | 298 | 3 | see note | +848 ps | see note |
+| `hsd_egress` | 15,532 | 3,889 | see note | +167 ps | see note |
 | whole block, high effort | 3,415,481 | 440,177 | 643,543 | +78 ps | `u_qr.stall_q` to `u_qr.u_select.u_wchain.z_im_q` |
 
-Every row is from the final RTL but rotation, the R store, the reorder
-buffer and egress, whose rows are from earlier RTL that differs from the
-final one only in its format and in package constants that these units do
-not use. The whole block is built with high effort (`make synth`), the units
-with the default effort. Built for the full period, where synthesis spends spare slack
-on area, and before the leaf state was held in place and QR's delay lines
-moved into register files, one engine took 137,738 cells, 15,669 flops and
-+37 ps, and QR took 823,256 cells, 118,466 flops and +24 ps.
+The rows of allocation control, ingest, rotation, the dispatcher, the engine,
+the LLR unit, the reorder buffer, its a priori RAM and egress are from the
+runs of these units with soft input, each on its own branch before the
+units were joined; "see note" marks a figure that the run's summary did not
+give. The dispatcher and ingest changed once more after their runs (the cap
+broadcast by sequence number and the set-up turns of the trim), and were
+not synthesized again. QR and the R store did not change. The whole block
+was not synthesized with soft input; its row is from the RTL before it. The
+whole block is built with high effort (`make synth`), the units with the
+default effort. Built for the full period, where synthesis spends spare
+slack on area, and before the leaf state was held in place and QR's delay
+lines moved into register files, one engine took 137,738 cells, 15,669
+flops and +37 ps, and QR took 823,256 cells, 118,466 flops and +24 ps.
 
 ## Known issues
 
@@ -356,7 +389,27 @@ a probe, with its reason.
   reach grows by one every turn, so a top-up served during a stall can run
   past the reach after it, and the RE then ends cut with lent nodes unused
   (design review, Review of the completion order).
-- Soft input, the first item of the requirements' later work, is not built.
-  Its model and study are in `dv/model/soft_model.py` and
-  `dv/model/soft_study.py` (`doc/soft_input_study.rst`). No variant of the
-  study meets the soft budgeted-accuracy target on every draw.
+- The look-ahead metric of the second reference document is not in the
+  block. Its integer arithmetic is fixed in `doc/soft_input_study.rst` and
+  modelled in `dv/model/hsd_lookahead.py`, and rotation was built with it,
+  but it took 79 more stages and ten times rotation's area, which breaks
+  the throughput and latency targets (study note, Why the block does not
+  have it yet). Soft REs take the first descent of a hard RE, so the soft
+  budgeted-accuracy target is missed: 3.25 x unlimited search over 384 REs
+  (`test_reduced_soft_ber`, `make test`), against 1.07 x pooled for the
+  look-ahead in the model study. The rotation test
+  `soft_lookahead_descent` (`make unit-rotate`) checks the look-ahead path
+  and fails. Both are listed in `dv/known_failures.txt`.
+- The soft-input targets were measured only at the reduced sizes of `make
+  test`. `make measure HSD_FULL=1`, `make synth`, `make pnr` and `make gate`
+  were not run on the RTL with soft input.
+- One engine now holds 25,742 flops and 389,718 cells in its own synthesis,
+  twice its area before soft input, most of it in the row bounds' masked
+  minima and the leaf's half minima over the full cost of every level.
+  Rotation holds 33,078 flops, twice as many as before, for the 32 costs of
+  each RE in its pipeline.
+- A soft RE with two or more layers spends L set-up turns instead of L - 1,
+  because the engine also sets up level 1 before the first leaf. The
+  dispatcher's trim and the engine's top-up reach count it.
+- The engine's extrinsic spheres treat a sphere radius of exactly DMAX as no
+  radius, which only a first leaf at DMAX can give.
