@@ -473,6 +473,39 @@ With ages compared without the wrap, in a copy of the arbiter,
 ``oldest_first_order`` and ``oldest_first_random``. With a grant in two
 cycles in a row it failed ``a_grant_spacing`` in all seven tests.
 
+Soft input
+----------
+
+The model's soft mode is the same search as its hard mode with the costs
+and preferred bits of the detection algorithm note, and with every a priori
+LLR at zero it gives the hard search turn for turn (``test_soft_model.py``).
+Its unlimited soft search was checked against exhaustive enumeration of the
+integer metric with costs, and its a posteriori LLRs against floating-point
+max-log with a priori. ``hsd_lookahead.py`` and ``test_lookahead.py`` hold
+the integer look-ahead of the study, which the block does not use.
+
+* Unit tests: the engine testbench runs soft REs against the model's search
+  (zero costs, whole trees, grants, tails, every radius code with bits that
+  agree and disagree with the ML bit, starts away from the slices, costs up
+  to their saturation, cuts and top-ups). The LLR unit, the a priori RAM,
+  ingest, allocation control and rotation have soft cases of their own in
+  their testbenches.
+* Top level: ``test_soft.py`` covers interleaved soft and hard allocations
+  in both output modes, every a priori stream error, the window both ways,
+  a decoder stall, skips on either stream, an erased soft RE, a reset in
+  the middle of the a priori stream and the sign rules, and
+  ``test_soft_review.py`` has one test for each finding of the review of
+  soft input (design review). The environment replays the a priori stream
+  rules on its own and checks every RE against ``detect(..., la=...)``,
+  the 128-bit status beat and the latency from the later beats.
+* Targets: ``test_reduced_soft_*`` in ``test_targets.py`` measure the soft
+  throughput, latency, exactness and budgeted accuracy at reduced size in
+  ``make test``, and ``test_soft_*`` the same at full size in ``make measure
+  HSD_FULL=1``, which was not run with soft input.
+
+The formal tasks were not extended to soft input. The a priori RAM's bank
+rule and the ingest window are checked by assertions in simulation only.
+
 Coverage
 --------
 
