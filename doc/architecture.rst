@@ -269,7 +269,10 @@ its last turn on.
 Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 120``. Ingest
 broadcasts the cap of every budgeted allocation that starts, and every RE
 already accepted takes the smaller cap, so an RE ahead ends in time for the
-REs behind it. The time base stops while an output is stalled, so a sink
+REs behind it. The broadcast carries the sequence number of the next RE to
+be tagged, and dispatch applies it to every RE below that number. A time
+stamp cannot decide this, because a soft RE's stamp is moved at release and
+can then lie past a broadcast made after the RE was accepted. The time base stops while an output is stalled, so a sink
 stall does not eat the search time of REs that wait behind it, but a
 stalled cycle that takes a received vector, and the cycle after it, still
 count, and ingest takes at most one received vector every second cycle

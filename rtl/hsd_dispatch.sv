@@ -40,6 +40,7 @@ module hsd_dispatch
     input  time_t                          ingest_now,
     input  logic                           ingest_cap_valid,
     input  budget_t                        ingest_cap,
+    input  logic         [      SEQ_W-1:0] ingest_cap_seq,
     // Allocation control
     input  logic         [     POOL_W-1:0] ctrl_dispatch_pool_max,
     input  logic                           ctrl_dispatch_pool_load,
@@ -55,7 +56,7 @@ module hsd_dispatch
 
   typedef struct packed {
     logic valid;
-    time_t stamp;
+    logic [SEQ_W-1:0] seq;  // first RE the broadcast misses
     budget_t cap_min;  // smallest cap of this broadcast and every later one
   } cap_entry_t;
 
@@ -118,8 +119,9 @@ module hsd_dispatch
   assign dispatch_apr_wr_bytes = s1_re_q.tag.erased ? '0 : s1_re_q.la;
 
   // CAP BROADCASTS
-  // Every broadcast after an RE's arrival lowers its C'. The table keeps the
-  // recent broadcasts, newest first, with the smallest cap from each one on.
+  // Every broadcast made after an RE was tagged lowers its C'. The table keeps
+  // the recent broadcasts, newest first, with the smallest cap from each one
+  // on.
   cap_entry_t [CAP_DEPTH-1:0] cap_table_q;
   logic       [CAP_DEPTH-1:0] cap_after_in;
   logic       [CAP_DEPTH-1:0] cap_after_s1;
@@ -129,16 +131,16 @@ module hsd_dispatch
 
   always_comb begin
     for (int entry = 0; entry < CAP_DEPTH; entry++) begin
-      time_t since_in;
-      time_t since_s1;
-      since_in = cap_table_q[entry].stamp - rotate_dispatch_re.tag.arrival;
-      since_s1 = cap_table_q[entry].stamp - s1_re_q.tag.arrival;
-      cap_after_in[entry] = cap_table_q[entry].valid && !since_in[TIME_W-1];
-      cap_after_s1[entry] = cap_table_q[entry].valid && !since_s1[TIME_W-1];
+      logic [SEQ_W-1:0] ahead_in;
+      logic [SEQ_W-1:0] ahead_s1;
+      ahead_in = rotate_dispatch_re.tag.seq - cap_table_q[entry].seq;
+      ahead_s1 = s1_re_q.tag.seq - cap_table_q[entry].seq;
+      cap_after_in[entry] = cap_table_q[entry].valid && ahead_in[SEQ_W-1];
+      cap_after_s1[entry] = cap_table_q[entry].valid && ahead_s1[SEQ_W-1];
     end
   end
 
-  // Broadcasts after an arrival form a run from entry 0, so the last entry
+  // Broadcasts after an RE form a run from entry 0, so the last entry
   // of the run already holds the smallest cap of all of them.
   assign cap_oldest_in = cap_after_in & ~(cap_after_in >> 1);
 
@@ -173,13 +175,13 @@ module hsd_dispatch
       end
       if (ingest_cap_valid) begin
         cap_table_q[0].valid   <= 1'b1;
-        cap_table_q[0].stamp   <= ingest_now;
+        cap_table_q[0].seq     <= ingest_cap_seq;
         cap_table_q[0].cap_min <= ingest_cap;
         for (int entry = 1; entry < CAP_DEPTH; entry++) begin
           if ((entry < CAP_DEPTH - 1) || !cap_table_q[CAP_DEPTH-1].valid) begin
             cap_table_q[entry].valid <= cap_table_q[entry-1].valid
                                         && !(s1_move && !cap_after_s1[entry-1]);
-            cap_table_q[entry].stamp <= cap_table_q[entry-1].stamp;
+            cap_table_q[entry].seq <= cap_table_q[entry-1].seq;
             cap_table_q[entry].cap_min <= min_budget(cap_table_q[entry-1].cap_min, ingest_cap);
           end else begin
             cap_table_q[entry].cap_min <= min_budget(cap_table_q[entry].cap_min, ingest_cap);

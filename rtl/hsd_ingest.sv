@@ -58,7 +58,8 @@ module hsd_ingest
     output time_t ingest_now,
     output logic ingest_now_step,
     output logic ingest_cap_valid,
-    output budget_t ingest_cap
+    output budget_t ingest_cap,
+    output logic [SEQ_W-1:0] ingest_cap_seq
 );
 
   localparam int unsigned COL_SLOTS = 4;
@@ -460,6 +461,11 @@ module hsd_ingest
   end
 
   assign ingest_cap = cfg_q.cap;
+
+  // The broadcast reaches every RE tagged before it. Its sequence number marks
+  // them, not a time stamp, because a stamp moved at release can lie past the
+  // broadcast although its RE was accepted before it.
+  assign ingest_cap_seq = seq_q;
 
   // TIME BASES
   // A stalled cycle still counts when it takes a received vector or follows

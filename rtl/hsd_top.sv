@@ -101,6 +101,7 @@ module hsd_top
   logic                                          ingest_now_step;
   logic                                          ingest_cap_valid;
   budget_t                                       ingest_cap;
+  logic         [      SEQ_W-1:0]                ingest_cap_seq;
 
   logic                                          qr_rstore_valid;
   logic                                          rstore_qr_ready;
@@ -251,7 +252,8 @@ module hsd_top
       .ingest_now                (ingest_now),
       .ingest_now_step           (ingest_now_step),
       .ingest_cap_valid          (ingest_cap_valid),
-      .ingest_cap                (ingest_cap)
+      .ingest_cap                (ingest_cap),
+      .ingest_cap_seq            (ingest_cap_seq)
   );
 
   // QR AND ORDERING
@@ -330,6 +332,7 @@ module hsd_top
       .ingest_now                 (ingest_now),
       .ingest_cap_valid           (ingest_cap_valid),
       .ingest_cap                 (ingest_cap),
+      .ingest_cap_seq             (ingest_cap_seq),
       .ctrl_dispatch_pool_max     (ctrl_dispatch_pool_max),
       .ctrl_dispatch_pool_load    (ctrl_dispatch_pool_load),
       .dispatch_ctrl_pool_free    (dispatch_ctrl_pool_free),

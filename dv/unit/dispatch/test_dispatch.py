@@ -11,8 +11,13 @@ NUM_ENGINES = hp.param("NUM_ENGINES")
 FINISH_MARGIN = hp.param("FINISH_MARGIN")
 NODE_LIMIT = (1 << 18) - 1
 TIME_MASK = (1 << 24) - 1
+SEQ_MASK = (1 << 16) - 1
 ROB_SLOTS = 512
 TOPUP_MAX = hp.param("TOPUP_MAX")
+
+
+def seq_before(seq, other):
+    return ((seq - other) & SEQ_MASK) >= (1 << 15)
 
 
 def random_value(rng, type_name):
@@ -33,7 +38,7 @@ class Bench:
         self.free_delay = (1, 10)
         self.auto_credit = True
         self.auto_free = True
-        self.broadcasts = []  # (stamp, cap)
+        self.broadcasts = []  # (first seq it misses, cap, cycle)
         self.pending_bcast = []
         self.left = []  # (cycle, kind, tag or load)
         self.credits = []  # (cycle due, credit dict)
@@ -73,6 +78,7 @@ class Bench:
         dut.ingest_now.value = self.now
         dut.ingest_cap_valid.value = 0
         dut.ingest_cap.value = 0
+        dut.ingest_cap_seq.value = 0
         dut.ctrl_dispatch_pool_max.value = self.pool_max
         dut.ctrl_dispatch_pool_load.value = 0
         dut.engine_dispatch_topup_req.value = 0
@@ -111,7 +117,8 @@ class Bench:
         return stamp
 
     def broadcast(self, cap):
-        self.pending_bcast.append(cap)
+        # It reaches every RE made before it, as ingest tags REs in order
+        self.pending_bcast.append((cap, self.seq))
 
     async def run(self):
         dut = self.dut
@@ -128,10 +135,11 @@ class Bench:
             else:
                 dut.rotate_dispatch_valid.value = 0
             if self.pending_bcast:
-                cap = self.pending_bcast.pop(0)
+                cap, first_missed = self.pending_bcast.pop(0)
                 dut.ingest_cap_valid.value = 1
                 dut.ingest_cap.value = cap
-                self.broadcasts.append((self.now, cap, self.cycle))
+                dut.ingest_cap_seq.value = first_missed
+                self.broadcasts.append((first_missed, cap, self.cycle))
             else:
                 dut.ingest_cap_valid.value = 0
             dut.rstore_dispatch_rd_data.value = (
@@ -265,8 +273,8 @@ class Bench:
                 continue
             arrival = exp_tag["arrival"]
             cap_eff = cfg["cap"]
-            for stamp, cap, bcycle in self.broadcasts:
-                if bcycle <= cycle and ((stamp - arrival) & TIME_MASK) < (1 << 23):
+            for first_missed, cap, bcycle in self.broadcasts:
+                if bcycle <= cycle and seq_before(exp_tag["seq"], first_missed):
                     cap_eff = min(cap_eff, cap)
             if load["cap_eff"] != cap_eff:
                 errors.append(f"RE {exp_tag['seq']}: cap_eff {load['cap_eff']} expected {cap_eff}")
@@ -279,8 +287,8 @@ class Bench:
             # The grant may use at most the time left when the RE was taken
             take_cycle = self.take_cycle[exp_tag["seq"]]
             cap_take = cfg["cap"]
-            for stamp, cap, bcycle in self.broadcasts:
-                if bcycle <= take_cycle and ((stamp - arrival) & TIME_MASK) < (1 << 23):
+            for first_missed, cap, bcycle in self.broadcasts:
+                if bcycle <= take_cycle and seq_before(exp_tag["seq"], first_missed):
                     cap_take = min(cap_take, cap)
             finish_take = (arrival + 4 * cap_take + FINISH_MARGIN) & TIME_MASK
             left_time = (finish_take - self.take_now[exp_tag["seq"]]) & TIME_MASK
@@ -353,6 +361,29 @@ async def random_flow(dut):
     trimmed = sum(1 for _, kind, tag, load, _ in bench.left
                   if kind == "load" and not tag["cfg"]["unlimited"] and load["grant"] < tag["cfg"]["cap"])
     dut._log.info(f"{len(sent)} REs, {trimmed} budgeted grants below the cap")
+
+
+@cocotb.test()
+async def broadcast_before_moved_stamp(dut):
+    """A soft RE tagged before a cap broadcast but released after a decoder stall has its stamp moved past the
+    broadcast. The broadcast still lowers its C', and an RE tagged after the broadcast keeps its own cap."""
+    bench = await start(dut, 29)
+    bench.engine_ready_prob = 1.0
+    early = bench.make_re(layers=4, avg=64, cap=128)
+    bench.broadcast(64)
+    late = bench.make_re(layers=4, avg=64, cap=128)
+    await ClockCycles(dut.clk, 400)
+    moved = (bench.now - 100) & TIME_MASK
+    for re in (early, late):
+        re["tag"]["arrival"] = moved
+        bench.source.append(re)
+    await bench.wait_left(2)
+    await ClockCycles(dut.clk, 100)
+    assert [first_missed for first_missed, _, _ in bench.broadcasts] == [late["tag"]["seq"]]
+    bench.check_left([early, late])
+    bench.finish()
+    caps = [load["cap_eff"] for _, _, _, load, _ in bench.left]
+    assert caps == [64, 128], f"C' {caps}"
 
 
 class Engines:

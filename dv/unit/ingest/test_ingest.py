@@ -164,7 +164,7 @@ class Model:
                 self.active = dict(tag=tag, desc=desc, mode="run", sym=0, sc=0, col=0, sub=0,
                                    index=0, grp_ok=False, h=[0, 0, 0, 0])
                 if not desc["unlimited"]:
-                    self.caps.append(desc["cap"])
+                    self.caps.append((desc["cap"], self.seq))
                 started = True
             else:
                 self.drops += 1
@@ -615,7 +615,7 @@ class Bench:
             self.shorts += int(dut.ingest_ctrl_err_short.value)
             self.notlasts += int(dut.ingest_ctrl_err_notlast.value)
             if int(dut.ingest_cap_valid.value):
-                self.caps.append(int(dut.ingest_cap.value))
+                self.caps.append((int(dut.ingest_cap.value), int(dut.ingest_cap_seq.value)))
 
             # Counters of the note, applied after the cycle
             model.pending -= taken_now
@@ -724,7 +724,7 @@ class Bench:
         assert self.shorts == model.shorts, f"{self.shorts} short pulses, {model.shorts} expected"
         assert self.notlasts == model.notlasts, \
             f"{self.notlasts} missing-tlast pulses, {model.notlasts} expected"
-        assert self.caps == model.caps
+        assert self.caps == model.caps, f"cap broadcasts {self.caps[:8]}, expected {model.caps[:8]}"
         assert self.apr_events == dict(amisorder=self.apr.amisorder, ashort=self.apr.ashort,
                                        anotlast=self.apr.anotlast), \
             f"a priori events {self.apr_events}"
@@ -1181,8 +1181,8 @@ async def skip_one(dut):
     check_skipped(tb, 0, lost)
     assert not erased_indices(tb, 1) and not erased_indices(tb, 2)
     assert tb.drops == 1 and tb.model.skips == 1 and tb.takes == 3
-    # Only allocations that start broadcast their cap
-    assert tb.caps == [100, 50]
+    # Only allocations that start broadcast their cap, each to the REs tagged before it
+    assert tb.caps == [(100, 24), (50, 48)]
     # The skipped REs leave first, then the matching allocation from its own first RE
     assert [record["tag"]["alloc"] for record in tb.res] == [0] * 24 + [1] * 24 + [2] * 12
     assert [record["tag"]["seq"] for record in tb.res] == list(range(60))
@@ -1208,7 +1208,7 @@ async def skip_several(dut):
     check_skipped(tb, 2, gone[1])
     assert not erased_indices(tb, 3)
     assert tb.drops == 3 and tb.model.skips == 2 and tb.takes == 4
-    assert tb.caps == [cut["cap"], kept["cap"]]
+    assert tb.caps == [(cut["cap"], 0), (kept["cap"], 84)]
 
     # With two pending descriptors of one number, the older one is matched
     twins = [make_desc(num_prb=1, num_sym=1, alloc_num=80),
