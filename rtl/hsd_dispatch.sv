@@ -163,7 +163,8 @@ module hsd_dispatch
     end
   end
 
-  // A full table folds its two oldest entries, which can only shorten C'
+  // A full table folds its two oldest entries under the newer entry's
+  // sequence number, which can only shorten C'
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_table_q <= '0;
@@ -178,10 +179,10 @@ module hsd_dispatch
         cap_table_q[0].seq     <= ingest_cap_seq;
         cap_table_q[0].cap_min <= ingest_cap;
         for (int entry = 1; entry < CAP_DEPTH; entry++) begin
+          cap_table_q[entry].valid <= cap_table_q[entry-1].valid
+                                      && !(s1_move && !cap_after_s1[entry-1]);
+          cap_table_q[entry].seq <= cap_table_q[entry-1].seq;
           if ((entry < CAP_DEPTH - 1) || !cap_table_q[CAP_DEPTH-1].valid) begin
-            cap_table_q[entry].valid <= cap_table_q[entry-1].valid
-                                        && !(s1_move && !cap_after_s1[entry-1]);
-            cap_table_q[entry].seq <= cap_table_q[entry-1].seq;
             cap_table_q[entry].cap_min <= min_budget(cap_table_q[entry-1].cap_min, ingest_cap);
           end else begin
             cap_table_q[entry].cap_min <= min_budget(cap_table_q[entry].cap_min, ingest_cap);

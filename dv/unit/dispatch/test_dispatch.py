@@ -386,6 +386,30 @@ async def broadcast_before_moved_stamp(dut):
     assert caps == [64, 128], f"C' {caps}"
 
 
+@cocotb.test()
+async def broadcast_table_fold(dut):
+    """Nine broadcasts before any RE is taken fold the two oldest table entries. The RE between the first two
+    boundaries still takes the second broadcast's small cap."""
+    bench = await start(dut, 31)
+    bench.engine_ready_prob = 1.0
+    first = bench.make_re(layers=2, avg=16, cap=300)
+    bench.broadcast(400)
+    between = bench.make_re(layers=2, avg=16, cap=300)
+    bench.broadcast(20)
+    after = bench.make_re(layers=2, avg=16, cap=300)
+    for _ in range(7):
+        bench.broadcast(400)
+    await ClockCycles(dut.clk, 12)
+    assert len(bench.broadcasts) == 9
+    bench.source.extend([first, between, after])
+    await bench.wait_left(3)
+    await ClockCycles(dut.clk, 100)
+    bench.check_left([first, between, after])
+    bench.finish()
+    caps = [load["cap_eff"] for _, _, _, load, _ in bench.left]
+    assert caps == [20, 20, 300], f"C' {caps}"
+
+
 class Engines:
     """Engines seen from the dispatcher: live REs, one top-up request per engine, completions.
 
