@@ -408,6 +408,15 @@ a probe, with its reason.
   minima and the leaf's half minima over the full cost of every level.
   Rotation holds 33,078 flops, twice as many as before, for the 32 costs of
   each RE in its pipeline.
+- `test_decoder_stall` (`make top-soft`, listed in `dv/known_failures.txt`)
+  fails its check that no RE is cut. After a decoder stall of 1,000 cycles
+  every RE behind it leaves within its bound (worst 401 cycles against 456),
+  but nine hard REs that were released together after the stall end at
+  their finish-by time 1 or 2 nodes short of a trimmed grant, because the
+  trim at dispatch does not count the set-up turns of a loaded context
+  (the weakness of the trim listed above). Counting them trims more 4-layer
+  REs below their average budget and broke `test_budget_modes`, so it was
+  not taken.
 - A soft RE with two or more layers spends L set-up turns instead of L - 1,
   because the engine also sets up level 1 before the first leaf. The
   dispatcher's trim and the engine's top-up reach count it.
