@@ -399,7 +399,8 @@ The top-level tests named below are in ``dv/top/test_soft.py`` and
      - high
      - Ingest's time base stops while its oldest RE waits for a priori
        bytes alone, and the bound counts from the later beats.
-     - ``test_decoder_stall``
+     - ``test_decoder_stall`` (a known failure for its check that no RE
+       is cut, README)
    * - SI4
      - An erased soft RE left minus the a priori bytes of RE n - 512.
      - medium
