@@ -19,8 +19,25 @@ cd "$work"
 sources=$(sed -n '1,/^'"$module"'.sv$/p' "$root/rtl/hsd.f" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
 cp "$root/$file" mutant.sv
 python3 "$root/dv/mutants/mutate.py" apply mutant.sv "$line" "$old" "$new"
+cp mutant.sv mutant_line.sv
 sed -i "s/^module $module\b/module ${module}_mutant/" mutant.sv
 gate_sources=$(sed -n '1,/^'"$module"'.sv$/p' "$root/rtl/hsd.f" | grep -v "^$module.sv$" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
+
+# FUNCTION LEMMA
+# A mutated line inside a function of its arguments alone is proved for
+# every input of that function, which proves the unit as well.
+packages=$(grep -E '_pkg\.sv$' "$root/rtl/hsd.f" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
+if python3 "$root/dv/mutants/function_lemma.py" "$root/$file" mutant_line.sv "$line" lemma.sv 2> /dev/null; then
+  cat > lemma.ys <<YS
+read_slang $packages lemma.sv --top function_lemma
+prep -flatten -top function_lemma
+sat -prove equal 1 -verify -show-ports
+YS
+  if yosys -ql lemma.log lemma.ys; then
+    echo "$id: equivalent (function lemma)"
+    exit 0
+  fi
+fi
 
 # INDUCTION OVER MATCHED SIGNALS
 # Every signal of one name in both designs gets an equivalence cell, and the
