@@ -340,7 +340,7 @@ Bit moments
 Dimension moments
    One dimension of a level has ``h = Qm/2`` bits, b0, b2, ... in-phase and
    b1, b3, ... in quadrature, and ``x_i = 1 - 2 b_i`` for its i-th bit. The
-   NR Gray labels of the section on the constellation are exactly
+   NR Gray labels of the detection algorithm note (Constellation) are exactly
    ``a = x_0 M_1`` with ``M_i = 2^(h-i) - x_i M_(i+1)`` and ``M_h = 1``
    (for 64-QAM ``a = x_0 (4 - x_1 (2 - x_2))``). The bits are taken as
    independent, so the mean and variance follow with 16 fraction bits:
@@ -429,7 +429,7 @@ Descent, for k = L-1 down to 1
 
 Leaf
    ``e_0 = yh[0] - sum_{j>0} R[0][j] s_j`` and the leaf is the leaf
-   processor's choice of the section on soft input. In exact arithmetic the
+   processor's choice of the detection algorithm note (Soft input). In exact arithmetic the
    look-ahead metric of level 0 is the Euclidean one plus a constant, so
    the leaf rule is the look-ahead choice there.
 
