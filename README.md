@@ -258,7 +258,7 @@ come from the `.ci/run` of this RTL.
 | synthesized block passes a top-level test | passes | both smoke tests pass on a build with two engines | `make gate` |
 | control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL | `make gate`, `make rtl-reset_x` |
 | line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.6% branches, every cover point hit | `make coverage` |
-| mutants killed, proved equivalent or waived | every one of the table, at most two waived | 46 killed, 1 equivalent, 2 waived of 49 (M30 left the table when its line went) | `make mutants` |
+| mutants killed, proved equivalent or waived | every one of the table, at most two waived | 63 killed, 2 equivalent, 2 waived of 67 (M30 and M54 left the table when their lines went; M82, drawn in place of M54, was run alone) | `make mutants` |
 
 Before the budget rule gained its tail, the same BER run gave 1.385e-2
 (1.74 x), and before tightened pruning, skipping, the adaptive radius and
