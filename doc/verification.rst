@@ -82,6 +82,15 @@ arbiter's proof added, CI passed on eight cores in 1,732 s (28 minutes
 1,464 s beside, while the machine was otherwise nearly idle. The two-core
 run was not repeated on it.
 
+With soft input, ``.ci/run`` in a fresh clone with an empty ``HOME`` on eight
+cores took 3,053 s (51 minutes), with test 1,196 s, mutants 207 s and
+coverage 1,610 s, and formal 754 s beside, with other runs on the
+machine. The steps used 215 minutes of processor
+time, so two idle cores need at least 108 minutes, within the limit of 120
+but with little room. That run failed on two points that were fixed after
+it: the line of mutant M54 was gone, and the bound unit's proof had new
+inputs that its harness left undriven.
+
 The two-core run took 84 minutes and the eight-core run 28 minutes 40 s. The
 steps of the eight-core run used 138 minutes of processor time, so two idle
 cores need at least 69 minutes for the same work. On eight cores the path
@@ -503,8 +512,12 @@ the integer look-ahead of the study, which the block does not use.
   ``make test``, and ``test_soft_*`` the same at full size in ``make measure
   HSD_FULL=1``, which was not run with soft input.
 
-The formal tasks were not extended to soft input. The a priori RAM's bank
-rule and the ingest window are checked by assertions in simulation only.
+The formal tasks were not extended to soft input. The bound unit's proof
+now holds its soft inputs off (soft flag, costs and preferred bits at zero),
+because with them free the solver had not decided the base case after five
+minutes, so it covers hard REs only, and the engine checkers cover the soft
+side in simulation. The a priori RAM's bank rule and the ingest window are
+checked by assertions in simulation only.
 
 Coverage
 --------

@@ -25,7 +25,15 @@ module hsd_engine_bound_formal
     input logic        [            3:0] engine_bound_qm_s2,
     input dist_t                         engine_bound_above_s2,
     input dist_t                         engine_bound_ped_s2,
-    input logic        [ LEVEL_BITS-1:0] engine_bound_pend_bits_s2
+    input logic        [ LEVEL_BITS-1:0] engine_bound_pend_bits_s2,
+    input logic                          engine_bound_soft_s1,
+    input level_cost_t                   engine_bound_cost_s1,
+    input level_bits_t                   engine_bound_prefer_s1,
+    input dist_t                         engine_bound_rclip_s1,
+    input dist_t                         leaf_bound_clip_s2,
+    input dist_t       [MAX_SPHERES-1:0] leaf_bound_sphere_s2,
+    input cost_t       [ LEVEL_BITS-1:0] engine_bound_cost_s2,
+    input logic        [ LEVEL_BITS-1:0] engine_bound_prefer_s2
 );
 
   // RESET
@@ -59,6 +67,10 @@ module hsd_engine_bound_formal
         .engine_bound_bit_valid_s1(engine_bound_bit_valid_s1),
         .engine_bound_mode_s1     (engine_bound_mode_s1),
         .engine_bound_path_bits_s1(engine_bound_path_bits_s1),
+        .engine_bound_soft_s1     (engine_bound_soft_s1),
+        .engine_bound_cost_s1     (engine_bound_cost_s1),
+        .engine_bound_prefer_s1   (engine_bound_prefer_s1),
+        .engine_bound_rclip_s1    (engine_bound_rclip_s1),
         .leaf_bound_lam_s2        (leaf_bound_lam_s2),
         .leaf_bound_ml_bits_s2    (leaf_bound_ml_bits_s2),
         .engine_bound_level_s2    (engine_bound_level_s2),
@@ -66,11 +78,16 @@ module hsd_engine_bound_formal
         .engine_bound_above_s2    (engine_bound_above_s2),
         .engine_bound_ped_s2      (engine_bound_ped_s2),
         .engine_bound_pend_bits_s2(engine_bound_pend_bits_s2),
+        .leaf_bound_clip_s2       (leaf_bound_clip_s2),
+        .leaf_bound_sphere_s2     (leaf_bound_sphere_s2),
+        .engine_bound_cost_s2     (engine_bound_cost_s2),
+        .engine_bound_prefer_s2   (engine_bound_prefer_s2),
         .bound_engine_rel_bit_s3  (rel_bit_s3[copy]),
         .bound_engine_rel_clip_s3 (rel_clip_s3[copy]),
         .bound_engine_rel_base_s3 (rel_base_s3[copy]),
         .bound_engine_ml_bits_s3  (ml_bits_s3[copy]),
-        .bound_engine_pass_s3     (pass_s3[copy])
+        .bound_engine_pass_s3     (pass_s3[copy]),
+        .bound_engine_base_s3     ()
     );
   end
 
@@ -81,6 +98,15 @@ module hsd_engine_bound_formal
       assume (engine_bound_below_s1[k] == (k < int'(level_s1) || (k == 0 && level_s1 == '0)));
       assume (engine_bound_above_s1[k] == (k > int'(level_s1)));
     end
+  end
+
+  // The proof covers hard REs. With soft input the costs and the extrinsic
+  // clip left the solver undecided after several minutes, so the soft
+  // side of the unit is checked in simulation by the engine checkers.
+  always_comb begin
+    assume (!engine_bound_soft_s1);
+    assume (engine_bound_cost_s1 == '0 && engine_bound_prefer_s1 == '0);
+    assume (engine_bound_cost_s2 == '0 && engine_bound_prefer_s2 == '0);
   end
 
   // TURN IN FLIGHT

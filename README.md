@@ -257,7 +257,7 @@ come from the `.ci/run` of this RTL.
 | routed units proved equal to their RTL | every unit | all 15 proved, and QR whole under the same key (Layout) | `make pnr`, `make pnr-NAME`, `make pnr-hsd_qr` |
 | synthesized block passes a top-level test | passes | both smoke tests pass on a build with two engines | `make gate` |
 | control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL | `make gate`, `make rtl-reset_x` |
-| line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.6% branches, every cover point hit | `make coverage` |
+| line and branch coverage of the RTL, every cover point hit | at least 90% | 99.2% lines, 98.8% branches, every cover point hit | `make coverage` |
 | mutants killed, proved equivalent or waived | every one of the table, at most two waived | 63 killed, 2 equivalent, 2 waived of 67 (M30 and M54 left the table when their lines went; M82, drawn in place of M54, was run alone) | `make mutants` |
 
 Before the budget rule gained its tail, the same BER run gave 1.385e-2
@@ -420,5 +420,9 @@ a probe, with its reason.
 - A soft RE with two or more layers spends L set-up turns instead of L - 1,
   because the engine also sets up level 1 before the first leaf. The
   dispatcher's trim and the engine's top-up reach count it.
+- The formal proof of the engine's bound unit holds the unit's soft inputs
+  off, so it covers hard REs only. With them free the solver had not
+  decided the base case after five minutes (`make formal`). No formal task
+  covers the a priori stream or the a priori RAM.
 - The engine's extrinsic spheres treat a sphere radius of exactly DMAX as no
   radius, which only a first leaf at DMAX can give.
