@@ -236,9 +236,14 @@ has SOFT set, and a hard RE sees no change.
   release, so the REs behind a late decoder keep their search time and the
   REs already released keep their finish-by times.
 * Rotation turns each byte into a cost in metric units and a preferred bit,
-  by level, adds the symbol costs to the partial distances of its first
-  descent and ends it in the soft leaf, at one RE every 2 cycles with its
-  latency of 16 cycles.
+  by level, chooses every level of its first descent on the full metric,
+  adds the symbol costs to the partial distances and ends the descent in
+  the soft leaf, at one RE every 2 cycles with its latency of 20 cycles.
+  Each level takes three stages. Because the group entry holds ``r^2 t^2``
+  and ``r R[k][j]``, ``r e_k`` follows the path by shifts and adds, and the
+  level compares every pair within each group of four amplitudes on ``F``
+  in one stage and the four winners in the next. A hard RE takes the same
+  choice with zero costs, which is its slice.
 * An engine stores the 32 costs of each context once. When it writes a
   level's lists it writes the level's in-phase and quadrature costs in
   zigzag order beside them, with the suffix minima of the quadrature costs,
@@ -373,8 +378,8 @@ apart, so each group leaves at the later of its pilot beat plus its mode's
 latency from the table and two cycles after the group ahead of it. A natural
 or sorted group that follows a minimum-residual group by 16 cycles therefore
 leaves 83 cycles after its pilot, and no group leaves later than 97. QR and
-the 15 stages of rotation stay within the 134 cycles that the admission limit
-of 32 REs spans at line rate.
+the 20 cycles of rotation, 117 in all, stay within the 134 cycles that the
+admission limit of 32 REs spans at line rate.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
