@@ -7,8 +7,9 @@ distance. The bit-true model in ``dv/model`` has this mode beside the hard
 one, and we used it to choose how the look-ahead metric of the second
 reference document (Digital Communication Receiver Algorithms and
 Architectures for Reduced Complexity and High Throughput) should enter the
-search. The block now has soft input with the first descent of a hard RE
-(detection algorithm note, Soft input), and the look-ahead is not in it.
+search. The block now has soft input with a first descent that chooses
+every level on the full metric (detection algorithm note, Soft input), and
+the look-ahead is not in it.
 Nothing in this note is part of the block's specification.
 
 Soft search in the model
@@ -144,7 +145,8 @@ means over the draws. The histogram estimates are 0.001 to 0.05 higher and
 rank the variants the same way. The a priori MI measured on the draws was
 0.498 to 0.507. Over the eight draws the look-ahead leaf is the a posteriori
 point on 89.8% of REs with variances, 88.7% with means and 87.0% greedy,
-against 77.1% for the first-descent leaf.
+against 77.1% for the leaf of the slice descent, which is the first descent
+of a hard RE with the soft leaf.
 
 With the a priori at zero the same scripts give 1.166 x, 51.6 nodes and 9
 differing REs for the soft search on draw 1, exactly the hard design's
@@ -187,7 +189,7 @@ We recommend the look-ahead path as the first descent, with the estimator
 that uses the RE's own variances. The reasons:
 
 * Without a seed the budgeted soft search is 2.0 to 6.9 x unlimited. The
-  first descent slices on the Euclidean center, and the search then spends
+  slice descent slices on the Euclidean center, and the search then spends
   its budget far from the a posteriori point.
 * A seed fixes D early but leaves the search around the Euclidean path. It
   ends at 1.00 to 1.86 x and misses the 15% target on four of eight draws,
@@ -294,7 +296,7 @@ Arithmetic the specification must fix
 Checks
 ------
 
-``python -m pytest -q test_soft_model.py`` (30 tests) covers the generator's
+``python -m pytest -q test_soft_model.py`` (32 tests) covers the generator's
 mutual information at 0.2, 0.5 and 0.8 within 0.01, the cost conversion
 within half a unit, exhaustive max-log with zero a priori against the hard
 model's max-log, max-log with a priori against a direct sum, the soft search
@@ -304,8 +306,10 @@ ML point and every counter distance, 250 REs of 4-layer 16-QAM and 2-layer
 64- and 256-QAM, tight and Euclidean bounds), 99% of a posteriori LLRs
 within one LSB of floating-point max-log with a priori (all were within one
 LSB), the clip cases of the design review's first soft-input finding, the
-sign rules and ``L_E = L_D - L_A``, and that a seed or a look-ahead first
-descent leaves the unlimited answer unchanged.
+sign rules and ``L_E = L_D - L_A``, that a seed or a look-ahead first
+descent leaves the unlimited answer unchanged, and that every level of the
+full-metric descent is the brute-force minimum of its metric with the
+zigzag tie order and, with zero costs, the slice.
 
 Not covered: a priori at other mutual information, other modulations for
 accuracy, and the RTL schedule.
@@ -514,5 +518,63 @@ A look-ahead that fits needs a change of the architecture: the means-only
 estimator, whose filter depends on the group alone and can be formed in QR
 once per group, or a latency for soft REs that does not hold up the hard
 REs behind them, with its own design review. Until then soft REs take the
-first descent of a hard RE, and the budgeted soft BER is that of the
-variant "no seed" above.
+full-metric descent below.
+
+Full-metric descent
+-------------------
+
+The first descent of a soft RE now chooses every level above the leaf on
+the full metric (detection algorithm note, Soft input, First descent). Per
+dimension the level takes the amplitude of smallest
+``r^2 t^2 - 2 r e t + 2^16 c(t)``, which is the squared distance to the
+center plus the scaled cost, less a constant. The value is exact and ties
+go to the earlier amplitude in zigzag order, so with zero costs the choice
+is the slice. The centers are formed along the chosen path, and the leaf is
+the soft leaf as before. This is the greedy descent of the tables above in
+integers, with no estimator.
+
+We ran it in ``soft_study.py`` as the variant ``descent``, which passes the
+model's ``first_descent`` to the search as ``detect`` does, on the same
+eight draws and settings as above. On 120 REs of draw 1 at grants from 4
+to 512 the variant matched ``detect`` turn for turn and in every LLR. The
+variant ``none`` is the slice descent, and its rerun reproduced the "no
+seed" row above on every draw. The reference stays exact. Started from the
+full-metric descent, the unlimited search finds the same D and ML bits on
+all 16,128 REs, so the 368 unlimited bit errors do not change. Its LLRs
+differ on 14% to 17% of REs because the adaptive radius depends on the
+order of the leaves.
+
+==================== ======================================== ====== ====== ===== ===== =========
+variant              BER ratio, seeds 1 to 8                  pooled REs    nodes nodes extrinsic
+                                                                     differ mean  p99   MI
+==================== ======================================== ====== ====== ===== ===== =========
+no seed (slice)      4.67 4.98 3.93 3.68 3.85 2.02 3.94 6.92  3.997  176    56.2  175   0.9429
+full-metric descent  2.47 1.88 1.20 1.92 1.54 1.32 1.27 4.12  1.837  54     55.5  166   0.9769
+==================== ======================================== ====== ====== ===== ===== =========
+
+The full-metric descent has 676 bit errors in the eight draws against the
+slice descent's 1,471. Its leaf is the a posteriori point on 87.0% of REs
+against 77.1%. On draws 1 to 4 it gives exactly the figures of "path,
+greedy", the same descent in floating point. At 4 layers and 256-QAM
+(``--seed 1``) it takes 65.8, 65.8 and 31.4 engine turns per RE at 10, 20
+and 30 dB, against 65.8, 65.8 and 32.1 for the slice descent, and no RE was
+cut.
+
+The full-metric descent does not meet the 15% target. It misses it on every
+draw, at 1.20 to 4.12, and pooled at 1.84. It halves the errors of the
+slice descent, and the look-ahead estimator is still needed for the rest.
+
+Rotation needs no estimator and no division for it. At each level above the
+leaf and for each dimension it forms the exact quadratic for every
+amplitude and takes the minimum with the zigzag tie order, as the leaf
+processor does at level 0. With t odd and at most 15, ``r^2 t^2`` and
+``2 r e t`` are shifts and adds of ``r^2`` (one product per level, which
+depends on the group alone) and ``r e`` (one product per dimension). The
+levels follow one another, because each center needs the symbols above it.
+
+Commands, from ``dv/model``:
+
+* ``python soft_study.py --seed N --skip-throughput --variants descent none
+  --check-reference`` for N = 1 to 8 (50 to 70 s each with two workers);
+* ``python soft_study.py --seed 1 --variants descent none`` (accuracy and
+  turns, 112 s).

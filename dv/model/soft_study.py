@@ -7,7 +7,7 @@ import numpy as np
 
 import hsd_lookahead
 import soft_model as s
-from hsd_model import search
+from hsd_model import first_descent, search
 from budget_study import AVG, CAP, CLIP, FRAC, RADIUS, draw, prepare, run_schedule
 
 MI_A = 0.5
@@ -15,11 +15,13 @@ FRAC_A = FRAC
 LAYERS = 4
 
 # Look-ahead use: estimator variances (None without an estimator), seed or first descent, and the bound that
-# clears columns and rows
+# clears columns and rows. "descent" is the block's own first descent on the full metric, and "none" slices the
+# levels above the leaf inside the search.
 VARIANTS = {
     "seed-var": dict(estimator="variance", use="seed", tight=True),
     "seed-mean": dict(estimator="mean", use="seed", tight=True),
     "none": dict(estimator=None, use=None, tight=True),
+    "descent": dict(estimator=None, use="descent", tight=True),
     "path": dict(estimator="variance", use="path", tight=True),
     "path-int": dict(estimator="integer", use="path", tight=True),
     "path-mean": dict(estimator="mean", use="path", tight=True),
@@ -46,7 +48,9 @@ def setup(H, y, nv, pilot, qm, la):
 def options(variant, qr, rot, qm, la_level, costs, prefer):
     design = VARIANTS[variant]
     out = dict(tight=design["tight"])
-    if design["estimator"] == "integer":
+    if design["use"] == "descent":
+        out["first_path"] = first_descent(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+    elif design["estimator"] == "integer":
         path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
         out["seed" if design["use"] == "seed" else "first_path"] = path
     elif design["estimator"] is not None:
@@ -58,7 +62,7 @@ def options(variant, qr, rot, qm, la_level, costs, prefer):
 
 def first_pass(args):
     # Search to the cap under every variant, and the unlimited search without look-ahead
-    H, y, nv, pilot, qm, la, variants, want_unlimited = args
+    H, y, nv, pilot, qm, la, variants, want_unlimited, check = args
     qr, rot, la_level, costs, prefer = setup(H, y, nv, pilot, qm, la)
     done = {}
     for variant in variants:
@@ -72,6 +76,14 @@ def first_pass(args):
         llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
         unlimited = (res.nodes, s.from_levels(qr, res.ml_bits, qm), llr, starts(qr, rot, qm, la_level, costs, prefer,
                                                                               res.d_ml))
+        if check:
+            # The reference must not depend on where the search starts
+            path = first_descent(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+            other = search(qr, rot, qm, RADIUS, costs=costs, prefer=prefer, first_path=path)
+            assert other.ending == "done"
+            other_llr = s.soft_llrs(qr, rot, other, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
+            point = (other.d_ml, s.from_levels(qr, other.ml_bits, qm)) == (res.d_ml, unlimited[1])
+            unlimited += ((point, other_llr == llr),)
     return done, unlimited
 
 
@@ -80,7 +92,9 @@ def starts(qr, rot, qm, la_level, costs, prefer, d_ml):
     tables = s.cost_tables(costs, prefer, qm, LAYERS)
     babai = list(rot.babai)
     babai[0] = s._leaf_choice(rot.e[0], qr.R[0][0][0], s.amplitudes(qm), tables[0][0], tables[1][0])[0]
-    hits = {"first descent": s.path_metric(qr, rot, babai, tables, qm) == d_ml}
+    hits = {"slice descent": s.path_metric(qr, rot, babai, tables, qm) == d_ml}
+    path = first_descent(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+    hits["full-metric descent"] = s.path_metric(qr, rot, path, tables, qm) == d_ml
     for name, estimator in (("look-ahead, variances", "variance"), ("look-ahead, means", "mean"),
                             ("greedy with costs", "greedy")):
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, estimator)
@@ -105,11 +119,11 @@ def information(llrs, res):
     return s.mutual_information(natural, bits), s.mutual_information_histogram(natural, bits)
 
 
-def accuracy(workers, variants, seed, nprb, mi):
+def accuracy(workers, variants, seed, nprb, mi, check=False):
     qm = 6
     res = draw(seed, LAYERS, qm, 20, nprb)
     la = apriori(seed, res, mi)
-    jobs = [(H, y, nv, pilot, qm, prior, variants, True) for (H, y, nv, _, pilot), prior in zip(res, la)]
+    jobs = [(H, y, nv, pilot, qm, prior, variants, True, check) for (H, y, nv, _, pilot), prior in zip(res, la)]
     first = workers.map(first_pass, jobs, chunksize=8)
     nbits = len(res) * LAYERS * qm
     prior_mi = information([p.astype(float) for p in la], res)
@@ -122,6 +136,11 @@ def accuracy(workers, variants, seed, nprb, mi):
           flush=True)
     for name in first[0][1][3]:
         print(f"{name} leaf is the a posteriori point on {np.mean([f[1][3][name] for f in first]):.3f} of REs")
+    if check:
+        point = sum(f[1][4][0] for f in first)
+        same = sum(f[1][4][1] for f in first)
+        print(f"unlimited search from the full-metric descent: same D and ML bits on {point} of {len(res)} REs, same "
+              f"LLRs on {same}", flush=True)
     rows = {}
     for variant in variants:
         outcomes, cycles = run_schedule([(f[0][variant], None) for f in first], LAYERS, False)
@@ -147,7 +166,8 @@ def throughput(workers, variants, seed, nprb, mi):
     for snr in (10, 20, 30):
         res = draw(seed + snr, LAYERS, qm, snr, nprb)
         la = apriori(seed + snr, res, mi)
-        jobs = [(H, y, nv, pilot, qm, prior, variants, False) for (H, y, nv, _, pilot), prior in zip(res, la)]
+        jobs = [(H, y, nv, pilot, qm, prior, variants, False, False)
+                for (H, y, nv, _, pilot), prior in zip(res, la)]
         first = workers.map(first_pass, jobs, chunksize=8)
         for variant in variants:
             outcomes, cycles = run_schedule([(f[0][variant], None) for f in first], LAYERS, False)
@@ -170,12 +190,14 @@ def main():
     parser.add_argument("--skip-throughput", action="store_true")
     parser.add_argument("--mi", type=float, default=MI_A, help="a priori mutual information per bit")
     parser.add_argument("--reduced", action="store_true", help="4 and 2 PRBs, for a quick check")
+    parser.add_argument("--check-reference", action="store_true",
+                        help="also run the unlimited search from the full-metric descent and compare")
     args = parser.parse_args()
     if args.reduced:
         args.nprb, args.throughput_nprb = 4, 2
     start = time.time()
     with Workers(args.jobs) as workers:
-        accuracy(workers, args.variants, args.seed, args.nprb, args.mi)
+        accuracy(workers, args.variants, args.seed, args.nprb, args.mi, args.check_reference)
         if not args.skip_throughput:
             throughput(workers, args.variants, args.seed, args.throughput_nprb, args.mi)
     print(f"{time.time() - start:.0f} s")
