@@ -519,8 +519,9 @@ async def test_latency_densest_burst(dut):
         await env.submit(burst)
         await env.send(early)
 
-        # Burst once the early REs have all been dispatched
-        await ClockCycles(dut.clk, 128)
+        # Burst once the early REs have all been loaded. The last of them loads about 128 cycles after the first
+        # beat, and a broadcast in the cycle before its load would trim its grant, so the burst leaves room.
+        await ClockCycles(dut.clk, 144)
         await env.send(burst)
         await env.drain()
         env.finish()
