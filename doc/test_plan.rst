@@ -608,6 +608,35 @@ Tests
        logged with its margin.
      - densest burst without a stall, completions faster than the LLR
        unit takes them
+   * - ``latency.test_latency_cap2_burst``,
+       ``latency.test_latency_cap2_burst_soft``
+     - 72 cap-512 REs as in ``test_latency_cut_burst_rank1`` hold every
+       context until the flagged beat of a rank-2 QPSK allocation at
+       group 12 in minimum-residual order with AVG = CAP = 2 cuts them, 400
+       cycles after the first cap-512 received vector. At least 64 REs
+       must end CUT with 8 or more nodes left. The first 32 burst REs must
+       arrive within 40 cycles, every burst RE must get GRANT 2, no output
+       may stall and every RE is timed. In the soft case every a priori
+       byte must be taken before its RE's received vector. The worst RE
+       is logged with its margin and its last LLR byte against F.
+     - latency at the smallest cap, REs that reach dispatch after their
+       finish-by time
+   * - ``latency.test_latency_cap2_burst_group4``
+     - the same at group 4, the first 32 REs within 60 cycles (a known
+       failure)
+     - latency with QR as the slowest step
+   * - ``latency.test_latency_cap4_burst_group4``,
+       ``latency.test_latency_cap4_burst_group4_soft``
+     - the same with 4-layer QPSK, AVG = CAP = 4, at group 4, the first 32
+       REs within 70 cycles, hard and soft (the soft case is a known
+       failure)
+     - latency at the smallest cap with the most set-up turns
+   * - ``latency.test_latency_cap1_burst``,
+       ``latency.test_latency_cap1_burst_group4``
+     - the same with rank-1 QPSK, AVG = CAP = 1, at group 12 (the first 32
+       REs within 36 cycles) and at group 4 (within 60 cycles, a known
+       failure)
+     - latency of the densest rank-1 bursts for rotation and for QR
 
 Soft input
 ~~~~~~~~~~

@@ -548,3 +548,144 @@ async def test_latency_densest_burst(dut):
         log_latency(env, burst, "cap-96 allocation")
         check_timed(env, [early, burst])
     await bounded(dut, body(), 60_000)
+
+
+# SMALLEST CAPS
+def smallest_cap(env, number, layers, group, soft=False, nprb=3):
+    """QPSK REs in minimum-residual order with AVG = CAP = L, the smallest cap that the descriptor checks allow."""
+    desc = Desc(nprb=nprb, nsym=1, layers=layers, qm=2, group=group, order=2, radius=4, frac=3, clip=127,
+                avg=layers, cap=layers, alloc_num=number, soft=soft)
+    return env.make(desc, snr_db=10)
+
+
+def log_worst(env, alloc, name):
+    """Timing of the latest RE of an allocation, from its received vector."""
+    desc = alloc.desc
+    records = [record for record in env.sb.records if record.alloc is alloc and record.latency is not None]
+    worst = max(records, key=lambda record: record.latency)
+    received = alloc.rx_cycle[worst.index]
+    left = alloc.llr_cycles[(worst.index + 1) * desc.re_bytes - 1]
+    stat = worst.stat
+    ending = next(flag for flag in ("done", "exh", "cut", "eras", "nlim") if stat[flag])
+    late = sum(record.latency > bound(desc) for record in records)
+    env.log.info(f"{name}: worst RE {worst.index}, received {received - alloc.rx_cycle[0]} cycles after RE 0, "
+                 f"latency {worst.latency} cycles against {bound(desc)} (margin {bound(desc) - worst.latency}), "
+                 f"last LLR byte at F + {left - received - finish_by(desc)}, {ending} with {stat['nodes']} of "
+                 f"{stat['grant']} nodes; {late} of {len(records)} REs past the bound")
+
+
+async def burst_behind_cut(dut, layers, group, soft=False, offset=400):
+    """Runs a cap-512 allocation of 72 REs that search until they are cut and a burst of smallest-cap REs whose
+    flagged beat comes offset cycles after the first cap-512 received vector, so its cap broadcast cuts all 64
+    busy contexts at once. The burst's received vectors are then held by the admission limit of 64 C LLR bytes
+    until the cut REs have nearly left, and are taken back to back. The a priori bytes of a soft burst are offered
+    from its push on. Sinks are always ready, so every RE of both allocations is held to 4 C + 200 cycles, and the
+    outputs are checked against the model. Returns the span in cycles of the first WAITING + 1 burst arrivals."""
+    env = Env(dut)
+    await env.start()
+    samples = {}
+    env.spawn(watch_ports(env, samples))
+    wide = hard(env, 1)
+    burst = smallest_cap(env, 2, layers, group, soft)
+    name = f"{'soft' if soft else 'hard'} cap-{layers} burst at group {group}"
+    await env.submit(wide)
+    await env.submit(burst)
+    decoder = env.spawn(env.send_apr(burst)) if soft else None
+    await (await send_broadcast(env, wide, burst, offset))
+    if decoder is not None:
+        await decoder
+    await env.drain()
+    env.sb.check_all()
+
+    cut = check_cuts(wide, ENGINE_CONTEXTS, "the broadcast")
+    arrivals = [burst.rx_cycle[index] for index in range(WAITING + 1)]
+    span = arrivals[-1] - arrivals[0]
+    stalled = sum(sample.stalled for sample in samples.values())
+    grants = sorted({burst.stat[index]["grant"] for index in searched(burst)})
+    env.log.info(f"{len(cut)} cap-512 REs cut by the broadcast; the first {len(arrivals)} burst REs arrived within "
+                 f"{span} cycles from {arrivals[0] - burst.first_cycle} cycles after the broadcast; grants {grants}; "
+                 f"{stalled} stalled output cycles")
+    late = [index for index in range(burst.desc.num_re)
+            if soft and burst.apr_settle[index] >= burst.rx_cycle[index]]
+    if soft:
+        env.log.info(f"{len(late)} burst REs took a priori bytes in or after the cycle of their received vector")
+    log_latency(env, wide, "cap-512 allocation")
+    log_worst(env, burst, name)
+    env.finish()
+
+    assert not late, f"a priori bytes of REs {late[:8]} came in after their received vectors"
+    assert stalled == 0, f"an output stalled in {stalled} cycles"
+    assert grants == [layers], f"burst grants {grants}, the cap {layers} expected"
+    check_timed(env, [wide, burst])
+    return span
+
+
+@cocotb.test()
+async def test_latency_cap2_burst(dut):
+    """Densest burst at the smallest cap: 32 rank-2 QPSK REs at group 12 with AVG = CAP = L = 2 arrive within
+    about 35 cycles. Rotation takes one RE every 2 cycles, so the last of them reach dispatch after their
+    finish-by time and get the grant of L nodes."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=2, group=12)
+        assert span <= 40, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_cap2_burst_soft(dut):
+    """The cap-2 burst at group 12 with soft input. Every a priori byte is in before its RE's received vector, and
+    a soft RE with two layers spends one set-up turn more than a hard one."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=2, group=12, soft=True)
+        assert span <= 40, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_cap2_burst_group4(dut):
+    """The cap-2 burst at group 4. A group takes 6 beats, and QR takes one group every 16 cycles, so the QR of
+    the last groups waits behind the earlier ones."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=2, group=4)
+        assert span <= 60, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_cap4_burst_group4(dut):
+    """A burst of 4-layer QPSK REs with AVG = CAP = L = 4 at group 4 behind cap-512 work. A group takes 8 beats
+    against the 16 cycles of its QR, and each RE spends three set-up turns before its first leaf."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=4, group=4)
+        assert span <= 70, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_cap4_burst_group4_soft(dut):
+    """The cap-4 burst at group 4 with soft input, whose REs spend four set-up turns before their first leaf."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=4, group=4, soft=True)
+        assert span <= 70, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_cap1_burst(dut):
+    """Densest rank-1 burst for rotation: 32 rank-1 QPSK REs at group 12 with AVG = CAP = 1 arrive in about 33
+    cycles, 13 beats for every 12 REs, against one RE every 2 cycles in rotation."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=1, group=12)
+        assert span <= 36, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
+
+
+@cocotb.test()
+async def test_latency_cap1_burst_group4(dut):
+    """Densest rank-1 burst for QR: rank-1 QPSK REs at group 4 with AVG = CAP = 1. A group takes 5 beats against
+    the 16 cycles of its QR, and the output-pacing bucket never binds on 2-byte REs, so the burst is limited only
+    by the 32 REs before dispatch and the 64 C LLR bytes."""
+    async def body():
+        span = await burst_behind_cut(dut, layers=1, group=4)
+        assert span <= 60, f"the burst took {span} cycles to arrive"
+    await bounded(dut, body(), 60_000)
