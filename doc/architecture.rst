@@ -269,7 +269,9 @@ ingest and dispatch, an output-pacing bucket of 256 bytes refilled at
 16 bytes per cycle keeps REs from arriving faster than egress can send them,
 and the LLR bytes accepted and not yet sent stay within 64 bytes per node of
 the RE's cap. With these limits the REs ahead of any RE drain within four
-cycles per node of its cap.
+cycles per node of its cap. The first RE of a group also waits until QR has
+taken every group ahead of it, which keeps small groups at QR's rate (Rate
+and latency budget).
 
 Budget and time
 ---------------
@@ -372,9 +374,24 @@ after the pilot beat. Groups leave QR in order and at least two cycles
 apart, so each group leaves at the later of its pilot beat plus its mode's
 latency from the table and two cycles after the group ahead of it. A natural
 or sorted group that follows a minimum-residual group by 16 cycles therefore
-leaves 83 cycles after its pilot, and no group leaves later than 97. QR and
-the 15 stages of rotation stay within the 134 cycles that the admission limit
-of 32 REs spans at line rate.
+leaves 83 cycles after its pilot, and no group leaves later than 97.
+
+A group arrives in ``L + G`` beats, fewer than QR's 16 cycles at group 4
+and 6 and at group 12 below four layers. Neither the limit of 32 REs nor the
+byte limits hold such groups to QR's rate, and a burst of them at a small
+cap would otherwise queue in front of QR, and its last groups would reach
+dispatch long after their finish-by time. Ingest therefore admits the first
+RE of a group only after QR has taken every group ahead of it. QR is then
+ready again at most 15 cycles after the pilot beat, which is 14 cycles later
+than when QR is idle, so while its outputs are ready the group leaves QR at
+most 111 cycles after its pilot beat. The rule holds only a pilot and only
+while QR is busy, so QR still takes a group every 16 cycles when the input
+runs at line rate.
+
+In the group-4 bursts at the smallest cap of the directed latency tests,
+every pilot after the first waits the full 14 cycles, and each RE reaches an
+engine 134 to 137 cycles after its beat. Without the rule the last groups of
+these bursts reached an engine up to 184 cycles after their beats.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. Arrival is the cycle of the RE's received-vector beat, so

@@ -112,7 +112,16 @@ received-vector beat is admitted only when all of these hold:
   time);
 * for an RE of a budgeted allocation, no unlimited allocation that ingest
   has started is still held, that is, every RE of an unlimited allocation
-  ahead of it has left the block.
+  ahead of it has left the block;
+* for the first RE of a group, every group that ingest handed to QR in an
+  earlier cycle was also taken by QR in an earlier cycle. Ingest hands a
+  group to QR in the cycle that takes the group's first RE, received or
+  erased, when all of the group's channel columns have arrived.
+
+QR takes at most one group every 16 cycles. A group arrives in ``L + G``
+beats, which is fewer at group 4 and 6 and at group 12 below four layers.
+The last rule holds such groups to QR's rate, so that a burst of them never
+queues in front of QR.
 
 Stream errors
 ~~~~~~~~~~~~~
