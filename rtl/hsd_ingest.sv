@@ -62,7 +62,7 @@ module hsd_ingest
     output logic [SEQ_W-1:0] ingest_cap_seq
 );
 
-  localparam int unsigned COL_SLOTS = 4;
+  localparam int unsigned COL_SLOTS = 2;  // one group waiting for QR, one being written
   localparam int unsigned COL_SLOT_W = $clog2(COL_SLOTS);
   localparam int unsigned COL_COUNT_W = $clog2(COL_SLOTS + 1);
   localparam int unsigned STAGE_DEPTH = 64;
@@ -543,7 +543,9 @@ module hsd_ingest
   logic                admit_stall_ok;
   logic                admit_budget_ok;
   logic                unlimited_next;
-  logic                col_room;
+  logic                group_idle_ok;
+  logic                group_fire_ok;
+  logic                col_clear_next;  // no group waits for QR in the next cycle
 
   function automatic logic [BUCKET_W-1:0] bucket_clamp(input logic [BUCKET_W:0] sum);
     return sum > (BUCKET_W + 1)'(BUCKET_FULL) ? BUCKET_FULL : sum[BUCKET_W-1:0];
@@ -575,6 +577,12 @@ module hsd_ingest
   assign admit_stall_ok = !(rx_fire && time_stop);
   assign admit_budget_ok = unlimited_next || !ctrl_ingest_budget_hold;
 
+  // Group rule
+  // The first RE of a group waits until QR has taken every group handed to
+  // it, so that groups of four subcarriers never queue in front of QR.
+  assign group_idle_ok = sub_q != '0 || col_clear_next;
+  assign group_fire_ok = !re_last_in_group || col_clear_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_count_q  <= '0;
@@ -585,22 +593,24 @@ module hsd_ingest
       pend_count_q  <= pend_fire;
       bucket_q      <= bucket_fire;
       outstanding_q <= outstanding_fire;
-      rx_admit_q    <= admit_fire && admit_stall_ok && admit_budget_ok;
+      rx_admit_q    <= admit_fire && admit_stall_ok && admit_budget_ok && group_fire_ok;
     end else begin
       pend_count_q  <= pend_idle;
       bucket_q      <= bucket_idle;
       outstanding_q <= outstanding_idle;
-      rx_admit_q    <= admit_idle && admit_budget_ok;
+      rx_admit_q    <= admit_idle && admit_budget_ok && group_idle_ok;
     end
   end
 
   // The ready depends on the state and the expected beat kind only, so no
-  // path runs from tuser to tready.
+  // path runs from tuser to tready. Column beats never wait, because the
+  // group rule leaves at most one group in front of QR and the other slot
+  // free for writing.
   always_comb begin
     case (state_q)
       ST_IDLE:   in_ready = 1'b0;
-      ST_ARMED:  in_ready = ctrl_ingest_enable && col_room;
-      ST_ACTIVE: in_ready = ctrl_ingest_enable && (col_phase_q ? col_room : rx_admit);
+      ST_ARMED:  in_ready = ctrl_ingest_enable;
+      ST_ACTIVE: in_ready = ctrl_ingest_enable && (col_phase_q || rx_admit);
       ST_DROP:   in_ready = ctrl_ingest_enable;
       default:   in_ready = 1'b0;
     endcase
@@ -612,21 +622,23 @@ module hsd_ingest
   // A group goes to QR with its first RE, which carries the pilot when it was
   // received and leaves it zero when it was erased. The group's columns stay
   // in the write slot until then, and no column beat can arrive meanwhile.
-  ant_vec_t [ MAX_LAYERS-1:0] col_h_q     [COL_SLOTS];
-  ant_vec_t                   col_pilot_q [COL_SLOTS];
-  logic     [      GRP_W-1:0] col_grp_q   [COL_SLOTS];
-  logic     [            2:0] col_layers_q[COL_SLOTS];
-  logic     [            3:0] col_qm_q    [COL_SLOTS];
-  logic     [            1:0] col_order_q [COL_SLOTS];
+  ant_vec_t [ MAX_LAYERS-1:0] col_h_q        [COL_SLOTS];
+  ant_vec_t                   col_pilot_q    [COL_SLOTS];
+  logic     [      GRP_W-1:0] col_grp_q      [COL_SLOTS];
+  logic     [            2:0] col_layers_q   [COL_SLOTS];
+  logic     [            3:0] col_qm_q       [COL_SLOTS];
+  logic     [            1:0] col_order_q    [COL_SLOTS];
   logic     [ COL_SLOT_W-1:0] col_wr_q;
   logic     [ COL_SLOT_W-1:0] col_rd_q;
   logic     [COL_COUNT_W-1:0] col_count_q;
+  logic     [COL_COUNT_W-1:0] col_count_next;
   logic                       col_handoff;
   logic                       qr_fire;
 
-  assign col_room    = col_count_q != COL_COUNT_W'(COL_SLOTS);
-  assign col_handoff = re_fire && grp_ok_q && sub_q == '0;
-  assign qr_fire     = ingest_qr_valid && qr_ingest_ready;
+  assign col_handoff    = re_fire && grp_ok_q && sub_q == '0;
+  assign qr_fire        = ingest_qr_valid && qr_ingest_ready;
+  assign col_count_next = col_count_q + COL_COUNT_W'(col_handoff) - COL_COUNT_W'(qr_fire);
+  assign col_clear_next = col_count_next == '0;
 
   // Column 0 clears the other columns so that a group of fewer layers
   // reaches QR with zeros, not stale data, in its unused columns.
@@ -662,7 +674,7 @@ module hsd_ingest
       if (qr_fire) begin
         col_rd_q <= col_rd_q + 1'b1;
       end
-      col_count_q <= col_count_q + COL_COUNT_W'(col_handoff) - COL_COUNT_W'(qr_fire);
+      col_count_q <= col_count_next;
     end
   end
 

@@ -69,6 +69,7 @@ module hsd_ingest_chk
     input logic                                     re_fire,
     input logic                                     rx_admit,
     input logic                                     grp_ok_q,
+    input logic    [            3:0]                sub_q,
     input logic                                     held_valid_q,
     input logic                                     armed,
     input logic    [            7:0]                alloc_num_q,
@@ -83,7 +84,7 @@ module hsd_ingest_chk
     input logic    [           16:0]                outstanding_q,
     input logic    [           16:0]                byte_limit_q,
     input logic    [            5:0]                re_bytes_q,
-    input logic    [            2:0]                col_count_q,
+    input logic    [            1:0]                col_count_q,
     input logic    [            6:0]                stage_level,
     input logic    [            1:0]                out_count_q
 );
@@ -177,10 +178,14 @@ module hsd_ingest_chk
     end
   end
 
+  logic limits_ok;  // every admission limit but the group rule
+
+  assign limits_ok = pend_count_q < 6'(PENDING_MAX) && bucket_q >= 9'(re_bytes_q)
+      && outstanding_q + 17'(re_bytes_q) <= byte_limit_q && !stalled_take_q
+      && (cfg_q.unlimited || !budget_hold_q);
+
   admission_ahead_exact :
-  assert property (armed_seen_q |-> rx_admit == (pend_count_q < 6'(PENDING_MAX)
-                   && bucket_q >= 9'(re_bytes_q) && outstanding_q + 17'(re_bytes_q) <= byte_limit_q
-                   && !stalled_take_q && (cfg_q.unlimited || !budget_hold_q)));
+  assert property (armed_seen_q |-> rx_admit == (limits_ok && (sub_q != '0 || col_count_q == '0)));
 
   // TIME BASE AND STALLS
   time_base_rule :
@@ -381,8 +386,11 @@ module hsd_ingest_chk
   cover property (stage_read_q1 && join_zapr_q1);
 
   // STAGING
+  group_first_after_qr :
+  assert property (re_fire && sub_q == '0 |-> col_count_q == '0);
+
   columns_bound :
-  assert property (col_count_q <= 3'd4);
+  assert property (col_count_q <= 2'd1);
 
   stage_bound :
   assert property (stage_level <= 7'(PENDING_MAX));
@@ -393,8 +401,9 @@ module hsd_ingest_chk
   pending_full_cover :
   cover property (pend_count_q == 6'(PENDING_MAX));
 
-  columns_full_cover :
-  cover property (col_count_q == 3'd4);
+  group_wait_cover :
+  cover property (armed_seen_q && limits_ok && s_axis_tvalid && !s_axis_tready && !held_valid_q
+                  && ctrl_ingest_enable && sub_q == '0 && col_count_q != '0);
 
 endmodule
 
@@ -466,6 +475,7 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .re_fire                  (re_fire),
     .rx_admit                 (rx_admit),
     .grp_ok_q                 (grp_ok_q),
+    .sub_q                    (sub_q),
     .held_valid_q             (held_valid_q),
     .armed                    (armed),
     .alloc_num_q              (alloc_num_q),

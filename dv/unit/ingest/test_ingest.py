@@ -424,6 +424,7 @@ class Bench:
         self.cycle = 0
         self.max_pending = 0
         self.rx_log = []  # (cycle, stalled, allocation tag, stamp) of every received vector taken
+        self.qr_log = []  # cycle of every group taken by QR
         self.offset = 0  # cycles in which only ingest's own time base stopped
         self.seq_base = 0  # sequence number of the first RE after reset
         self.release_offsets = []
@@ -515,7 +516,7 @@ class Bench:
             dut.ctrl_ingest_pend_numbers.value = sum(
                 desc["alloc_num"] << 8 * age for age, (_, desc) in enumerate(pend))
             dut.ctrl_ingest_pend_mask.value = (1 << len(pend)) - 1
-            qr_ready = random.random() < knobs["qr_ready"]
+            qr_ready = self.draw("qr_ready")
             rot_ready = random.random() < knobs["rot_ready"]
             dut.qr_ingest_ready.value = int(qr_ready)
             dut.rotate_ingest_ready.value = int(rot_ready)
@@ -579,12 +580,20 @@ class Bench:
             # Admission: exact while a received vector is due, never without an allocation
             if model.expect_rx() and not model.erased:
                 held_back = self.hold_before and not model.active["desc"]["unlimited"]
+                # The first RE of a group waits until QR has taken every group handed to it
+                waiting = len(model.groups) - len(self.groups)
+                group_ok = model.active["sub"] != 0 or waiting == 0
                 expect = int(enable and model.admit() and not self.stalled_take_before
-                             and not held_back)
+                             and not held_back and group_ok)
                 assert tready == expect, (
                     f"tready {tready} at cycle {self.cycle}: pending {model.pending}, "
                     f"bucket {model.bucket}, outstanding {model.outstanding}, "
-                    f"stalled take before {self.stalled_take_before}, hold before {self.hold_before}")
+                    f"stalled take before {self.stalled_take_before}, hold before {self.hold_before}, "
+                    f"groups waiting for QR {waiting}")
+            elif (model.active is not None and model.active["mode"] == "run"
+                  and model.active["col"] is not None and not model.erased):
+                # Channel columns are never held back
+                assert tready == int(enable), f"column tready {tready} at cycle {self.cycle}"
             elif model.active is None and (not enable or not model_pend):
                 assert tready == 0, f"tready without an allocation at cycle {self.cycle}"
             elif not enable:
@@ -601,6 +610,7 @@ class Bench:
                     self.rx_log.append((self.cycle, stall, model.res[-1]["tag"]["alloc"], stamp_now))
             if int(dut.ingest_qr_valid.value) and qr_ready:
                 self.groups.append(hsd_pack.unpack("qr_in_t", dut.ingest_qr_group.value))
+                self.qr_log.append(self.cycle)
             if int(dut.ingest_rotate_valid.value) and rot_ready:
                 record = hsd_pack.unpack("rx_re_t", dut.ingest_rotate_re.value)
                 self.res.append(record)
@@ -828,6 +838,28 @@ async def outstanding_limit(dut):
     tb.knobs.update(egress=False, rot_ready=1.0)
     await tb.run([unlimited], alloc_stream(unlimited), first_tag=1)
     assert tb.model.outstanding == 72 * 32
+
+
+@cocotb.test()
+async def group_waits_for_qr(dut):
+    """Rank-1 QPSK groups of 4 arrive in 5 beats, and QR takes one group every 16 cycles. Each group's first
+    received vector is taken only after QR has taken the group before it, so no group waits for QR for more
+    than 15 cycles, while the columns of the next group are taken at once."""
+    tb = await bench(dut, 14)
+    desc = make_desc(layers=1, qm=2, group=4, num_prb=3, num_sym=1, avg=1, cap=1, alloc_num=6, order_mode=2)
+    # QR is ready again 16 cycles after each take
+    tb.knobs.update(qr_ready=lambda cycle: not tb.qr_log or cycle - tb.qr_log[-1] >= 16)
+    await tb.run([desc], alloc_stream(desc))
+    pilots = [entry[0] for entry in tb.rx_log[::desc["group"]]]
+    assert len(pilots) == len(tb.qr_log) == 9
+    for number, (pilot, taken) in enumerate(zip(pilots, tb.qr_log)):
+        assert pilot < taken <= pilot + 15, f"group {number}: first RE at {pilot}, taken by QR at {taken}"
+        if number:
+            assert pilot > tb.qr_log[number - 1], f"group {number} taken before QR took the group ahead"
+    # QR finds the first group idle and takes it at once. From the third group on, the source is always ahead
+    # and each first RE comes in the cycle after the take before it.
+    assert tb.qr_log[0] == pilots[0] + 1
+    assert [pilot - taken for pilot, taken in zip(pilots[2:], tb.qr_log[1:])] == [1] * 7
 
 
 @cocotb.test()
