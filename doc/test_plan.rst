@@ -622,20 +622,19 @@ Tests
      - latency at the smallest cap, REs that reach dispatch after their
        finish-by time
    * - ``latency.test_latency_cap2_burst_group4``
-     - the same at group 4, the first 32 REs within 60 cycles (a known
-       failure)
+     - the same at group 4. The first RE of each group waits until QR has
+       taken the group ahead, and the first 32 REs must arrive within 16
+       cycles a group after the first group, 116 cycles
      - latency with QR as the slowest step
    * - ``latency.test_latency_cap4_burst_group4``,
        ``latency.test_latency_cap4_burst_group4_soft``
      - the same with 4-layer QPSK, AVG = CAP = 4, at group 4, the first 32
-       REs within 70 cycles, hard and soft (the soft case is a known
-       failure)
+       REs within 116 cycles, hard and soft
      - latency at the smallest cap with the most set-up turns
    * - ``latency.test_latency_cap1_burst``,
        ``latency.test_latency_cap1_burst_group4``
      - the same with rank-1 QPSK, AVG = CAP = 1, at group 12 (the first 32
-       REs within 36 cycles) and at group 4 (within 60 cycles, a known
-       failure)
+       REs within 36 cycles) and at group 4 (within 116 cycles)
      - latency of the densest rank-1 bursts for rotation and for QR
 
 Soft input
@@ -1170,9 +1169,10 @@ all of them but ``reset_x``, which only resets the block.
    * - ingest ``pending_full_cover``
      - 32 REs wait between ingest and dispatch
      - every top-level module, unit ``ingest``
-   * - ingest ``columns_full_cover``
-     - four channel columns are staged
-     - every top-level module
+   * - ingest ``group_wait_cover``
+     - a group's first received vector is held only because a group waits
+       for QR
+     - unit ``ingest`` (the top-level modules were not measured)
    * - ingest ``stalled_take_cover``
      - received vectors are taken in two stalled cycles two apart
      - unit ``ingest`` (the top-level modules were not measured)

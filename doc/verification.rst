@@ -114,9 +114,13 @@ The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven
 by the test, as random runs or as fixed patterns, and the expected time
 stamps and admission cycles are computed from the stall and hold rules of the
-interface specification. The allocation control testbench checks the budget
-hold in every cycle against the unlimited allocations that it has taken and
-not yet completed.
+interface specification. The testbench counts the groups that ingest hands to
+QR and that QR takes, so the first RE of a group is checked against the
+group rule in the same way, and a channel column is never held back. QR's
+ready is random in most tests, and ``group_waits_for_qr`` drives it as QR
+does, 16 cycles after each take. The allocation control testbench checks the
+budget hold in every cycle against the unlimited allocations that it has
+taken and not yet completed.
 
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
@@ -186,6 +190,9 @@ checks, never in the product.
   fails seven tests on the time base.
 * The budget hold ignored by ingest. ``budget_hold_admission`` and
   ``random_stall_and_hold`` fail on ``s_axis_tready``.
+* The group rule left out of ingest's admission, with four column slots as
+  before the rule. ``random_backpressure`` and ``group_waits_for_qr`` fail on
+  ``s_axis_tready``.
 
 Each check was also seen to fail on its own when its expected value was
 moved by one (every cut RE of ``finish_by_cut`` and ``cap_broadcast``, and

@@ -15,6 +15,7 @@ STALL_CYCLES = 400
 DRAWS = 8  # draws of 12 REs on one channel before it is given up
 WAITING = 31  # REs that may wait between ingest and dispatch
 LINE_RATE_WAIT = 129  # 31 waiting REs at 4.186 cycles each
+QR_SPACING = 16  # cycles between groups taken by QR
 
 Sample = namedtuple("Sample", "offered taken stalled llr_stalled")
 
@@ -578,9 +579,11 @@ async def burst_behind_cut(dut, layers, group, soft=False, offset=400):
     """Runs a cap-512 allocation of 72 REs that search until they are cut and a burst of smallest-cap REs whose
     flagged beat comes offset cycles after the first cap-512 received vector, so its cap broadcast cuts all 64
     busy contexts at once. The burst's received vectors are then held by the admission limit of 64 C LLR bytes
-    until the cut REs have nearly left, and are taken back to back. The a priori bytes of a soft burst are offered
-    from its push on. Sinks are always ready, so every RE of both allocations is held to 4 C + 200 cycles, and the
-    outputs are checked against the model. Returns the span in cycles of the first WAITING + 1 burst arrivals."""
+    until the cut REs have nearly left, and are taken back to back, at group 4 as fast as QR takes their groups,
+    because the first RE of a group waits until QR has taken the group ahead. The a priori bytes of a soft burst
+    are offered from its push on. Sinks are always ready, so every RE of both allocations is held to 4 C + 200
+    cycles, and the outputs are checked against the model. Returns the span in cycles of the first WAITING + 1
+    burst arrivals."""
     env = Env(dut)
     await env.start()
     samples = {}
@@ -620,6 +623,12 @@ async def burst_behind_cut(dut, layers, group, soft=False, offset=400):
     return span
 
 
+def qr_paced(group):
+    """Longest span of the first WAITING + 1 burst arrivals at group 4: one group every 16 cycles after the
+    first, whose REs come back to back."""
+    return QR_SPACING * ((WAITING + 1) // group - 1) + group
+
+
 @cocotb.test()
 async def test_latency_cap2_burst(dut):
     """Densest burst at the smallest cap: 32 rank-2 QPSK REs at group 12 with AVG = CAP = L = 2 arrive within
@@ -643,21 +652,22 @@ async def test_latency_cap2_burst_soft(dut):
 
 @cocotb.test()
 async def test_latency_cap2_burst_group4(dut):
-    """The cap-2 burst at group 4. A group takes 6 beats, and QR takes one group every 16 cycles, so the QR of
-    the last groups waits behind the earlier ones."""
+    """The cap-2 burst at group 4. A group takes 6 beats, and QR takes one group every 16 cycles, so the first
+    RE of each later group waits until QR has taken the group ahead and the burst arrives at QR's rate."""
     async def body():
         span = await burst_behind_cut(dut, layers=2, group=4)
-        assert span <= 60, f"the burst took {span} cycles to arrive"
+        assert span <= qr_paced(4), f"the burst took {span} cycles to arrive"
     await bounded(dut, body(), 60_000)
 
 
 @cocotb.test()
 async def test_latency_cap4_burst_group4(dut):
     """A burst of 4-layer QPSK REs with AVG = CAP = L = 4 at group 4 behind cap-512 work. A group takes 8 beats
-    against the 16 cycles of its QR, and each RE spends three set-up turns before its first leaf."""
+    against the 16 cycles of its QR, so the burst arrives at QR's rate, and each RE spends three set-up turns
+    before its first leaf."""
     async def body():
         span = await burst_behind_cut(dut, layers=4, group=4)
-        assert span <= 70, f"the burst took {span} cycles to arrive"
+        assert span <= qr_paced(4), f"the burst took {span} cycles to arrive"
     await bounded(dut, body(), 60_000)
 
 
@@ -666,7 +676,7 @@ async def test_latency_cap4_burst_group4_soft(dut):
     """The cap-4 burst at group 4 with soft input, whose REs spend four set-up turns before their first leaf."""
     async def body():
         span = await burst_behind_cut(dut, layers=4, group=4, soft=True)
-        assert span <= 70, f"the burst took {span} cycles to arrive"
+        assert span <= qr_paced(4), f"the burst took {span} cycles to arrive"
     await bounded(dut, body(), 60_000)
 
 
@@ -683,9 +693,9 @@ async def test_latency_cap1_burst(dut):
 @cocotb.test()
 async def test_latency_cap1_burst_group4(dut):
     """Densest rank-1 burst for QR: rank-1 QPSK REs at group 4 with AVG = CAP = 1. A group takes 5 beats against
-    the 16 cycles of its QR, and the output-pacing bucket never binds on 2-byte REs, so the burst is limited only
-    by the 32 REs before dispatch and the 64 C LLR bytes."""
+    the 16 cycles of its QR, and the output-pacing bucket never binds on 2-byte REs, so the burst is limited by
+    the first RE of each group, which waits until QR has taken the group ahead."""
     async def body():
         span = await burst_behind_cut(dut, layers=1, group=4)
-        assert span <= 60, f"the burst took {span} cycles to arrive"
+        assert span <= qr_paced(4), f"the burst took {span} cycles to arrive"
     await bounded(dut, body(), 60_000)
