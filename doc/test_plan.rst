@@ -608,6 +608,34 @@ Tests
        logged with its margin.
      - densest burst without a stall, completions faster than the LLR
        unit takes them
+   * - ``latency.test_latency_cap2_burst``,
+       ``latency.test_latency_cap2_burst_soft``
+     - 72 cap-512 REs as in ``test_latency_cut_burst_rank1`` hold every
+       context until the flagged beat of a rank-2 QPSK allocation at
+       group 12 in minimum-residual order with AVG = CAP = 2 cuts them, 400
+       cycles after the first cap-512 received vector. At least 64 REs
+       must end CUT with 8 or more nodes left. The first 32 burst REs must
+       arrive within 40 cycles, every burst RE must get GRANT 2, no output
+       may stall and every RE is timed. In the soft case every a priori
+       byte must be taken before its RE's received vector. The worst RE
+       is logged with its margin and its last LLR byte against F.
+     - latency at the smallest cap, REs that reach dispatch after their
+       finish-by time
+   * - ``latency.test_latency_cap2_burst_group4``
+     - the same at group 4. The first RE of each group waits until QR has
+       taken the group ahead, and the first 32 REs must arrive within 16
+       cycles a group after the first group, 116 cycles
+     - latency with QR as the slowest step
+   * - ``latency.test_latency_cap4_burst_group4``,
+       ``latency.test_latency_cap4_burst_group4_soft``
+     - the same with 4-layer QPSK, AVG = CAP = 4, at group 4, the first 32
+       REs within 116 cycles, hard and soft
+     - latency at the smallest cap with the most set-up turns
+   * - ``latency.test_latency_cap1_burst``,
+       ``latency.test_latency_cap1_burst_group4``
+     - the same with rank-1 QPSK, AVG = CAP = 1, at group 12 (the first 32
+       REs within 36 cycles) and at group 4 (within 116 cycles)
+     - latency of the densest rank-1 bursts for rotation and for QR
 
 Soft input
 ~~~~~~~~~~
@@ -1157,9 +1185,10 @@ all of them but ``reset_x``, which only resets the block.
    * - ingest ``pending_full_cover``
      - 32 REs wait between ingest and dispatch
      - every top-level module, unit ``ingest``
-   * - ingest ``columns_full_cover``
-     - four channel columns are staged
-     - every top-level module
+   * - ingest ``group_wait_cover``
+     - a group's first received vector is held only because a group waits
+       for QR
+     - unit ``ingest`` (the top-level modules were not measured)
    * - ingest ``stalled_take_cover``
      - received vectors are taken in two stalled cycles two apart
      - unit ``ingest`` (the top-level modules were not measured)
