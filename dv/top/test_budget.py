@@ -4,8 +4,10 @@ import hsd_model as model
 from hsd_env import (REG_CAP_COUNT, REG_CUT_COUNT, REG_EXH_COUNT, REG_NODES_LO, REG_RE_COUNT, REG_TAIL_COUNT,
                      ROB_SLOTS, ZERO_PILOT, Desc, Env, bounded, detect, encode_nv, env_int, reorder_stall)
 
-# Per rank: AVG, CAP and per modulation the SNR at which most REs pass AVG
-RANK_BUDGET = {1: (2, 16), 2: (4, 32), 3: (8, 64), 4: (16, 96)}
+# Per rank: AVG, CAP and per modulation the SNR at which most REs pass AVG. Every 4-layer allocation is followed
+# by a rank-1 one whose cap broadcast lowers C', and a cap of 16 there would leave the 4-layer REs too few turns
+# before their finish-by time to pass A, so rank 1 takes cap 32.
+RANK_BUDGET = {1: (2, 32), 2: (4, 32), 3: (8, 64), 4: (16, 96)}
 MODULATION_SNR = {2: 6, 4: 10, 6: 14, 8: 18}
 GROUPS = (4, 6, 12)
 
