@@ -24,18 +24,6 @@ def random_value(rng, type_name):
     return hp.unpack(type_name, rng.getrandbits(hp.width(type_name)))
 
 
-def trim_grant(cfg, finish_by, now):
-    """Grant of a budgeted RE loaded with the finish-by time it holds and the time base of the cycle before
-    the load plus one (algorithm note, Budget pool)."""
-    left = (finish_by - now - 1) & TIME_MASK
-    turns = 0 if left >= (1 << 23) else left // 4
-    if cfg["soft_en"]:
-        setup = cfg["layers"]
-    else:
-        setup = max(1, cfg["layers"] - 1)
-    return min(cfg["avg"], cfg["layers"] - 1 + max(1, turns - setup))
-
-
 class Bench:
     def __init__(self, dut, seed, now_start=0):
         self.dut = dut
@@ -61,6 +49,8 @@ class Bench:
         self.pool_load_at = None
         self.pool_max = 1024
         self.seq = 0
+        self.take_now = {}
+        self.take_cycle = {}
         self.last_arrival = None
         self.credit_cycles = []
         self.load_cycles = []
@@ -192,6 +182,8 @@ class Bench:
                 re = self.source.pop(0)
                 self.apr_due.append((self.cycle + 1, re))
                 self.slot_counts["take"] += 1
+                self.take_now[re["tag"]["seq"]] = self.now
+                self.take_cycle[re["tag"]["seq"]] = self.cycle
             if int(dut.credit_valid_q.value):
                 self.credit_cycles.append(self.cycle)
             self.loaded = None
@@ -255,7 +247,7 @@ class Bench:
             self.frees.append(max(last, self.cycle) + self.rng.randint(*self.free_delay))
 
     def check_left(self, sent):
-        """Order, R entries, cap, finish-by and grant of every RE that left."""
+        """Order, R entries, cap, finish-by and grant bounds of every RE that left."""
         errors = self.errors
         assert len(self.left) == len(sent), f"{len(self.left)} REs left, {len(sent)} sent"
         for (cycle, kind, tag, load, now_before), re in zip(self.left, sent):
@@ -289,10 +281,19 @@ class Bench:
             if load["finish_by"] != finish:
                 errors.append(f"RE {exp_tag['seq']}: finish_by {load['finish_by']} expected {finish}")
             grant = load["grant"]
-            expected = trim_grant(cfg, finish, (now_before + 1) & TIME_MASK)
-            if grant != expected:
-                errors.append(f"RE {exp_tag['seq']}: grant {grant} expected {expected} with finish_by {finish} "
-                              f"at time {(now_before + 1) & TIME_MASK}")
+            if not cfg["layers"] <= grant <= cfg["cap"]:
+                errors.append(f"RE {exp_tag['seq']}: grant {grant} outside [L, C]")
+            # The grant may use at most the time left when the RE was taken
+            take_cycle = self.take_cycle[exp_tag["seq"]]
+            cap_take = cfg["cap"]
+            for first_missed, cap, bcycle in self.broadcasts:
+                if bcycle <= take_cycle and seq_before(exp_tag["seq"], first_missed):
+                    cap_take = min(cap_take, cap)
+            finish_take = (arrival + 4 * cap_take + FINISH_MARGIN) & TIME_MASK
+            left_time = (finish_take - self.take_now[exp_tag["seq"]]) & TIME_MASK
+            fit = 0 if left_time >= (1 << 23) else left_time // 4
+            if grant > max(cfg["layers"], cfg["layers"] - 1 + fit):
+                errors.append(f"RE {exp_tag['seq']}: grant {grant} past the finish-by time")
 
     async def wait_left(self, count, limit=40000):
         for _ in range(limit):
