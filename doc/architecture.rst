@@ -292,19 +292,6 @@ never asks for a top-up. A completion, a dispatch and a top-up in one cycle
 are applied in that order. The completion and the dispatch share one clamp,
 because B does not change between them.
 
-The dispatch is the load into an engine context. The load register forms
-the trimmed grant every cycle for a load in the next one, from its own
-finish-by time and the time base plus one, so an RE that waits there for a
-context takes a grant formed for its own load cycle. An RE is loaded no
-sooner than the cycle after it enters the load register, and a cap broadcast
-that lowers its C' holds the load for one more cycle, so the grant always
-comes from the finish-by time that the engine takes. The input register
-passes an RE on in the cycle after it takes it, so the path from rotation to
-the load stays three cycles long and REs still load one every two cycles.
-The trim assumes the context's first turn four cycles after the load, the
-latest it can come, so it may grant one node less than the context could
-have counted.
-
 A context is in its tail from the turn that starts with its node count at
 its average budget. The bound unit forms the switch in stage 1 from the
 context's count and A. Above the leaf level it then hands D to the selection

@@ -51,7 +51,8 @@ module hsd_dispatch
   localparam int unsigned CAP_DEPTH = 8;  // cap broadcasts kept for queued REs
   localparam int unsigned ENG_W = $clog2(NUM_ENGINES);
   localparam int unsigned USED_W = SLOT_W + 1;
-  localparam int unsigned TURNS_W = TIME_W - 3;
+  // Cycles from the grant to the context's first turn, kept out of the trim
+  localparam int unsigned LOAD_LAG = 8;
 
   typedef struct packed {
     logic valid;
@@ -69,17 +70,17 @@ module hsd_dispatch
 
   // INPUT STAGE
   logic                  s1_valid_q;
+  logic                  s1_settled_q;
   rot_out_t              s1_re_q;
   budget_t               s1_cap_eff_q;
   time_t                 s1_base_q;
+  budget_t               s1_limit_q;
+  logic                  s1_short_q;
+  budget_t               s1_rest_q;
   logic                  s1_move;
 
   logic                  s2_valid_q;
   logic                  s2_leave;
-  logic                  s2_load;
-  logic                  s2_unlimited;
-  logic                  s2_short_q;
-  budget_t               s2_rest_q;
 
   logic     [USED_W-1:0] slots_used_q;
   logic                  slot_free;
@@ -87,7 +88,7 @@ module hsd_dispatch
   logic                  pool_init_q;
 
   assign slot_free = (slots_used_q < USED_W'(ROB_SLOTS));
-  assign s1_move = s1_valid_q && (!s2_valid_q || s2_leave);
+  assign s1_move = s1_valid_q && s1_settled_q && (!s2_valid_q || s2_leave);
   assign dispatch_rotate_ready = (!s1_valid_q || s1_move) && slot_free && !pool_init_q;
   assign in_take = rotate_dispatch_valid && dispatch_rotate_ready;
 
@@ -194,9 +195,11 @@ module hsd_dispatch
   // INPUT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      s1_settled_q <= 1'b0;
     end else begin
-      s1_valid_q <= in_take || (s1_valid_q && !s1_move);
+      s1_valid_q   <= in_take || (s1_valid_q && !s1_move);
+      s1_settled_q <= !in_take && s1_valid_q && !s1_move;
     end
   end
 
@@ -212,6 +215,46 @@ module hsd_dispatch
       s1_cap_eff_q <= in_cap_eff;
     end else if (s1_valid_q && ingest_cap_valid && !s1_re_q.tag.cfg.unlimited) begin
       s1_cap_eff_q <= min_budget(s1_cap_eff_q, ingest_cap);
+    end
+  end
+
+  // GRANT LIMIT
+  // The grant fits the turns left before the finish-by time, one turn every
+  // four cycles after the L - 1 descent nodes, and is never below L.
+  time_t                time_left;
+  logic    [TIME_W-4:0] turns_left;
+  logic    [NODE_W-1:0] turns_to_cap;
+  budget_t              limit;
+  budget_t              rest;
+  budget_t              s1_layers;
+  budget_t              avg_turns;
+
+  assign s1_layers = budget_t'(s1_re_q.tag.cfg.layers);
+  assign avg_turns = s1_re_q.tag.cfg.avg - s1_layers + budget_t'(1);
+  assign time_left = finish_time(s1_base_q, s1_cap_eff_q) - ingest_now - time_t'(LOAD_LAG);
+  assign turns_left = time_left[TIME_W-1] ? '0 : time_left[TIME_W-2:2];
+  assign turns_to_cap = NODE_W'(s1_re_q.tag.cfg.cap) - NODE_W'(s1_layers) + NODE_W'(1);
+
+  // The rest of A below a trimmed limit is formed beside the limit, not from
+  // it, to keep a subtraction off the path from the time base.
+  always_comb begin
+    if ((TIME_W - 3)'(turns_to_cap) <= turns_left) begin
+      limit = s1_re_q.tag.cfg.cap;
+      rest  = '0;
+    end else if (turns_left == '0) begin
+      limit = s1_layers;
+      rest  = s1_re_q.tag.cfg.avg - s1_layers;
+    end else begin
+      limit = s1_layers - budget_t'(1) + budget_t'(turns_left);
+      rest  = avg_turns - budget_t'(turns_left);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s1_limit_q <= limit;
+      s1_short_q <= (limit < s1_re_q.tag.cfg.avg);
+      s1_rest_q  <= rest;
     end
   end
 
@@ -240,21 +283,23 @@ module hsd_dispatch
   // POOL
   // A completion, a dispatch and a top-up of one cycle apply in that order. A
   // dispatch lends nothing, and a trimmed one gives the rest of A to P.
-  logic [POOL_W-1:0] pool_free_q;
-  logic [POOL_W-1:0] pool_lent_q;
-  logic [POOL_W-1:0] lent_after_credit;
-  logic [POOL_W-1:0] free_after_dispatch;
-  logic [POOL_W+1:0] free_plus_return;
-  logic [POOL_W-1:0] free_room;
-  logic [POOL_W-1:0] credit_nodes;
-  logic [POOL_W-1:0] rest_nodes;
-  logic              dispatch_trimmed;
-  logic              pool_reload;
+  logic   [POOL_W-1:0] pool_free_q;
+  logic   [POOL_W-1:0] pool_lent_q;
+  logic   [POOL_W-1:0] lent_after_credit;
+  logic   [POOL_W-1:0] free_after_dispatch;
+  logic   [POOL_W+1:0] free_plus_return;
+  logic   [POOL_W-1:0] free_room;
+  logic   [POOL_W-1:0] credit_nodes;
+  logic   [POOL_W-1:0] rest_nodes;
+  logic                dispatch_trimmed;
+  logic                pool_reload;
+  nodes_t              grant;
 
   assign pool_reload = pool_init_q || ctrl_dispatch_pool_load;
-  assign dispatch_trimmed = s2_load && s2_short_q && !s2_unlimited;
+  assign dispatch_trimmed = s1_move && s1_short_q && !s1_re_q.tag.erased
+                            && !s1_re_q.tag.cfg.unlimited;
   assign credit_nodes = credit_valid_q ? credit_return_q : '0;
-  assign rest_nodes = dispatch_trimmed ? POOL_W'(s2_rest_q) : '0;
+  assign rest_nodes = dispatch_trimmed ? POOL_W'(s1_rest_q) : '0;
 
   always_comb begin
     lent_after_credit = pool_lent_q;
@@ -270,6 +315,18 @@ module hsd_dispatch
   assign free_after_dispatch = ((credit_valid_q || dispatch_trimmed)
                                 && (free_plus_return > {2'b00, free_room}))
                                ? free_room : free_plus_return[POOL_W-1:0];
+
+  always_comb begin
+    if (s1_re_q.tag.erased) begin
+      grant = '0;
+    end else if (s1_re_q.tag.cfg.unlimited) begin
+      grant = NODE_LIMIT;
+    end else if (s1_short_q) begin
+      grant = nodes_t'(s1_limit_q);
+    end else begin
+      grant = nodes_t'(s1_re_q.tag.cfg.avg);
+    end
+  end
 
   // TOP-UPS
   // One request is served per cycle, engines in turn. With no free nodes
@@ -350,22 +407,19 @@ module hsd_dispatch
   end
 
   // LOAD REGISTER
-  rot_out_t s2_re_q;
-  rentry_t  s2_rent_q;
-  time_t    s2_finish_by_q;
-  budget_t  s2_cap_eff_q;
-  time_t    s2_base_q;
-  logic     s2_erased;
-  budget_t  s1_cap_now;
-  logic     s2_cap_lower;
-  logic     s2_trim_ready_q;  // the grant below is the RE's own
+  eng_load_t s2_load_q;
+  time_t     s2_base_q;
+  logic      s2_erased;
+  logic      s2_unlimited;
+  budget_t   s1_cap_now;
+  logic      s2_cap_lower;
 
-  assign s2_erased = s2_re_q.tag.erased;
-  assign s2_unlimited = s2_re_q.tag.cfg.unlimited;
+  assign s2_erased = s2_load_q.rot.tag.erased;
+  assign s2_unlimited = s2_load_q.rot.tag.cfg.unlimited;
   assign s1_cap_now = (ingest_cap_valid && !s1_re_q.tag.cfg.unlimited) ? min_budget(
       s1_cap_eff_q, ingest_cap
   ) : s1_cap_eff_q;
-  assign s2_cap_lower = ingest_cap_valid && !s2_unlimited && (ingest_cap < s2_cap_eff_q);
+  assign s2_cap_lower = ingest_cap_valid && !s2_unlimited && (ingest_cap < s2_load_q.cap_eff);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,94 +431,26 @@ module hsd_dispatch
 
   always_ff @(posedge clk) begin
     if (s1_move) begin
-      s2_re_q <= s1_re_q;
-      s2_rent_q <= rstore_dispatch_rd_data;
-      s2_cap_eff_q <= s1_cap_now;
-      s2_finish_by_q <= finish_time(s1_base_q, s1_cap_now);
+      s2_load_q.rot <= s1_re_q;
+      s2_load_q.rent <= rstore_dispatch_rd_data;
+      s2_load_q.grant <= grant;
+      s2_load_q.cap_eff <= s1_cap_now;
+      s2_load_q.finish_by <= finish_time(s1_base_q, s1_cap_now);
       s2_base_q <= s1_base_q;
     end else if (s2_valid_q && s2_cap_lower) begin
-      s2_cap_eff_q   <= ingest_cap;
-      s2_finish_by_q <= finish_time(s2_base_q, ingest_cap);
+      s2_load_q.cap_eff   <= ingest_cap;
+      s2_load_q.finish_by <= finish_time(s2_base_q, ingest_cap);
     end
   end
 
-  // GRANT TRIM
-  // The grant is formed every cycle for a load in the next one, from the time
-  // base plus one. A hard RE of two or more layers needs exactly A turns for
-  // A nodes, and one layer or soft input needs one turn more.
-  time_t                 trim_time_left;
-  logic    [TURNS_W-1:0] trim_turns;
-  logic                  trim_extra;
-  budget_t               trim_layers;
-  budget_t               trim_avg;
-  budget_t               trim_need;
-  budget_t               trim_turns_low;
-  logic                  trim_full;
-  logic                  trim_floor;
-  budget_t               trim_limit;
-  logic                  trim_short;
-  budget_t               trim_rest;
-  budget_t               s2_limit_q;
-
-  assign trim_time_left = s2_finish_by_q - ingest_now - time_t'(2);
-  assign trim_turns = trim_time_left[TIME_W-1] ? '0 : trim_time_left[TIME_W-2:2];
-  assign trim_layers = budget_t'(s2_re_q.tag.cfg.layers);
-  assign trim_avg = s2_re_q.tag.cfg.avg;
-  assign trim_extra = s2_re_q.tag.cfg.soft_en || (s2_re_q.tag.cfg.layers == 3'd1);
-  assign trim_need = trim_avg + budget_t'(trim_extra);
-  assign trim_turns_low = budget_t'(trim_turns);
-  assign trim_full = (trim_turns >= TURNS_W'(trim_need));
-  assign trim_floor = (trim_turns <= TURNS_W'(trim_layers + budget_t'(trim_extra)));
-
-  // The rest of A is formed beside the limit, not from it, to keep a
-  // subtraction off the path from the time base.
+  // A broadcast in the cycle of the load reaches the loaded RE too. The a
+  // priori bytes went to the a priori RAM, so the engine gets none.
   always_comb begin
-    if (trim_full) begin
-      trim_limit = trim_avg;
-      trim_short = 1'b0;
-      trim_rest  = '0;
-    end else if (trim_floor) begin
-      trim_limit = trim_layers;
-      trim_short = (trim_layers < trim_avg);
-      trim_rest  = trim_avg - trim_layers;
-    end else begin
-      trim_limit = trim_turns_low - budget_t'(trim_extra);
-      trim_short = 1'b1;
-      trim_rest  = trim_need - trim_turns_low;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s2_limit_q <= trim_limit;
-      s2_short_q <= trim_short;
-      s2_rest_q  <= trim_rest;
-    end
-  end
-
-  // A new RE, or a broadcast that lowers C', holds the load for a cycle, so
-  // the grant always comes from the finish-by time that the engine takes.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_trim_ready_q <= 1'b0;
-    end else begin
-      s2_trim_ready_q <= s2_valid_q && !s2_leave && !s2_cap_lower;
-    end
-  end
-
-  // The a priori bytes went to the a priori RAM, so the engine gets none
-  always_comb begin
-    dispatch_engine_load.rot = s2_re_q;
+    dispatch_engine_load = s2_load_q;
     dispatch_engine_load.rot.la = '0;
-    dispatch_engine_load.rent = s2_rent_q;
-    dispatch_engine_load.finish_by = s2_finish_by_q;
-    dispatch_engine_load.cap_eff = s2_cap_eff_q;
-    if (s2_unlimited) begin
-      dispatch_engine_load.grant = NODE_LIMIT;
-    end else if (s2_short_q) begin
-      dispatch_engine_load.grant = nodes_t'(s2_limit_q);
-    end else begin
-      dispatch_engine_load.grant = nodes_t'(s2_re_q.tag.cfg.avg);
+    if (s2_cap_lower) begin
+      dispatch_engine_load.cap_eff   = ingest_cap;
+      dispatch_engine_load.finish_by = finish_time(s2_base_q, ingest_cap);
     end
   end
 
@@ -479,9 +465,7 @@ module hsd_dispatch
   assign engine_pick = (|engine_above)
                        ? (engine_above & (~engine_above + NUM_ENGINES'(1)))
                        : (engine_dispatch_ready & (~engine_dispatch_ready + NUM_ENGINES'(1)));
-  assign dispatch_engine_load_valid = (s2_valid_q && !s2_erased && s2_trim_ready_q && !s2_cap_lower)
-                                      ? engine_pick : '0;
-  assign s2_load = |dispatch_engine_load_valid;
+  assign dispatch_engine_load_valid = (s2_valid_q && !s2_erased) ? engine_pick : '0;
 
   always_comb begin
     engine_pick_index = '0;
@@ -495,15 +479,16 @@ module hsd_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_last_q <= ENG_W'(NUM_ENGINES - 1);
-    end else if (s2_load) begin
+    end else if (|dispatch_engine_load_valid) begin
       engine_last_q <= engine_pick_index;
     end
   end
 
   // ERASURES
   assign dispatch_llr_erase_valid = s2_valid_q && s2_erased;
-  assign dispatch_llr_erase_tag = s2_re_q.tag;
-  assign s2_leave = s2_load || (dispatch_llr_erase_valid && llr_dispatch_erase_ready);
+  assign dispatch_llr_erase_tag = s2_load_q.rot.tag;
+  assign s2_leave = (|dispatch_engine_load_valid)
+                    || (dispatch_llr_erase_valid && llr_dispatch_erase_ready);
 
   // R STORE RELEASE
   // Only REs of a group that reached QR carry last_in_group, searched or erased.
@@ -513,9 +498,9 @@ module hsd_dispatch
       dispatch_rstore_release_grp <= '0;
       dispatch_ingest_taken <= 1'b0;
     end else begin
-      dispatch_rstore_release <= s2_leave && s2_re_q.tag.last_in_group;
+      dispatch_rstore_release <= s2_leave && s2_load_q.rot.tag.last_in_group;
       if (s2_leave) begin
-        dispatch_rstore_release_grp <= s2_re_q.tag.grp;
+        dispatch_rstore_release_grp <= s2_load_q.rot.tag.grp;
       end
       dispatch_ingest_taken <= s2_leave;
     end

@@ -28,8 +28,11 @@ module hsd_dispatch_chk
     input pool_credit_t                   llr_dispatch_credit,
     input logic                           dispatch_apr_wr_en,
     input logic         [     SLOT_W-1:0] dispatch_apr_wr_slot,
-    input time_t                          ingest_now,
-    input budget_t                        s2_limit_q
+    input logic                           s1_move,
+    input logic                           s1_erased,
+    input re_cfg_t                        s1_cfg,
+    input budget_t                        s1_limit_q,
+    input nodes_t                         grant
 );
 
   // Failed assertions, read by the unit testbench
@@ -317,16 +320,16 @@ module hsd_dispatch_chk
   logic   [  POOL_W:0] lent_expect_q;
 
   assign reload = ceiling_init_q || ctrl_dispatch_pool_load;
-  assign dispatching = load_budgeted;
+  assign dispatching = s1_move && !s1_erased && !s1_cfg.unlimited;
   assign lent_credited = credit_q ? {1'b0, dispatch_ctrl_pool_lent} - {1'b0, credit_over_q}
                                   : {1'b0, dispatch_ctrl_pool_lent};
   assign free_room = {1'b0, ctrl_dispatch_pool_max} - lent_credited;
   assign free_credited = !credit_q ? {1'b0, dispatch_ctrl_pool_free}
       : ({1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} < free_room)
       ? {1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} : free_room;
-  assign grant_expect = (s2_limit_q < load_cfg.avg) ? nodes_t'(s2_limit_q) : nodes_t'(load_cfg.avg);
-  assign trimmed = dispatching && grant_expect < nodes_t'(load_cfg.avg);
-  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(load_cfg.avg) - grant_expect);
+  assign grant_expect = (s1_limit_q < s1_cfg.avg) ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg);
+  assign trimmed = dispatching && grant_expect < nodes_t'(s1_cfg.avg);
+  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect);
   assign free_dispatched = !trimmed ? free_credited
       : (free_returned < {1'b0, free_room}) ? free_returned[POOL_W:0] : free_room;
 
@@ -383,7 +386,7 @@ module hsd_dispatch_chk
 
   assign short_plus = {1'b0, short_q} + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0);
   assign short_minus = (credit_q ? (POOL_W + 2)'(credit_return_q) : '0)
-      + (trimmed ? (POOL_W + 2)'(nodes_t'(load_cfg.avg) - grant_expect) : '0);
+      + (trimmed ? (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,38 +415,8 @@ module hsd_dispatch_chk
   a_grant_first :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) dispatching |-> dispatch_engine_load.grant == grant_expect)
+  ) !== 1'b1) dispatching |-> grant == grant_expect)
   else fail("a_grant_first");
-
-  // TRIM
-  // The turns that start before the finish-by time, counted from four cycles
-  // after the load with the time of the cycle before it plus one, less the
-  // set-up turns, give the grant of a budgeted RE.
-  time_t now_before_q;
-
-  always_ff @(posedge clk) begin
-    now_before_q <= ingest_now;
-  end
-
-  function automatic nodes_t trim_grant(input re_cfg_t cfg, input time_t finish_by, input time_t now);
-    int signed left;
-    int turns;
-    int setup;
-    int nodes;
-    left = int'($signed(finish_by - now - time_t'(1)));
-    turns = (left < 0) ? 0 : left / 4;
-    setup = cfg.soft_en ? int'(cfg.layers) : (cfg.layers == 3'd1) ? 1 : int'(cfg.layers) - 1;
-    nodes = int'(cfg.layers) - 1 + ((turns - setup > 1) ? turns - setup : 1);
-    return (nodes < int'(cfg.avg)) ? nodes_t'(nodes) : nodes_t'(cfg.avg);
-  endfunction
-
-  a_grant_trim :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
-      rst_n
-  ) !== 1'b1) dispatching |-> dispatch_engine_load.grant == trim_grant(
-      load_cfg, dispatch_engine_load.finish_by, now_before_q + time_t'(1)
-  ))
-  else fail("a_grant_trim");
 
   a_lent_no_wrap :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
@@ -659,6 +632,9 @@ bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
     .llr_dispatch_credit        (llr_dispatch_credit),
     .dispatch_apr_wr_en         (dispatch_apr_wr_en),
     .dispatch_apr_wr_slot       (dispatch_apr_wr_slot),
-    .ingest_now                 (ingest_now),
-    .s2_limit_q                 (s2_limit_q)
+    .s1_move                    (s1_move),
+    .s1_erased                  (s1_re_q.tag.erased),
+    .s1_cfg                     (s1_re_q.tag.cfg),
+    .s1_limit_q                 (s1_limit_q),
+    .grant                      (grant)
 );

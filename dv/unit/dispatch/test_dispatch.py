@@ -53,11 +53,11 @@ class Bench:
         self.take_cycle = {}
         self.last_arrival = None
         self.credit_cycles = []
-        self.load_cycles = []
-        self.now_before = None  # time base of the cycle before
+        self.move_cycles = []
+        self.taken = []  # REs taken and not yet past the input register
         self.apr_due = []  # (cycle of the write, RE) for every reserved slot
         self.apr_writes = 0
-        self.loaded = None  # RE loaded this cycle, and its grant
+        self.moved = None  # RE that left the input register this cycle, and its grant
         self.topup_req = {}  # engine: need
         self.topup_cycles = []  # (cycle, engine, nodes)
         self.credit_driven = {}
@@ -180,21 +180,23 @@ class Bench:
             self.check_apr_write()
             if int(dut.rotate_dispatch_valid.value) and int(dut.dispatch_rotate_ready.value):
                 re = self.source.pop(0)
+                self.taken.append(re)
                 self.apr_due.append((self.cycle + 1, re))
                 self.slot_counts["take"] += 1
                 self.take_now[re["tag"]["seq"]] = self.now
                 self.take_cycle[re["tag"]["seq"]] = self.cycle
             if int(dut.credit_valid_q.value):
                 self.credit_cycles.append(self.cycle)
-            self.loaded = None
+            self.moved = None
+            if int(dut.s1_move.value):
+                self.move_cycles.append(self.cycle)
+                self.moved = (self.taken.pop(0), int(dut.grant.value))
             rd_grp = int(dut.dispatch_rstore_rd_grp.value) if int(dut.dispatch_rstore_rd_en.value) else None
             load_valid = int(dut.dispatch_engine_load_valid.value)
             if load_valid:
                 self.load_engine = load_valid.bit_length() - 1
                 load = hp.unpack("eng_load_t", dut.dispatch_engine_load.value)
                 self.on_leave("load", load["rot"]["tag"], load)
-                self.load_cycles.append(self.cycle)
-                self.loaded = (load["rot"], load["grant"])
             if int(dut.dispatch_llr_erase_valid.value) and int(dut.llr_dispatch_erase_ready.value):
                 self.on_leave("erase", hp.unpack("re_tag_t", dut.dispatch_llr_erase_tag.value), None)
             if int(dut.dispatch_rstore_release.value):
@@ -208,7 +210,6 @@ class Bench:
                 self.after_sample(topup_valid, topup_nodes)
             await RisingEdge(dut.clk)
             self.cycle += 1
-            self.now_before = self.now
             self.now = (self.now + 1) & TIME_MASK
 
     def check_apr_write(self):
@@ -234,7 +235,7 @@ class Bench:
             self.apr_writes += 1
 
     def on_leave(self, kind, tag, load):
-        self.left.append((self.cycle, kind, tag, load, self.now_before))
+        self.left.append((self.cycle, kind, tag, load, self.now))
         self.slot_counts["left"] += 1
         self.slot_counts["loaded"] += kind == "load" and not tag["cfg"]["unlimited"]
         if kind == "load" and self.auto_credit:
@@ -250,7 +251,7 @@ class Bench:
         """Order, R entries, cap, finish-by and grant bounds of every RE that left."""
         errors = self.errors
         assert len(self.left) == len(sent), f"{len(self.left)} REs left, {len(sent)} sent"
-        for (cycle, kind, tag, load, now_before), re in zip(self.left, sent):
+        for (cycle, kind, tag, load, now), re in zip(self.left, sent):
             exp_tag = re["tag"]
             if tag != exp_tag:
                 errors.append(f"RE {exp_tag['seq']}: wrong RE or order")
@@ -413,9 +414,9 @@ class Engines:
     """Engines seen from the dispatcher: live REs, one top-up request per engine, completions.
 
     Every cycle the pool registers, the top-up choice and its amount are compared with the
-    model's Pool, with the completion, the dispatch (the load) and the top-up of a cycle applied
-    in that order. A trimmed grant is checked against L and A here and against the finish-by
-    time in check_left, and the model takes it as the trim.
+    model's Pool, with the completion, the dispatch and the top-up of a cycle applied in that
+    order. A trimmed grant is checked against L and A here and against the finish-by time in
+    check_left, and the model takes it as the trim.
     """
 
     def __init__(self, bench, pool_max, end_prob=0.01, req_prob=0.2):
@@ -425,6 +426,7 @@ class Engines:
         self.live = {e: [] for e in range(NUM_ENGINES)}
         self.req = {}  # engine: RE record
         self.asks = []  # (cycle, engine, RE record) of requests to start
+        self.granted = {}  # seq: grant at dispatch
         self.last = NUM_ENGINES - 1
         self.end_prob = end_prob
         self.req_prob = req_prob
@@ -444,6 +446,9 @@ class Engines:
             self.bench.credits.append((self.bench.cycle + 20, dict(unlimited=1, avg=cfg["avg"],
                                                                    grant=load["grant"], nodes=1000)))
             return
+        exp = self.granted.pop(tag["seq"], None)
+        if load["grant"] != exp:
+            self.errors.append(f"seq {tag['seq']}: grant {load['grant']} loaded, {exp} at dispatch")
         self.live[engine].append(dict(seq=tag["seq"], avg=cfg["avg"], cap=cfg["cap"],
                                       layers=cfg["layers"], grant=load["grant"]))
 
@@ -482,6 +487,7 @@ class Engines:
         if grant != exp:
             self.errors.append(f"seq {re['tag']['seq']}: grant {grant} outside [L, A] = "
                                f"[{cfg['layers']}, {cfg['avg']}]")
+        self.granted[re["tag"]["seq"]] = grant
         trimmed = grant < cfg["avg"]
         self.trimmed += trimmed
         self.clamped += trimmed and cfg["avg"] - grant > room
@@ -529,7 +535,7 @@ class Engines:
         completed = bool(credit and not credit["unlimited"])
         if completed:
             self.ref.complete(credit["avg"], credit["grant"], credit["nodes"])
-        trimmed = bench.loaded is not None and self.dispatch(*bench.loaded)
+        trimmed = bench.moved is not None and self.dispatch(*bench.moved)
         asking = [e for e in range(NUM_ENGINES) if e in self.req]
         if not asking:
             if valid:
@@ -758,7 +764,7 @@ async def same_cycle_credit(dut):
             await ClockCycles(dut.clk, 4)
             served_at, nodes = ask["served"][0]
             applied = bench.credit_cycles[-1]
-            met += applied == served_at == bench.load_cycles[-1]
+            met += applied == served_at == bench.move_cycles[-1]
             early = served_at < applied
             expected = 4 if early else 32
             assert nodes == expected, f"offset {offset}: top-up {nodes} expected {expected}"
