@@ -592,23 +592,21 @@ its own average budget and draws more from the pool only when it runs short.
 Every node past A is a tail node, which can still change the hard decision,
 so the pool goes to the REs whose ML point is still open.
 
-* Dispatch of a budgeted RE, in the cycle of its load into an engine
-  context: the grant is ``g = A``, trimmed to the turns that fit before
-  the finish-by time and never below L, as given below. When the trimmed
+* Dispatch of a budgeted RE: the grant is ``g = A``, trimmed to the turns
+  that fit before the finish-by time and never below L. When the trimmed
   grant is below A, the rest of A goes to the pool as far as the ceiling
   allows: P becomes ``min(P + A - g, POOL_MAX - B)``.
 * Top-up: a searching context asks its engine for a top-up when L >= 2,
   its grant is at least A and below its cap, it has at most 8 nodes of the
-  grant left (``g - n <= 8``), and ``g < n + r``. Here r is the number of
-  turns of the context that start before its finish-by time, counted from
-  the start of its turn in flight, less the set-up turns still to come.
-  It keeps asking until it is served or the RE ends. The rule is the same
-  in and out of the tail, so the first top-up is asked for from node A - 8
-  on and the nodes past A are tail nodes. The dispatcher serves one
-  request per cycle, engines in turn, with
-  ``d = min(32, C - g, n + r - g, P)`` nodes, taking g, n and r as they
-  stand in the cycle of the serve. A request with ``P = 0`` waits. The d
-  nodes move from P to B and the grant becomes ``g + d``.
+  grant left (``g - n <= 8``), and ``g < n + r``, where r is the number of
+  whole turns that the context can still take before its finish-by time,
+  counted as for the trim at dispatch. It keeps asking until it is served
+  or the RE ends. The rule is the same in and out of the tail, so the first
+  top-up is asked for from node A - 8 on and the nodes past A are tail
+  nodes. The dispatcher serves one request per cycle, engines in turn,
+  with ``d = min(32, C - g, n + r - g, P)`` nodes, taking g, n and r as
+  they stand in the cycle of the serve. A request with ``P = 0`` waits. The
+  d nodes move from P to B and the grant becomes ``g + d``.
 * The grant that the dispatcher holds for a context includes every top-up
   served to it. The lent part of an RE is ``g - A`` for that grant, or 0
   when a trimmed grant is below A. A trimmed RE never asks, so no node it
@@ -622,30 +620,6 @@ so the pool goes to the REs whose ML point is still open.
 * A completion, a dispatch and a top-up in the same cycle are all applied,
   in that order.
 * Unlimited REs get ``g = 2^18 - 1`` and leave the pool alone.
-
-A context takes one turn every 4 cycles. A loaded context first takes S
-set-up turns, which count no nodes:
-
-* ``S = L - 1`` for a hard RE with L >= 2, and ``S = 1`` when L = 1;
-* ``S = L`` for a soft RE.
-
-The set-up turns and the first leaf are always taken. Every later turn is
-taken only when it starts before the finish-by time F.
-
-The grant of a budgeted RE is formed in the cycle before the engine takes
-the RE (the load), with F as the RE holds it at the load and with
-``now``, the time base of that cycle plus one. The first turn starts at
-most 4 cycles after the load, so at least
-``w = max(0, floor((F - now - 1) / 4))`` turns start before F. The grant
-is then
-
-``g = min(A, L - 1 + max(1, w - S))``
-
-and the turn that counts node g starts before F. A trimmed RE therefore
-ends on its grant (EXH) or exhausts its tree, and only a cap broadcast
-after the load can cut it. A time base that stops before the load or
-while the RE searches only adds turns. The trim counts the same turns
-as r, from the latest start that the first turn can have.
 
 When the top-up comes in time the search goes on without a gap, because it
 changes only the limit. The node order never depends on when a top-up came,
