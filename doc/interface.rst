@@ -271,10 +271,14 @@ LLRs leave in RE order. Within an RE the layers come in their original order
 and each layer's bits in NR order, b0 first, so an RE gives ``L Qm`` bytes.
 Bytes are packed densely, byte 0 first. An allocation starts on a new beat,
 and its last beat has ``tlast``. Egress holds a partially filled beat for at
-most 16 cycles. When no further RE of the allocation is ready by then, it
-sends the beat with the valid bytes marked in ``tkeep``, and the next RE
-starts a new beat. ``tkeep`` is therefore contiguous from byte 0 but can be
-partial on any beat. ``tuser`` is the allocation tag on every beat.
+most 16 cycles, counted from the cycle in which it stages the beat's first
+byte, and an RE that joins the beat does not restart the count. When no
+further RE of the allocation is ready by then, it sends the beat with the
+valid bytes marked in ``tkeep``, and the next RE starts a new beat. A beat
+whose 16 cycles have passed while the sink is not ready takes no further
+bytes and leaves when the sink takes it. ``tkeep`` is therefore contiguous
+from byte 0 but can be partial on any beat. ``tuser`` is the allocation tag
+on every beat.
 
 An LLR is ln P(b=0)/P(b=1), two's complement with F fraction bits, at most
 the clip level in magnitude, and never -128. An allocation with SOFT sends
