@@ -123,8 +123,10 @@ module hsd_egress
 
   logic                        llr_open;
   logic                        stage_full;
-  logic                        stage_waiting;
-  logic                        flush_due;
+  logic                        hold_over;
+  logic                        hold_over_mid;
+  logic                        hold_restart;
+  logic      [    COUNT_W-1:0] count_next;
   logic                        alloc_switch;
   logic                        emit;
   logic                        emit_last;
@@ -145,14 +147,13 @@ module hsd_egress
   assign llr_open = !m_axis_llr_tvalid || m_axis_llr_tready;
   assign stat_open = !m_axis_stat_tvalid || m_axis_stat_tready;
   assign stage_full = (stage_count_q >= COUNT_W'(BEAT_BYTES));
-  assign stage_waiting = (stage_count_q != '0) && !stage_full && !stage_closed_q && !rec_valid;
-  assign flush_due = stage_waiting && (flush_wait_q >= WAIT_W'(FLUSH_WAIT - 1));
+  assign hold_over = (flush_wait_q == WAIT_W'(FLUSH_WAIT - 1));
 
   // A next RE of another allocation without the closing flag still gets a new beat
   assign alloc_switch = rec_valid && (stage_count_q != '0) && (rec_head.stat.alloc != stage_alloc_q);
 
   assign emit = llr_open && (stage_full || ((stage_count_q != '0)
-                                            && (stage_closed_q || flush_due || alloc_switch)));
+                                            && (stage_closed_q || hold_over || alloc_switch)));
   assign emit_last = stage_closed_q && (stage_count_q <= COUNT_W'(BEAT_BYTES));
 
   always_comb begin
@@ -168,7 +169,10 @@ module hsd_egress
   assign closed_mid = stage_closed_q && !(emit && emit_last);
   assign leave_open = (leave_count_q < (LEAVE_PTR_W + 1)'(LEAVE_DEPTH));
 
-  assign append = rec_valid && (count_mid < COUNT_W'(BEAT_BYTES)) && !closed_mid
+  // A beat left behind by a stalled sink after its hold ran out takes no more bytes
+  assign hold_over_mid = hold_over && (count_mid != '0);
+
+  assign append = rec_valid && (count_mid < COUNT_W'(BEAT_BYTES)) && !closed_mid && !hold_over_mid
                   && !((count_mid != '0) && (rec_head.stat.alloc != stage_alloc_q))
                   && (!rec_head.stat_en || stat_open) && leave_open;
 
@@ -193,6 +197,11 @@ module hsd_egress
     end
   end
 
+  // The hold counts from the first byte of the partial beat at the end of the
+  // stage, so it restarts only when an append begins a new beat.
+  assign count_next   = count_mid + COUNT_W'(rec_head.nbytes);
+  assign hold_restart = append && ((count_mid == '0) || (count_next > COUNT_W'(BEAT_BYTES)));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_data_q   <= '0;
@@ -202,15 +211,15 @@ module hsd_egress
       flush_wait_q   <= '0;
     end else begin
       stage_data_q   <= data_next;
-      stage_count_q  <= count_mid + (append ? COUNT_W'(rec_head.nbytes) : '0);
+      stage_count_q  <= append ? count_next : count_mid;
       stage_closed_q <= closed_mid || (append && rec_head.last_in_alloc);
       if (append) begin
         stage_alloc_q <= rec_head.stat.alloc;
       end
-      if (stage_waiting && !emit) begin
-        flush_wait_q <= flush_wait_q + WAIT_W'(1);
-      end else begin
+      if (hold_restart) begin
         flush_wait_q <= '0;
+      end else if (!hold_over) begin
+        flush_wait_q <= flush_wait_q + WAIT_W'(1);
       end
     end
   end
