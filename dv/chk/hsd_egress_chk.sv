@@ -21,7 +21,9 @@ module hsd_egress_chk
     input logic              m_axis_stat_tlast,
     input logic              egress_ingest_stall,
     input logic [       2:0] rec_count_q,
-    input logic [       4:0] leave_count_q
+    input logic [       4:0] leave_count_q,
+    input logic [       5:0] stage_count_q,
+    input logic              emit
 );
 
   // Failed assertions, read by the unit testbench
@@ -87,6 +89,30 @@ module hsd_egress_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1) leave_count_q <= 5'd16)
   else fail("a_leave_fifo_bound");
 
+  // PARTIAL BEAT HOLD
+  // Counts the cycles in a row that a partial beat stays staged while the LLR
+  // sink could take a beat. The 16th such cycle must send it.
+  logic [4:0] partial_run_q;
+  logic       partial_waits;
+
+  assign partial_waits = (stage_count_q != '0) && (stage_count_q < 6'd16) && !emit
+                         && (!m_axis_llr_tvalid || m_axis_llr_tready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_run_q <= '0;
+    end else if (!partial_waits) begin
+      partial_run_q <= '0;
+    end else if (partial_run_q != 5'(FLUSH_WAIT)) begin
+      partial_run_q <= partial_run_q + 5'd1;
+    end
+  end
+
+  a_partial_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      partial_run_q < 5'(FLUSH_WAIT))
+  else fail("a_partial_hold");
+
   // SLOT ORDER
   logic [SLOT_W-1:0] next_free_q;
 
@@ -145,5 +171,7 @@ bind hsd_egress hsd_egress_chk u_hsd_egress_chk (
     .m_axis_stat_tlast   (m_axis_stat_tlast),
     .egress_ingest_stall (egress_ingest_stall),
     .rec_count_q         (rec_count_q),
-    .leave_count_q       (leave_count_q)
+    .leave_count_q       (leave_count_q),
+    .stage_count_q       (stage_count_q),
+    .emit                (emit)
 );

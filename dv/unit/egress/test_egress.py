@@ -351,3 +351,68 @@ async def small_re_one_sided_stall(dut):
         bench.write(re)
         await ClockCycles(dut.clk, bench.rng.choice([1, 1, 2, 5]))
     await bench.finish(limit=60000)
+
+
+
+def held_beats(res, ready):
+    """Beat sizes of dense packing under the partial-beat hold of the interface specification (LLR stream). A
+    beat leaves when full, at the end of its allocation, or FLUSH_WAIT cycles after its first byte was staged,
+    and an RE joins a beat only before then. ready gives the cycle at which each RE can be staged."""
+    beats = []
+    fill = 0
+    start = 0
+    for re, cycle in zip(res, ready):
+        if fill and cycle - start >= FLUSH_WAIT:
+            beats.append(fill)
+            fill = 0
+        if not fill:
+            start = cycle
+        fill += len(re["llr"])
+        while fill >= 16:
+            beats.append(16)
+            fill -= 16
+            start = cycle
+        if re["last"] and fill:
+            beats.append(fill)
+            fill = 0
+    if fill:
+        beats.append(fill)
+    return beats
+
+
+@cocotb.test()
+async def hold_counts_from_first_byte(dut):
+    """QPSK REs 15 cycles apart: each RE joins the beat of the one before it, and every partial beat leaves
+    within the hold of its first byte. Then a sink stall outlasts the hold of a staged beat, which must take
+    no further RE and leave right behind the beat at the port."""
+    bench = await start(dut, 25)
+    gap = FLUSH_WAIT - 1
+    res = [make_re(bench.rng, seq, 4, seq, seq == 19, 1, 2, False) for seq in range(20)]
+    bench.prepare(res)
+    writes = []
+    stall_end = None
+    for number, re in enumerate(res):
+        if number == 8:
+            bench.llr_ready_prob = 0.0
+        if number == 14:
+            bench.llr_ready_prob = 1.0
+            stall_end = bench.cycle
+        bench.write(re)
+        writes.append(bench.cycle)
+        await ClockCycles(dut.clk, gap)
+    await bench.finish()
+    sizes = [len(beat[1]) for beat in bench.beats]
+
+    # Sink ready: the model on the write cycles, as every RE is staged a fixed delay after its write
+    expected = held_beats(res[:8], writes[:8])
+    assert sizes[:len(expected)] == expected, f"beats of {sizes} bytes, {expected} first expected"
+    first = 0
+    for cycle, data, _, _ in bench.beats[:len(expected)]:
+        delay = cycle - writes[first]
+        assert FLUSH_WAIT <= delay <= FLUSH_WAIT + 8, f"beat of RE {first} left {delay} cycles after its write"
+        first += len(data) // 2
+
+    # Sink stalled: REs 8 and 9 wait at the port, REs 10 and 11 in the stage past their hold
+    assert sizes[4:6] == [4, 4], f"beats of {sizes} bytes, REs 8 to 11 in two beats of 4 expected"
+    assert bench.beats[4][0] > stall_end, "a beat was taken during the stall"
+    assert bench.beats[5][0] == bench.beats[4][0] + 1, "held beat did not follow the beat at the port"
