@@ -636,6 +636,17 @@ Tests
      - the same with rank-1 QPSK, AVG = CAP = 1, at group 12 (the first 32
        REs within 36 cycles) and at group 4 (within 116 cycles)
      - latency of the densest rank-1 bursts for rotation and for QR
+   * - ``latency.test_latency_partial_hold``,
+       ``latency.test_latency_partial_hold_group4``
+     - one PRB of rank-1 QPSK in minimum-residual order with AVG = CAP = 1
+       and sinks ready. The pilot comes right after the channel column,
+       RE 1 108 cycles after the pilot and REs 2 to 11 every 15 cycles, so
+       each RE joins the pilot's partial LLR beat within 16 cycles of the
+       one before. At group 4 the column of each later group comes in the
+       cycle before its first RE. Every beat must be taken in its planned
+       cycle, no output may stall, and every RE is timed and checked
+       against the model.
+     - latency of a partial LLR beat that REs keep joining (egress hold)
 
 Soft input
 ~~~~~~~~~~

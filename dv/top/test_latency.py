@@ -700,3 +700,83 @@ async def test_latency_cap1_burst_group4(dut):
         span = await burst_behind_cut(dut, layers=1, group=4)
         assert span <= qr_paced(4), f"the burst took {span} cycles to arrive"
     await bounded(dut, body(), 60_000)
+
+
+# PARTIAL BEAT HOLD
+SPARSE_FIRST = 108  # cycles from the pilot to RE 1
+SPARSE_STEP = 15  # cycles between later REs, one less than the hold
+
+
+def sparse_cap1(env, number, group):
+    """One PRB of rank-1 QPSK REs in minimum-residual order with AVG = CAP = 1, so eight REs fill an LLR beat."""
+    desc = Desc(nprb=1, nsym=1, layers=1, qm=2, group=group, order=2, radius=4, frac=3, clip=127, avg=1, cap=1,
+                alloc_num=number)
+    return env.make(desc, snr_db=10)
+
+
+def sparse_plan(alloc):
+    """Planned cycle of every beat from the pilot, RE 0 at 0, RE 1 at SPARSE_FIRST and each later RE SPARSE_STEP
+    after the one before. The channel columns of a group go back to back right before its first RE."""
+    targets = [0] + [SPARSE_FIRST + SPARSE_STEP * (index - 1) for index in range(1, alloc.desc.num_re)]
+    plan = [None] * len(alloc.beats)
+    columns = 0
+    for position in reversed(range(len(alloc.beats))):
+        beat = alloc.beats[position]
+        if beat.re >= 0:
+            plan[position] = targets[beat.re]
+            columns = 0
+            following = plan[position]
+        else:
+            columns += 1
+            plan[position] = following - columns
+    return plan
+
+
+async def sparse_hold(dut, group):
+    """Sends the REs of sparse_cap1 at the planned cycles with the sinks always ready. Each RE joins the pilot's
+    partial LLR beat within 16 cycles of the one before, so RE 0 stays within 4 C + 200 cycles only when the hold
+    counts from the beat's first byte. The scoreboard checks every RE against the model and its bound."""
+    env = Env(dut)
+    await env.start()
+    samples = {}
+    env.spawn(watch_ports(env, samples))
+    alloc = sparse_cap1(env, 1, group)
+    plan = sparse_plan(alloc)
+    pauses = {position: later - earlier - 1 for position, (earlier, later) in enumerate(zip(plan, plan[1:]))
+              if later - earlier > 1}
+    await env.submit(alloc)
+    await env.send(alloc, pause_after=pauses)
+    await env.drain()
+
+    # Stimulus as planned
+    pilot = alloc.rx_cycle[0]
+    seen = [cycle - pilot for cycle in alloc.beat_cycles]
+    assert seen == plan, f"beats taken at {seen} cycles from the pilot, planned {plan}"
+
+    # Timing of every RE
+    desc = alloc.desc
+    latencies = [alloc.llr_cycles[(index + 1) * desc.re_bytes - 1] - alloc.rx_cycle[index]
+                 for index in range(desc.num_re)]
+    first_beat = next(beat for beat in env.llr.beats if beat[4] == alloc.tag)
+    stalled = sum(sample.stalled for sample in samples.values())
+    env.log.info(f"group {group}: pilot's LLR beat left at p + {first_beat[0] - pilot} with "
+                 f"{bin(first_beat[2]).count('1') // desc.re_bytes} REs, bound p + {bound(desc)}; "
+                 f"latencies {latencies}")
+    env.finish()
+
+    assert stalled == 0, f"an output stalled in {stalled} cycles"
+    check_timed(env, [alloc])
+
+
+@cocotb.test()
+async def test_latency_partial_hold(dut):
+    """Rank-1 QPSK REs at group 12 with cap 1, whose pilot is followed by RE 1 after 108 cycles and by REs 2 to 11
+    every 15 cycles, so the pilot's partial beat gains an RE within every hold of 16 cycles."""
+    await bounded(dut, sparse_hold(dut, 12), 20_000)
+
+
+@cocotb.test()
+async def test_latency_partial_hold_group4(dut):
+    """The same timing at group 4, where the channel column of each later group comes in the cycle before its
+    first RE, so RE 4 is the pilot of the next group and reaches egress long after RE 3."""
+    await bounded(dut, sparse_hold(dut, 4), 20_000)
