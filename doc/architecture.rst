@@ -445,6 +445,69 @@ cycles and are all trimmed behind 64 busy contexts. The last of them waits
 cycles are used. The directed tests of ``dv/top/test_latency.py`` run this
 case and the others of the review.
 
+At the smallest caps an RE can reach its engine after its finish-by time.
+A load after ``F - 4(S + 1)`` gets the grant floor of L nodes, so the RE
+still takes its S set-up turns and its first leaf, which ends it on the
+grant. At cap 1, F lies 124 cycles after the RE's beat while the way to the
+load alone can take 145, so the table above does not cover such an RE. Its
+path counts from the beat instead, and the second table gives each step at
+most for an RE in minimum-residual order at group 12.
+
+=========================================== ================
+step                                        cycles
+=========================================== ================
+QR wait, QR, rotation and dispatch          14 + 97 + 20 + 3
+rotation behind earlier REs of its group    11
+first set-up turn starts after the load     4
+set-up turns                                4S
+first leaf turn, which reaches the grant    4
+completion turn to the RE's last beat       22
+partial last beat waiting for the next RE   16
+wait behind older completions               0
+total                                       191 + 4S
+=========================================== ================
+
+The REs of a group arrive one a cycle and rotation takes one every 2
+cycles, so the last of 12 waits 11 cycles more than the pilot (3 at group 4,
+5 at group 6). The completion turn and the steps after it are those of the
+first table. REs loaded this late leave rotation in order, at least 2 cycles
+apart, and the REs of one allocation share S, so they reach the LLR unit in
+order no faster than it takes them. We have not bounded the arbiter wait
+when allocations of different S meet here.
+
+The bound is ``4 C + 200``, so the margin is ``9 + 4 (C - S)``. The worst
+case is 195 cycles against 204 at L = C = 1 (S = 1), and every soft RE with
+C = L keeps the same 9 cycles because its S is L. Hard REs with L >= 2 keep
+13. A larger cap moves F and the bound later while the path stays the same.
+
+At group 12 a group needs 24 cycles in rotation against QR's 16, so in a
+burst the REs of later groups also wait behind earlier groups. The table
+does not bound that wait, and the group-12 bursts below measure it. The
+bursts run behind 64 contexts that a cap broadcast cuts, so their REs load
+after F with the grant L. The worst latencies in cycles were measured on
+the RTL (``make top-latency``). The partial-beat cases
+send the pilot of a rank-1 allocation at cap 1, RE 1 108 cycles later and
+REs 2 to 11 every 15 cycles, so each RE joins the pilot's partial beat
+within 16 cycles of the one before.
+
+========================================== ========== ====== ======== ======
+directed test                              L, cap     group  worst    bound
+========================================== ========== ====== ======== ======
+``test_latency_cap1_burst``                1, 1       12     186      204
+``test_latency_cap1_burst_group4``         1, 1       4      186      204
+``test_latency_cap2_burst``                2, 2       12     180      208
+``test_latency_cap2_burst_soft``           2, 2 soft  12     184      208
+``test_latency_cap2_burst_group4``         2, 2       4      170      208
+``test_latency_cap4_burst_group4``         4, 4       4      176      216
+``test_latency_cap4_burst_group4_soft``    4, 4 soft  4      180      216
+``test_latency_partial_hold``              1, 1       12     251      204
+``test_latency_partial_hold_group4``       1, 1       4      206      204
+========================================== ========== ====== ======== ======
+
+The two partial-beat cases fail. Egress holds the pilot's beat past 16
+cycles while further REs join it, so the pilot leaves 251 cycles after its
+beat at group 12 and 206 at group 4, against 204. They are known issues.
+
 Latency at high SNR
 -------------------
 
