@@ -492,3 +492,86 @@ the rule on a write of CTRL to cover both streams and for ``L_A`` to be
 rounded half away from zero when F < FA. The specification now says each
 of these. It found no fault in the bounds of the selection, which are true
 lower bounds, in the extrinsic clip or in the saturation of ``L_D``.
+
+Review of the full-metric descent and admission at QR's rate
+------------------------------------------------------------
+
+A soft RE's first descent now chooses every level on the full metric
+(detection algorithm note, Soft input, First descent), which takes rotation
+from 16 to 20 cycles for every RE. One reviewer with only the requirements
+and the specification worked the change by hand and with small scripts
+against the model. The directed tests that its first finding asked for
+showed that bursts of small REs could queue in front of QR, so ingest now
+admits the first RE of a group only after QR has taken the groups ahead
+(interface note, Input stream). A second reviewer, with no part in either
+change, reviewed that rule together with the rotation latency and a trim
+of the grant at the load. The trim passed review but cost the sustained
+rate, because every load waited a cycle for its grant, so it was withdrawn
+and the dispatcher is unchanged. The tests named below are in
+``dv/top/test_latency.py`` unless another file is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FD1
+     - The latency path table assumed that every RE is loaded before its
+       finish-by time F. At the smallest caps (C = A = L) an RE reaches
+       dispatch 134 to 145 cycles after its beat, past F, and runs its
+       set-up turns and first leaf after F. Bursts of 36 such REs at
+       group 4 queued in front of QR, which takes one group every 16
+       cycles, and left up to 231 cycles after their beat against 204
+       (cap 1), 214 against 208 (cap 2) and 220 against 216 (soft cap 4).
+     - high
+     - Ingest admits a group's first RE only after QR has taken every
+       group ahead, so a group leaves QR at most 111 cycles after its
+       pilot. The architecture note gives the path of REs loaded after F.
+     - ``test_latency_cap1_burst_group4``,
+       ``test_latency_cap2_burst_group4``,
+       ``test_latency_cap4_burst_group4_soft`` and the other cases of
+       the section on the smallest caps
+   * - FD2
+     - Rotation's four more cycles move every RE's dispatch four cycles
+       closer to its finish-by time, so a hard RE whose grant the time
+       trims can get one turn less than before (L = 2, A = C = 8, unloaded:
+       grant 7 in place of 8), and hard allocations are no longer bit for
+       bit as before soft input in that case.
+     - medium
+     - None in the design: a hard RE takes the same 20 cycles, because REs
+       leave rotation in order. The README lists it, and the figures of
+       the hard targets were measured again.
+     - ``make measure HSD_FULL=1``
+   * - FD3
+     - With four more cycles in rotation the REs between ingest and
+       dispatch use about 30.4 of the 32 places at group 4 and line rate,
+       which leaves little room for REs that wait for a context.
+     - low
+     - None. The sustained rate is measured against its target.
+     - ``test_reduced_throughput``, ``make measure HSD_FULL=1``
+   * - FD4
+     - The descent's tie rule on the exact F can pick another amplitude
+       than the leaf rule on the floored ``A(t) + c(t)`` (16-QAM,
+       e = -943, r = 435, costs 3, 1, 0, 1: F picks -1, the leaf rule -3),
+       and F needs 53-bit compares.
+     - low
+     - None. Both choices have the same partial distance, and the exact
+       F is the specification.
+     - ``descent_ties`` (``make unit-rotate``),
+       ``test_descent_is_the_brute_force_minimum_of_f`` (``make
+       model-test``)
+   * - FD5
+     - Egress restarted its hold of a partial beat at every appended RE,
+       so with rank-1 QPSK REs at cap 1 arriving 15 cycles apart the
+       pilot's beat left 251 cycles after its beat at group 12 and 206 at
+       group 4, against 204.
+     - high
+     - The hold counts from the beat's first byte and an append does not
+       restart it (interface note, LLR stream).
+     - ``test_latency_partial_hold``,
+       ``test_latency_partial_hold_group4``,
+       ``hold_counts_from_first_byte`` (``make unit-egress``)
