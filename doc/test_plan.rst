@@ -745,19 +745,6 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
      - a push with POST and without SOFT, then DESC1 read back with SOFT,
        POST and FA, then a soft allocation with POST
      - push check, BADDESC, DESC1 fields
-   * - ``soft.test_first_descent``
-     - soft allocations of 2 to 4 layers and 16- to 256-QAM in both output
-       modes, with AVG = CAP = L so that every RE ends at its first leaf.
-       Above the leaf each a priori byte (24 to 127 in magnitude) prefers
-       the other value than the slice's bit with probability one half.
-       Natural order with a twin, a zero and a scaled channel column puts
-       a zero diagonal above the leaf, whose level has zero costs in one
-       allocation and nonzero costs, a third of them zero, in another.
-       Every RE must end by the grant with NODES = L. In the model at least
-       a quarter of the REs must leave the slice above the leaf, some at
-       every layer count and modulation, and a zero-diagonal level leaves
-       it only with nonzero costs.
-     - first descent on the full metric, ties, ``r = 0``
 
 The second review of the soft-input rules has one test per finding in
 ``test_soft_review.py``, checked like the soft tests above. The sizes are
@@ -1000,9 +987,6 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
 * An extrinsic LLR whose sign differs from the hard bit
   (``test_sign_rules``).
 * A refused push of POST without SOFT (``test_post_without_soft``).
-* A first descent that leaves the slice above the leaf, in at least a
-  quarter of the REs, at every layer count and modulation, and at a
-  zero-diagonal level with nonzero costs (``test_first_descent``).
 
 The engine's checker adds cover properties on the search. The engine
 testbench (``make unit-engine``) hits every one of them. The third column

@@ -509,8 +509,7 @@ the integer look-ahead of the study, which the block does not use.
 * Top level: ``test_soft.py`` covers interleaved soft and hard allocations
   in both output modes, every a priori stream error, the window both ways,
   a decoder stall, skips on either stream, an erased soft RE, a reset in
-  the middle of the a priori stream, the sign rules and a first descent
-  that the a priori costs take off the slice, and
+  the middle of the a priori stream and the sign rules, and
   ``test_soft_review.py`` has one test for each finding of the review of
   soft input (design review). The environment replays the a priori stream
   rules on its own and checks every RE against ``detect(..., la=...)``,

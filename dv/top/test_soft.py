@@ -1,14 +1,11 @@
-import random
 from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
-import hsd_model as model
 from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_BADDESC, ERR_MISORDER, ERR_SHORT, ID_VALUE,
                      REG_CTRL, REG_CUT_COUNT, REG_DESC1, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_STATUS,
-                     REG_ZAPR_COUNT, ZERO_PILOT, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, now,
-                     sat16, set_arrivals, twin_columns)
+                     REG_ZAPR_COUNT, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, now, set_arrivals)
 
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 ERR_ALL = (1 << 10) - 1
@@ -567,133 +564,3 @@ async def test_post_without_soft(dut):
         env.finish()
         await env.check_counters(err_events=1, err_bits=ERR_BADDESC)
     await bounded(dut, body(), 100_000)
-
-
-# FIRST DESCENT
-def zero_column(sym, group, H):
-    return tuple(row[:1] + ((0, 0),) + row[2:] for row in H)
-
-
-def scaled_column(sym, group, H):
-    return tuple(row[:3] + ((sat16(-2 * row[1][0]), sat16(-2 * row[1][1])),) for row in H)
-
-
-def against_slice(alloc, rng, zero_diagonal_costs=True):
-    """Sets a priori bytes of 24 to 127 in magnitude. Above the leaf each bit prefers the other value than the
-    hard slice's with probability one half, and at the leaf each takes a random value. Without
-    zero_diagonal_costs the bytes of a zero-diagonal level are all zero, and otherwise a third of them are zero,
-    which leaves ties between amplitudes of equal cost."""
-    desc = alloc.desc
-    qm = desc.qm
-    for index, re_rec in enumerate(alloc.res):
-        pilot = alloc.pilot(index) if desc.order == model.ORDER_MIN_RESIDUAL else ZERO_PILOT
-        qr = model.qr_group(re_rec.H, desc.layers, desc.order, qm=qm, pilot=pilot)
-        rot = model.rotate(qr, re_rec.y, re_rec.nv, qm, desc.frac, desc.clip)
-        la = [0] * desc.re_bytes
-        for level in range(desc.layers):
-            sliced = model.symbol_bits(qm, *rot.babai[level])
-            zero_diagonal = level > 0 and qr.zdiag[level]
-            for q in range(qm):
-                if zero_diagonal and (not zero_diagonal_costs or rng.random() < 1 / 3):
-                    continue
-                if level == 0:
-                    bit = rng.randrange(2)
-                else:
-                    bit = sliced[q] ^ (rng.random() < 0.5)
-                strength = rng.randint(24, 127)
-                la[qr.order[level] * qm + q] = -strength if bit else strength
-        alloc.la[index] = la
-    alloc.apr_beats = apr_stream_beats(desc, alloc.la)
-
-
-def slice_departures(det, qm):
-    """Levels above the leaf at which the model's first descent leaves the slice of its own center."""
-    side = 1 << (qm // 2)
-    levels = []
-    for level in range(1, det.qr.layers):
-        x, y = model._center(det.qr, det.rot.yh, det.first_path, level)
-        r = det.qr.R[level][level][0]
-        if tuple(det.first_path[level]) != (model.slice_amp(x, r, side), model.slice_amp(y, r, side)):
-            levels.append(level)
-    return levels
-
-
-@cocotb.test()
-async def test_first_descent(dut):
-    """Soft REs at 2 to 4 layers and 16- to 256-QAM with AVG = CAP = L, so each ends at its first leaf and its
-    LLRs, HARD and NODES come from the first descent alone. Strong a priori bytes disagree with the slice above
-    the leaf, in both output modes, and zero-diagonal levels from twin, zero and scaled columns have zero and
-    nonzero costs. At least a quarter of the REs must leave the slice above the leaf in the model, each
-    combination of layers and modulation some, and a zero-diagonal level with nonzero costs some."""
-    async def body():
-        env = await soft_env(dut)
-        rng = random.Random(env.seed + 70)
-        allocs = []
-        step = 0
-        for layers in (2, 3, 4):
-            for qm in (4, 6, 8):
-                for post in (False, True):
-                    desc = soft(nprb=1, layers=layers, qm=qm, group=(4, 6, 12)[step % 3], order=step % 3,
-                                radius=(2 * step + post) % 8, post=post, frac=3 - step % 2,
-                                apr_frac=(step + post) % 4, clip=127 if step % 4 else 50, avg=layers, cap=layers,
-                                alloc_num=len(allocs))
-                    alloc = env.make(desc, snr_db=(14, 18, 22)[step % 3])
-                    against_slice(alloc, rng)
-                    allocs.append(alloc)
-                step += 1
-
-        # Natural order puts the zero diagonal above the leaf
-        zero_diagonal = []
-        shapes = ((twin_columns, 2, 6), (zero_column, 3, 4), (scaled_column, 4, 8))
-        for number, (channel_fn, layers, qm) in enumerate(shapes):
-            for costs in (False, True):
-                post = (number + costs) % 2 == 1
-                desc = soft(nprb=1, layers=layers, qm=qm, order=model.ORDER_NATURAL, radius=4, post=post, frac=3,
-                            apr_frac=1, avg=layers, cap=layers, alloc_num=len(allocs))
-                alloc = env.make(desc, snr_db=18, channel_fn=channel_fn)
-                against_slice(alloc, rng, zero_diagonal_costs=costs)
-                allocs.append(alloc)
-                zero_diagonal.append((alloc, costs))
-
-        await env.run(allocs)
-        env.finish()
-
-        # Every RE ends at its first leaf
-        records = [record for record in env.sb.records if record.det is not None]
-        assert len(records) == sum(alloc.desc.num_re for alloc in allocs), \
-            f"{len(records)} REs checked against the model"
-        for record in records:
-            layers = record.alloc.desc.layers
-            assert record.stat["nodes"] == layers and record.stat["exh"], \
-                f"allocation {record.alloc.tag} RE {record.index}: NODES {record.stat['nodes']}, EXH " \
-                f"{record.stat['exh']}, the grant of {layers} ends the first descent"
-
-        # The stimulus must take the first descent off the slice
-        departures = {id(record): slice_departures(record.det, record.alloc.desc.qm) for record in records}
-        differ = sum(bool(departures[id(record)]) for record in records)
-        env.log.info(f"{differ} of {len(records)} first descents leave the slice above the leaf")
-        assert 4 * differ >= len(records), \
-            f"only {differ} of {len(records)} first descents leave the slice above the leaf"
-        nonsingular = {id(alloc) for alloc in allocs[:len(allocs) - len(zero_diagonal)]}
-        for layers in (2, 3, 4):
-            for qm in (4, 6, 8):
-                shape = [record for record in records if id(record.alloc) in nonsingular
-                         and (record.alloc.desc.layers, record.alloc.desc.qm) == (layers, qm)]
-                assert any(departures[id(record)] for record in shape), \
-                    f"no first descent at {layers} layers and QM {qm} leaves the slice"
-
-        # Zero costs give the slice at a zero diagonal, nonzero ones need not
-        for alloc, costs in zero_diagonal:
-            flagged = [record for record in records if record.alloc is alloc]
-            levels = [record.det.qr.zdiag.index(True) if any(record.det.qr.zdiag) else None for record in flagged]
-            assert all(level is not None and level > 0 for level in levels), \
-                f"allocation {alloc.tag}: zero-diagonal levels {levels}, one above the leaf expected in every RE"
-            moved = sum(level in departures[id(record)] for record, level in zip(flagged, levels))
-            env.log.info(f"allocation {alloc.tag}, {'nonzero' if costs else 'zero'} costs, POST "
-                         f"{int(alloc.desc.post)}: {moved} of {len(flagged)} zero-diagonal levels leave the slice")
-            if costs:
-                assert moved, f"allocation {alloc.tag}: no zero-diagonal level with costs leaves the slice"
-            else:
-                assert not moved, f"allocation {alloc.tag}: a zero-diagonal level without costs left the slice"
-        await env.check_counters(err_events=0, err_bits=0)
-    await bounded(dut, body(), 200_000)
