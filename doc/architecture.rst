@@ -236,14 +236,9 @@ has SOFT set, and a hard RE sees no change.
   release, so the REs behind a late decoder keep their search time and the
   REs already released keep their finish-by times.
 * Rotation turns each byte into a cost in metric units and a preferred bit,
-  by level, chooses every level of its first descent on the full metric,
-  adds the symbol costs to the partial distances and ends the descent in
-  the soft leaf, at one RE every 2 cycles with its latency of 20 cycles.
-  Each level takes three stages. Because the group entry holds ``r^2 t^2``
-  and ``r R[k][j]``, ``r e_k`` follows the path by shifts and adds, and the
-  level compares every pair within each group of four amplitudes on ``F``
-  in one stage and the four winners in the next. A hard RE takes the same
-  choice with zero costs, which is its slice.
+  by level, adds the symbol costs to the partial distances of its first
+  descent and ends it in the soft leaf, at one RE every 2 cycles with its
+  latency of 16 cycles.
 * An engine stores the 32 costs of each context once. When it writes a
   level's lists it writes the level's in-phase and quadrature costs in
   zigzag order beside them, with the suffix minima of the quadrature costs,
@@ -389,14 +384,14 @@ dispatch long after their finish-by time. Ingest therefore admits the first
 RE of a group only after QR has taken every group ahead of it. QR is then
 ready again at most 15 cycles after the pilot beat, which is 14 cycles later
 than when QR is idle, so while its outputs are ready the group leaves QR at
-most 111 cycles after its pilot beat, and rotation's 20 cycles follow. The rule holds only a pilot and only
-while QR is busy, so QR still takes a group every 16 cycles when the input
+most 111 cycles after its pilot beat, and rotation's 16 cycles follow.
+The rule holds only a pilot and only while QR is busy, so QR still takes a group every 16 cycles when the input
 runs at line rate.
 
 In the group-4 bursts at the smallest cap of the directed latency tests,
-every pilot after the first waits the full 14 cycles, and each RE reaches an
-engine 134 to 137 cycles after its beat. Without the rule the last groups of
-these bursts reached an engine up to 184 cycles after their beats.
+every pilot after the first waits the full 14 cycles. Without the rule the
+last groups of these bursts reached an engine up to 184 cycles after their
+beats.
 
 The latency target is 4 x cap + 200 cycles from an RE's last input beat while
 the sink is ready. Arrival is the cycle of the RE's received-vector beat, so
@@ -436,14 +431,14 @@ At the smallest caps an RE can reach its engine after its finish-by time.
 A load after ``F - 4(S + 1)`` gets the grant floor of L nodes, so the RE
 still takes its S set-up turns and its first leaf, which ends it on the
 grant. At cap 1, F lies 124 cycles after the RE's beat while the way to the
-load alone can take 145, so the table above does not cover such an RE. Its
+load alone can take 141, so the table above does not cover such an RE. Its
 path counts from the beat instead, and the second table gives each step at
 most for an RE in minimum-residual order at group 12.
 
 =========================================== ================
 step                                        cycles
 =========================================== ================
-QR wait, QR, rotation and dispatch          14 + 97 + 20 + 3
+QR wait, QR, rotation and dispatch          14 + 97 + 16 + 3
 rotation behind earlier REs of its group    11
 first set-up turn starts after the load     4
 set-up turns                                4S
@@ -451,7 +446,7 @@ first leaf turn, which reaches the grant    4
 completion turn to the RE's last beat       22
 partial last beat waiting for the next RE   16
 wait behind older completions               0
-total                                       191 + 4S
+total                                       187 + 4S
 =========================================== ================
 
 The REs of a group arrive one a cycle and rotation takes one every 2
@@ -462,10 +457,10 @@ apart, and the REs of one allocation share S, so they reach the LLR unit in
 order no faster than it takes them. We have not bounded the arbiter wait
 when allocations of different S meet here.
 
-The bound is ``4 C + 200``, so the margin is ``9 + 4 (C - S)``. The worst
-case is 195 cycles against 204 at L = C = 1 (S = 1), and every soft RE with
-C = L keeps the same 9 cycles because its S is L. Hard REs with L >= 2 keep
-13. A larger cap moves F and the bound later while the path stays the same.
+The bound is ``4 C + 200``, so the margin is ``13 + 4 (C - S)``. The worst
+case is 191 cycles against 204 at L = C = 1 (S = 1), and every soft RE with
+C = L keeps the same 13 cycles because its S is L. Hard REs with L >= 2 keep
+17. A larger cap moves F and the bound later while the path stays the same.
 
 At group 12 a group needs 24 cycles in rotation against QR's 16, so in a
 burst the REs of later groups also wait behind earlier groups. The table

@@ -21,7 +21,6 @@ hsd_rotate_slice.sv
 hsd_rotate_sqdist.sv
 hsd_rotate_recip.sv
 hsd_rotate_cost.sv
-hsd_rotate_choose.sv
 hsd_rotate_leaf.sv
 hsd_rotate.sv
 hsd_rstore.sv

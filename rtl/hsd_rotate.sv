@@ -23,7 +23,6 @@ module hsd_rotate
   localparam int unsigned GROUP_DEPTH = 4;
   localparam int unsigned PTR_W = $clog2(GROUP_DEPTH);
   localparam int unsigned NUM_OFF = MAX_LAYERS * (MAX_LAYERS - 1) / 2;
-  localparam int unsigned NUM_CROSS = (MAX_LAYERS - 1) * (MAX_LAYERS - 2) / 2;  // r R[k][j], k >= 1
   localparam int unsigned THR_HALF = 7;
   localparam int unsigned THR_W = R_W + 4;
   localparam int unsigned PROD_W = W_W + IN_W;
@@ -44,35 +43,28 @@ module hsd_rotate
   localparam int unsigned ST_SUM = 2;
   localparam int unsigned ST_ROUND = 3;
   localparam int unsigned ST_YH = 4;
-  localparam int unsigned ST_LEAF = ST_YH + 3 * MAX_LAYERS - 2;  // leaf center final
+  localparam int unsigned ST_LEAF = ST_YH + 2 * MAX_LAYERS - 2;  // leaf center final
   localparam int unsigned LEAF_STAGES = 4;
   localparam int unsigned ST_OUT = ST_LEAF + LEAF_STAGES + 1;
   localparam int unsigned ST_LSH = 1;
   localparam int unsigned ST_RCLIP = 3;
   localparam int unsigned ST_INVN = INVN_W / RECIP_STEPS + 1;
 
-  // The center of level k is final three stages after that of level k + 1,
-  // and its symbol two stages after its center. The partial distance
-  // follows four stages after the symbol.
-  function automatic int unsigned st_center(input int unsigned k);
-    return ST_YH + 1 + 3 * (MAX_LAYERS - 1 - k);
-  endfunction
-
-  function automatic int unsigned st_choose(input int unsigned k);
-    return st_center(k) + 2;
+  // Level k is sliced two stages after level k + 1; its numerator is final
+  // one stage before its slice, and its partial distance four stages after.
+  function automatic int unsigned st_slice(input int unsigned k);
+    return ST_YH + 1 + 2 * (MAX_LAYERS - 1 - k);
   endfunction
 
   function automatic int unsigned st_ped(input int unsigned k);
-    return st_choose(k) + 4;
+    return st_slice(k) + 4;
   endfunction
 
-  localparam int unsigned ST_CHOOSE_TOP = st_choose(MAX_LAYERS - 1);
+  localparam int unsigned ST_SLICE_TOP = st_slice(MAX_LAYERS - 1);
   localparam int unsigned ST_PED_TOP = st_ped(MAX_LAYERS - 1);
-  localparam int unsigned ST_SCALED = ST_YH + 1;  // r yh
-  localparam int unsigned ST_SCALED_LAST = st_center(1);
-  localparam int unsigned ST_READ_LAST = ST_LEAF + 1;
-  localparam int unsigned COST_LEAD = 3;  // byte pick to costs
-  localparam int unsigned ST_SCALE_LAST = ST_LEAF + 2 - COST_LEAD;
+  localparam int unsigned ST_READ_LAST = st_slice(0);
+  localparam int unsigned COST_LEAD = 3;  // byte pick to costs, ready as the level is sliced
+  localparam int unsigned ST_SCALE_LAST = st_slice(0) - COST_LEAD + 1;
 
   typedef logic [THR_HALF-1:0][THR_W-1:0] thr_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -80,27 +72,6 @@ module hsd_rotate
   // HELPERS
   function automatic int unsigned off_index(input int unsigned row, input int unsigned col);
     return row * (2 * MAX_LAYERS - row - 1) / 2 + col - row - 1;
-  endfunction
-
-  function automatic int unsigned cross_index(input int unsigned row, input int unsigned col);
-    return (row - 1) * (2 * MAX_LAYERS - row - 2) / 2 + col - row - 1;
-  endfunction
-
-  // A diagonal is an integer square root below 2^18, so its top bits are zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [DIAG_W-1:0] diag_value(input r_part_t diag);
-    return DIAG_W'($unsigned(diag));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic num_scaled_cplx_t scaled_sub(input num_scaled_cplx_t acc,
-                                                  input cross_cplx_t coef, input sym_t sym);
-    num_scaled_cplx_t result;
-    result.re = acc.re - NUM_SCALED_W'(coef.re) * NUM_SCALED_W'(sym.i)
-        + NUM_SCALED_W'(coef.im) * NUM_SCALED_W'(sym.q);
-    result.im = acc.im - NUM_SCALED_W'(coef.re) * NUM_SCALED_W'(sym.q)
-        - NUM_SCALED_W'(coef.im) * NUM_SCALED_W'(sym.i);
-    return result;
   endfunction
 
   function automatic e_cplx_t num_sub(input e_cplx_t acc, input r_cplx_t coef, input sym_t sym);
@@ -129,6 +100,15 @@ module hsd_rotate
     return YH_W'(shifted);
   endfunction
 
+  function automatic amp_t amp_limit(input logic [3:0] qm);
+    case (qm)
+      4'd2: return amp_t'(1);
+      4'd4: return amp_t'(3);
+      4'd6: return amp_t'(7);
+      default: return amp_t'(15);
+    endcase
+  endfunction
+
   function automatic logic [3:0] bit_length(input logic [MANT_W-1:0] value);
     logic [3:0] length;
     length = '0;
@@ -152,15 +132,6 @@ module hsd_rotate
   r_part_t [MAX_LAYERS-1:0] grp_diag_q[GROUP_DEPTH];
   r_cplx_t [NUM_OFF-1:0] grp_off_q[GROUP_DEPTH];
   order_t grp_order_q[GROUP_DEPTH];
-  cross_cplx_t [NUM_CROSS-1:0] grp_cross_q[GROUP_DEPTH];
-  square_table_t grp_square_q[GROUP_DEPTH][1:MAX_LAYERS-1];
-
-  // GROUP PRODUCTS
-  logic fill_valid_q1;
-  logic fill_valid_q2;
-  logic [PTR_W-1:0] fill_ptr_q1;
-  logic [PTR_W-1:0] fill_ptr_q2;
-  logic [2*DIAG_W-1:0] fill_square_q2[1:MAX_LAYERS-1];  // r^2
 
   // HANDSHAKE AND CONTROL
   logic run_q;
@@ -184,10 +155,9 @@ module hsd_rotate
   sum_t sum_q3[MAX_LAYERS][2];
   yh_cplx_t [MAX_LAYERS-1:0] yh_q[ST_YH:ST_OUT-1];
   e_cplx_t [MAX_LAYERS-1:0] num_q[ST_YH:ST_OUT-1];
-  num_scaled_cplx_t [MAX_LAYERS-1:1] num_scaled_q[ST_SCALED:ST_SCALED_LAST];
-  sym_t [MAX_LAYERS-1:0] sym_q[ST_CHOOSE_TOP:ST_OUT-1];
+  sym_t [MAX_LAYERS-1:0] sym_q[ST_SLICE_TOP:ST_OUT-1];
   dist_t [MAX_LAYERS-1:0] ped_q[ST_PED_TOP:ST_OUT-1];
-  thr_t thr_leaf_q;
+  thr_t thr_q[MAX_LAYERS];
   logic signed [LSH_W-1:0] lsh_q[ST_LSH:ST_OUT-1];
   logic [CLIP_MANT_W-1:0] clip_mant_q1;
   logic [5:0] clip_exp_q1;
@@ -199,16 +169,13 @@ module hsd_rotate
 
   // LEVEL RESULTS
   e_cplx_t [MAX_LAYERS-1:0] num_upd[MAX_LAYERS-1];
-  num_scaled_cplx_t [MAX_LAYERS-1:1] num_scaled_upd[1:MAX_LAYERS-2];
   sym_t sym_upd[1:MAX_LAYERS-1];
   dist_t dist_re[1:MAX_LAYERS-1];
   dist_t dist_im[1:MAX_LAYERS-1];
   dist_t ped_upd[1:MAX_LAYERS-1];
   logic [INVN_W-1:0] recip_invn;
-  level_cost_t level_cost_new[MAX_LAYERS];  // a stage before the center, the leaf's at its stage 1
-  logic [LEVEL_BITS-1:0] level_prefer_new[MAX_LAYERS];
-  level_cost_t level_cost[1:MAX_LAYERS-1];  // a stage after the symbol
-  logic [LEVEL_BITS-1:0] level_prefer[1:MAX_LAYERS-1];
+  level_cost_t level_cost[MAX_LAYERS];  // one stage after the slice, the leaf's at it
+  logic [LEVEL_BITS-1:0] level_prefer[MAX_LAYERS];
   level_cost_t level_cost_out[MAX_LAYERS];  // at the output
   logic [LEVEL_BITS-1:0] level_prefer_out[MAX_LAYERS];
   amp_t leaf_amp_i;
@@ -253,20 +220,8 @@ module hsd_rotate
       grp_rd_ptr_q <= '0;
       valid_q <= '0;
       pop_q <= '0;
-      fill_valid_q1 <= 1'b0;
-      fill_valid_q2 <= 1'b0;
-      fill_ptr_q1 <= '0;
-      fill_ptr_q2 <= '0;
     end else begin
       run_q <= 1'b1;
-      fill_valid_q1 <= qr_fire;
-      fill_valid_q2 <= fill_valid_q1;
-      if (qr_fire) begin
-        fill_ptr_q1 <= grp_wr_ptr_q[PTR_W-1:0];
-      end
-      if (fill_valid_q1) begin
-        fill_ptr_q2 <= fill_ptr_q1;
-      end
       if (qr_fire) begin
         grp_wr_ptr_q <= grp_wr_ptr_q + 1'b1;
       end
@@ -292,43 +247,6 @@ module hsd_rotate
         grp_diag_q[grp_wr_ptr_q[PTR_W-1:0]][k] <= qr_rotate_group.rent.r[k][k].re;
         for (int unsigned j = k + 1; j < MAX_LAYERS; j++) begin
           grp_off_q[grp_wr_ptr_q[PTR_W-1:0]][off_index(k, j)] <= qr_rotate_group.rent.r[k][j];
-        end
-      end
-    end
-  end
-
-  // Products of an entry are written in the two cycles after it, well before
-  // its first RE reads them at the end of stage 4.
-  always_ff @(posedge clk) begin
-    if (fill_valid_q1) begin
-      for (int unsigned k = 1; k < MAX_LAYERS; k++) begin
-        fill_square_q2[k] <= (2 * DIAG_W)'(diag_value(
-            grp_diag_q[fill_ptr_q1][k]
-        )) * (2 * DIAG_W)'(diag_value(
-            grp_diag_q[fill_ptr_q1][k]
-        ));
-        for (int unsigned j = k + 1; j < MAX_LAYERS; j++) begin
-          grp_cross_q[fill_ptr_q1][cross_index(
-              k, j
-          )].re <= CROSS_W'($signed(
-              {1'b0, diag_value(grp_diag_q[fill_ptr_q1][k])}
-          )) * CROSS_W'(grp_off_q[fill_ptr_q1][off_index(
-              k, j
-          )].re);
-          grp_cross_q[fill_ptr_q1][cross_index(
-              k, j
-          )].im <= CROSS_W'($signed(
-              {1'b0, diag_value(grp_diag_q[fill_ptr_q1][k])}
-          )) * CROSS_W'(grp_off_q[fill_ptr_q1][off_index(
-              k, j
-          )].im);
-        end
-      end
-    end
-    if (fill_valid_q2) begin
-      for (int unsigned k = 1; k < MAX_LAYERS; k++) begin
-        for (int unsigned m = 0; m < NUM_AMPS / 2; m++) begin
-          grp_square_q[fill_ptr_q2][k][m] <= SQUARE_W'(fill_square_q2[k]) * SQUARE_W'((2 * m + 1) * (2 * m + 1));
         end
       end
     end
@@ -419,10 +337,9 @@ module hsd_rotate
 
   // FIRST DESCENT
   // Once s[k+1] is known, its column of R is taken off the numerators of
-  // every level below, so level k only waits for one product. The same is
-  // done for r e with the group's products r R[k][j].
+  // every level below, so level k only waits for one product.
   for (genvar k = 0; k < MAX_LAYERS - 1; k++) begin : g_numerator
-    localparam int unsigned SRC = st_center(k) - 1;
+    localparam int unsigned SRC = st_slice(k) - 2;
     e_cplx_t [MAX_LAYERS-1:0] num_next;
 
     always_comb begin
@@ -434,43 +351,6 @@ module hsd_rotate
     end
 
     assign num_upd[k] = num_next;
-
-    if (k >= 1) begin : g_scaled
-      num_scaled_cplx_t [MAX_LAYERS-1:1] scaled_next;
-
-      always_comb begin
-        scaled_next = num_scaled_q[SRC];
-        for (int unsigned j = 1; j <= k; j++) begin
-          scaled_next[j] = scaled_sub(
-              num_scaled_q[SRC][j], grp_cross_q[ptr_q[SRC]][cross_index(j, k+1)], sym_q[SRC][k+1]);
-        end
-      end
-
-      assign num_scaled_upd[k] = scaled_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_SCALED-1]) begin
-      for (int unsigned k = 1; k < MAX_LAYERS; k++) begin
-        num_scaled_q[ST_SCALED][k].re <= NUM_SCALED_W'($signed(
-            {1'b0, diag_value(grp_diag_q[ptr_q[ST_SCALED-1]][k])}
-        )) * NUM_SCALED_W'(yh_q[ST_SCALED-1][k].re);
-        num_scaled_q[ST_SCALED][k].im <= NUM_SCALED_W'($signed(
-            {1'b0, diag_value(grp_diag_q[ptr_q[ST_SCALED-1]][k])}
-        )) * NUM_SCALED_W'(yh_q[ST_SCALED-1][k].im);
-      end
-    end
-    for (int unsigned n = ST_SCALED + 1; n <= ST_SCALED_LAST; n++) begin
-      if (advance && valid_q[n-1]) begin
-        num_scaled_q[n] <= num_scaled_q[n-1];
-        for (int unsigned k = 1; k < MAX_LAYERS - 1; k++) begin
-          if (n == st_center(k)) begin
-            num_scaled_q[n] <= num_scaled_upd[k];
-          end
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -484,7 +364,7 @@ module hsd_rotate
       if (advance && valid_q[n-1]) begin
         num_q[n] <= num_q[n-1];
         for (int unsigned k = 0; k < MAX_LAYERS - 1; k++) begin
-          if (n == st_center(k)) begin
+          if (n == st_slice(k) - 1) begin
             num_q[n] <= num_upd[k];
           end
         end
@@ -493,47 +373,32 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_LEAF-1]) begin
-      thr_leaf_q <= multiples(grp_diag_q[ptr_q[ST_LEAF-1]][0]);
+    for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
+      if (advance && valid_q[st_slice(k)-2]) begin
+        thr_q[k] <= multiples(grp_diag_q[ptr_q[st_slice(k)-2]][k]);
+      end
     end
   end
 
-  // Levels 1 and up take the amplitude of smallest distance plus cost, level 0 the leaf below
+  // Levels 1 and up take the slice, level 0 the leaf below
   for (genvar k = 1; k < MAX_LAYERS; k++) begin : g_level
-    localparam int unsigned ST = st_choose(k);
-    localparam int unsigned ST_TABLE = st_center(k) - 1;
+    localparam int unsigned ST = st_slice(k);
     amp_t amp_i;
     amp_t amp_q;
 
-    // Choice
-    hsd_rotate_choose #(
-        .PART(0)
-    ) u_choose_i (
-        .clk       (clk),
-        .en        (advance),
-        .qm        (tag_q[ST_TABLE].cfg.qm),
-        .cost      (level_cost_new[k]),
-        .prefer    (level_prefer_new[k]),
-        .square    (grp_square_q[ptr_q[ST_TABLE]][k]),
-        .diag      (diag_value(grp_diag_q[ptr_q[ST_TABLE]][k])),
-        .num_scaled(num_scaled_q[ST_TABLE+1][k].re),
-        .num       (num_q[ST_TABLE+1][k].re),
-        .amp       (amp_i)
+    // Slice
+    hsd_rotate_slice u_slice_i (
+        .num    (num_q[ST-1][k].re),
+        .thr    (thr_q[k]),
+        .amp_max(amp_limit(tag_q[ST-1].cfg.qm)),
+        .amp    (amp_i)
     );
 
-    hsd_rotate_choose #(
-        .PART(1)
-    ) u_choose_q (
-        .clk       (clk),
-        .en        (advance),
-        .qm        (tag_q[ST_TABLE].cfg.qm),
-        .cost      (level_cost_new[k]),
-        .prefer    (level_prefer_new[k]),
-        .square    (grp_square_q[ptr_q[ST_TABLE]][k]),
-        .diag      (diag_value(grp_diag_q[ptr_q[ST_TABLE]][k])),
-        .num_scaled(num_scaled_q[ST_TABLE+1][k].im),
-        .num       (num_q[ST_TABLE+1][k].im),
-        .amp       (amp_q)
+    hsd_rotate_slice u_slice_q (
+        .num    (num_q[ST-1][k].im),
+        .thr    (thr_q[k]),
+        .amp_max(amp_limit(tag_q[ST-1].cfg.qm)),
+        .amp    (amp_q)
     );
 
     // Levels above the RE's layers take amplitude 0, so their columns of R
@@ -606,15 +471,15 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_CHOOSE_TOP-1]) begin
-      sym_q[ST_CHOOSE_TOP] <= '0;
-      sym_q[ST_CHOOSE_TOP][MAX_LAYERS-1] <= sym_upd[MAX_LAYERS-1];
+    if (advance && valid_q[ST_SLICE_TOP-1]) begin
+      sym_q[ST_SLICE_TOP] <= '0;
+      sym_q[ST_SLICE_TOP][MAX_LAYERS-1] <= sym_upd[MAX_LAYERS-1];
     end
-    for (int unsigned n = ST_CHOOSE_TOP + 1; n < ST_OUT; n++) begin
+    for (int unsigned n = ST_SLICE_TOP + 1; n < ST_OUT; n++) begin
       if (advance && valid_q[n-1]) begin
         sym_q[n] <= sym_q[n-1];
         for (int unsigned k = 1; k < MAX_LAYERS - 1; k++) begin
-          if (n == st_choose(k)) begin
+          if (n == st_slice(k)) begin
             sym_q[n][k] <= sym_upd[k];
           end
         end
@@ -649,10 +514,10 @@ module hsd_rotate
       .en      (advance),
       .num     (num_q[ST_LEAF][0].re),
       .diag    (grp_diag_q[ptr_q[ST_LEAF]][0]),
-      .thr     (thr_leaf_q),
+      .thr     (thr_q[0]),
       .qm      (tag_q[ST_LEAF].cfg.qm),
-      .cost    (level_cost_new[0]),
-      .prefer  (level_prefer_new[0]),
+      .cost    (level_cost[0]),
+      .prefer  (level_prefer[0]),
       .amp     (leaf_amp_i),
       .full_min(leaf_full_i)
   );
@@ -664,10 +529,10 @@ module hsd_rotate
       .en      (advance),
       .num     (num_q[ST_LEAF][0].im),
       .diag    (grp_diag_q[ptr_q[ST_LEAF]][0]),
-      .thr     (thr_leaf_q),
+      .thr     (thr_q[0]),
       .qm      (tag_q[ST_LEAF].cfg.qm),
-      .cost    (level_cost_new[0]),
-      .prefer  (level_prefer_new[0]),
+      .cost    (level_cost[0]),
+      .prefer  (level_prefer[0]),
       .amp     (leaf_amp_q),
       .full_min(leaf_full_q)
   );
@@ -677,8 +542,8 @@ module hsd_rotate
 
   // A PRIORI COSTS
   // Each level takes its layer's bytes from the output order by the group's
-  // order and gets its costs a stage before its center, the leaf in its
-  // stage 1. They then travel with the RE to the output.
+  // order and gets its costs as it is sliced. They then travel with the RE
+  // to the output.
   always_ff @(posedge clk) begin
     if (advance && valid_q[0]) begin
       scale_q[1].mant <= nv_mant_nonzero;
@@ -693,8 +558,8 @@ module hsd_rotate
   end
 
   for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_cost
-    localparam int unsigned ST_READY = (k == 0) ? ST_LEAF + 1 : st_center(k) - 1;
-    localparam int unsigned ST_MAP = ST_READY - COST_LEAD;
+    localparam int unsigned ST_MAP = st_slice(k) - COST_LEAD;
+    localparam int unsigned ST_READY = st_slice(k);
     level_apr_t apr;
     level_apr_t apr_q;
     level_cost_t cost_new;
@@ -748,11 +613,12 @@ module hsd_rotate
       end
     end
 
-    assign level_cost_new[k]   = cost_new;
-    assign level_prefer_new[k] = prefer_new;
-    if (k >= 1) begin : g_upper_level
-      assign level_cost[k]   = cost_q[st_choose(k)+1];
-      assign level_prefer[k] = prefer_q[st_choose(k)+1];
+    if (k == 0) begin : g_leaf_level
+      assign level_cost[k]   = cost_new;
+      assign level_prefer[k] = prefer_new;
+    end else begin : g_upper_level
+      assign level_cost[k]   = cost_q[ST_READY+1];
+      assign level_prefer[k] = prefer_q[ST_READY+1];
     end
     assign level_cost_out[k]   = cost_q[ST_OUT-1];
     assign level_prefer_out[k] = prefer_q[ST_OUT-1];

@@ -12,25 +12,10 @@ package hsd_rotate_pkg;
   localparam int unsigned COST_SHIFT_W = 6;
   localparam int unsigned NUM_AMPS = 16;  // odd amplitudes -15 to 15
   localparam int unsigned AMP_POS_W = $clog2(NUM_AMPS);
-  localparam int unsigned DIAG_W = R_W - 2;  // R[k][k], never negative
-  localparam int unsigned CROSS_W = DIAG_W + R_W;  // r R[k][j]
-  localparam int unsigned NUM_SCALED_W = DIAG_W + E_W;  // r e
-  localparam int unsigned SQUARE_W = 2 * DIAG_W + 8;  // r^2 t^2
 
   typedef logic signed [LLR_W-1:0] apr_t;
   typedef apr_t [LEVEL_BITS-1:0] level_apr_t;
   typedef cost_t [LEVEL_BITS-1:0] level_cost_t;
-  typedef logic [NUM_AMPS/2-1:0][SQUARE_W-1:0] square_table_t;  // by |t|, 1 first
-
-  typedef struct packed {
-    logic signed [CROSS_W-1:0] im;
-    logic signed [CROSS_W-1:0] re;
-  } cross_cplx_t;
-
-  typedef struct packed {
-    logic signed [NUM_SCALED_W-1:0] im;
-    logic signed [NUM_SCALED_W-1:0] re;
-  } num_scaled_cplx_t;
 
   // Cost arithmetic of one RE, common to every bit
   typedef struct packed {

@@ -417,25 +417,20 @@ def cost_tables(costs, prefer, qm, layers):
 
 
 def first_descent(qr, rot, qm, la_level, frac_a, costs, prefer):
-    # First descent of a soft RE, one symbol per level: every level above the leaf on the full metric F, then the
-    # soft leaf. hsd_lookahead.lookahead_path takes the same arguments and gives the look-ahead descent.
+    # First descent of a soft RE, one symbol per level: the slice of every level above the leaf and the soft
+    # leaf. hsd_lookahead.lookahead_path takes the same arguments and gives the look-ahead descent.
     del la_level, frac_a
+    side = 1 << (qm // 2)
     amps = amplitudes(qm)
     cost_i, cost_q = cost_tables(costs, prefer, qm, qr.layers)
     path = [None] * qr.layers
     for k in range(qr.layers - 1, 0, -1):
         e = _center(qr, rot.yh, path, k)
         r = qr.R[k][k][0]
-        path[k] = (_descent_choice(e[0], r, amps, cost_i[k]), _descent_choice(e[1], r, amps, cost_q[k]))
+        path[k] = (slice_amp(e[0], r, side), slice_amp(e[1], r, side))
     e = _center(qr, rot.yh, path, 0)
     path[0] = _leaf_choice(e, qr.R[0][0][0], amps, cost_i[0], cost_q[0]).sym
     return path
-
-
-def _descent_choice(x, r, amps, cost):
-    # Amplitude of smallest r^2 t^2 - 2 r x t + 2^16 c(t), exact, ties to the earlier one in zigzag order
-    full = [r * r * t * t - 2 * r * x * t + (cost[n] << 16) for n, t in enumerate(amps)]
-    return amps[min(_zigzag_positions(x, r, amps), key=full.__getitem__)]
 
 
 # SEARCH

@@ -400,33 +400,6 @@ def test_first_path_and_seed_keep_the_answer(layers, qm, radius):
             assert got == want, i
 
 
-def _spec_zigzag(x, r, side):
-    # Slice by counting the thresholds below x, then the interval grown toward the nearer side, low side on a tie
-    if r == 0:
-        low = side - 1 if x > 0 else -(side - 1)
-    else:
-        low = -(side - 1) + 2 * sum(1 for t in range(-(side - 2), side - 1, 2) if x > r * t)
-    high = low
-    order = [low]
-    while len(order) < side:
-        if low - 2 >= -(side - 1) and (high + 2 > side - 1 or 2 * x <= r * (low + high)):
-            low -= 2
-            order.append(low)
-        else:
-            high += 2
-            order.append(high)
-    return order
-
-
-def _brute_descent(x, r, qm, cost):
-    # Every amplitude's F, exact, and of the smallest ones the first in zigzag order
-    amps = m.amplitudes(qm)
-    full = {t: r * r * t * t - 2 * r * x * t + cost[n] * 65536 for n, t in enumerate(amps)}
-    best = min(full.values())
-    tied = [t for t in _spec_zigzag(x, r, len(amps)) if full[t] == best]
-    return tied[0], len(tied)
-
-
 def test_first_turn_is_the_first_descent_leaf():
     rng = np.random.default_rng(16)
     for i in range(30):
@@ -437,18 +410,18 @@ def test_first_turn_is_the_first_descent_leaf():
         path = det.first_path
         tables = m.cost_tables(case.costs, case.prefer, qm, layers)
 
-        # Full metric above the leaf, the leaf by the leaf rule, and the metric summed level by level
+        # Slices above the leaf, the leaf by the leaf rule, and the metric summed level by level
         for k in range(layers - 1, 0, -1):
             e = m._center(case.qr, case.rot.yh, path, k)
-            r = case.qr.R[k][k][0]
-            assert tuple(path[k]) == (_brute_descent(e[0], r, qm, tables[0][k])[0],
-                                      _brute_descent(e[1], r, qm, tables[1][k])[0]), i
+            side = 1 << (qm // 2)
+            assert path[k] == (m.slice_amp(e[0], case.qr.R[k][k][0], side),
+                               m.slice_amp(e[1], case.qr.R[k][k][0], side)), i
         center = m._center(case.qr, case.rot.yh, path, 0)
         amps = m.amplitudes(qm)
         side = len(amps)
         leaf = []
         for x, cost in zip(center, tables):
-            order = _spec_zigzag(x, case.qr.R[0][0][0], side)
+            order = m.zigzag(x, case.qr.R[0][0][0], side)
             full = [m.dist1(x, case.qr.R[0][0][0], a) + cost[0][amps.index(a)] for a in order]
             leaf.append(order[full.index(min(full))])
         syms = [tuple(leaf)] + [tuple(p) for p in path[1:]]
@@ -460,91 +433,6 @@ def test_first_turn_is_the_first_descent_leaf():
         assert (first.level, first.rule, first.sym, first.ped) == (0, "leaf", syms[0], min(m.DMAX, metric)), i
 
         assert len(det.res.trace) == det.res.nodes - (layers - 1)
-
-
-def _diagonal_case(layers, qm, centers):
-    # Layers on their own antennas give r = 2^15 on every level and no coupling, so yh sets each center directly
-    H = [[(8192, 0) if a == k else (0, 0) for k in range(layers)] for a in range(m.NUM_ANT)]
-    qr = m.qr_group(H, layers, m.ORDER_NATURAL)
-    assert all(qr.R[k][k][0] == 1 << 15 for k in range(layers)), qr.R
-    rot = m.rotate(qr, [(0, 0)] * m.NUM_ANT, 1, qm, FRAC, 127)
-    rot.yh = list(centers)
-    return qr, rot
-
-
-def test_zero_costs_give_the_slice_at_every_level():
-    rng = np.random.default_rng(21)
-    sweeps = 0
-    for qm in (2, 4, 6, 8):
-        side = 1 << (qm // 2)
-        amps = m.amplitudes(qm)
-        zero = [0] * side
-
-        # One level, r = 0 and every center on, beside and between the thresholds
-        for r in (0, 1, 3, 1 << 15, 123457):
-            for t in range(-side, side + 1):
-                for offset in (-1, 0, 1):
-                    for x in (r * t + offset, -(r * t + offset)):
-                        assert m._descent_choice(x, r, amps, zero) == m.slice_amp(x, r, side), (qm, r, x)
-                        sweeps += 1
-
-        # Whole descents from rotation, zero-diagonal levels included, and zero costs with either preferred bit
-        for i in range(40):
-            layers = 1 + i % 4
-            H, _, y, nv, _ = random_re(rng, layers, qm, (5, 15, 30)[i % 3])
-            if i % 5 == 1 and layers > 1:
-                for a in range(m.NUM_ANT):
-                    H[a][layers - 1] = H[a][0]
-            if i % 5 == 2:
-                for a in range(m.NUM_ANT):
-                    H[a][i % layers] = (0, 0)
-            qr = m.qr_group(H, layers, i % 2)
-            rot = m.rotate(qr, y, nv, qm, FRAC, 127)
-            prefer = [int(v) for v in rng.integers(0, 2, layers * qm)]
-            path = m.first_descent(qr, rot, qm, [0] * (layers * qm), FRAC, [0] * (layers * qm), prefer)
-            assert [tuple(p) for p in path] == [tuple(p) for p in rot.babai], (qm, i)
-
-        # Centers exactly on a threshold at every level
-        for layers in (2, 4):
-            on = [(int(rng.choice(range(-(side - 2), side - 1, 2))) << 15,
-                   int(rng.choice(range(-(side - 2), side - 1, 2))) << 15) for _ in range(layers)]
-            qr, rot = _diagonal_case(layers, qm, on)
-            path = m.first_descent(qr, rot, qm, [0] * (layers * qm), FRAC, [0] * (layers * qm), [0] * (layers * qm))
-            assert [tuple(p) for p in path] == [(x // (1 << 15) - 1, y // (1 << 15) - 1) for x, y in on], (qm, on)
-    print(f"{sweeps} centers of one level")
-
-
-def test_descent_is_the_brute_force_minimum_of_f():
-    rng = np.random.default_rng(22)
-    ties = with_cost = 0
-
-    # One level: small r, x and costs so that F ties often
-    for n in range(20000):
-        qm = (2, 4, 6, 8)[n % 4]
-        side = 1 << (qm // 2)
-        amps = m.amplitudes(qm)
-        r = int(rng.choice([0, 1, 2, 4, 256, 512, 1 << 15]))
-        x = int(rng.integers(-3 * side, 3 * side + 1)) * max(1, r // 2) + int(rng.integers(-2, 3))
-        cost = [int(v) for v in rng.integers(0, 4, side) * (int(rng.integers(0, 3)) * r * r // 65536 + 1)]
-        want, tied = _brute_descent(x, r, qm, cost)
-        assert m._descent_choice(x, r, amps, cost) == want, (qm, r, x, cost)
-        if tied > 1 and any(cost):
-            ties += 1
-            with_cost += want != m.slice_amp(x, r, side)
-    assert ties > 1000 and with_cost > 100, (ties, with_cost)
-
-    # Whole descents: each level against the brute force at the center of the path above it
-    for i in range(60):
-        layers, qm = [(4, 6), (2, 8), (3, 4), (4, 2), (4, 8)][i % 5]
-        case = _draw(rng, layers, qm, (5, 15, 25)[i % 3], (0.3, 0.6, 0.9)[i % 3])
-        tables = m.cost_tables(case.costs, case.prefer, qm, layers)
-        path = m.first_descent(case.qr, case.rot, qm, case.la_level, FRAC, case.costs, case.prefer)
-        for k in range(layers - 1, 0, -1):
-            e = m._center(case.qr, case.rot.yh, path, k)
-            r = case.qr.R[k][k][0]
-            assert tuple(path[k]) == (_brute_descent(e[0], r, qm, tables[0][k])[0],
-                                      _brute_descent(e[1], r, qm, tables[1][k])[0]), (i, k)
-    print(f"{ties} tied levels with costs, {with_cost} of them off the slice")
 
 
 def test_lookahead_follows_a_certain_prior():

@@ -1,6 +1,6 @@
 rtl/hsd_pkg.sv
 rtl/hsd_rotate_pkg.sv
-rtl/hsd_rotate_choose.sv
+rtl/hsd_rotate_slice.sv
 rtl/hsd_rotate_sqdist.sv
 rtl/hsd_rotate_recip.sv
 rtl/hsd_rotate_cost.sv

@@ -16,7 +16,7 @@ MAX_LAYERS = hp.param("MAX_LAYERS")
 NUM_ANT = hp.param("NUM_ANT")
 GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
 QMS = (2, 4, 6, 8)
-LATENCY_MAX = 20  # architecture note, Soft input
+LATENCY_MAX = 16
 RATE_CYCLES = 2
 COST_MAX = (1 << hp.param("COST_W")) - 1
 LLR_BYTES = hp.param("MAX_BITS")
@@ -208,93 +208,33 @@ def cost_tables(costs, prefer, qm, layers):
     return tables
 
 
-def slice_of(x, r, side):
-    """Slice of one dimension: thresholds r T strictly below x, counted one by one."""
-    if r == 0:
-        return side - 1 if x > 0 else -(side - 1)
-    count = sum(1 for threshold in range(-(side - 2), side - 1, 2) if x > r * threshold)
-    return -(side - 1) + 2 * count
-
-
-def zigzag_of(x, r, side):
-    """Zigzag order of one dimension, grown from the slice as an interval."""
-    low = high = slice_of(x, r, side)
-    order = [low]
-    while len(order) < side:
-        below_off = low - 2 < -(side - 1)
-        above_off = high + 2 > side - 1
-        if not below_off and (above_off or 2 * x <= r * (low + high)):
-            low -= 2
-            order.append(low)
-        else:
-            high += 2
-            order.append(high)
-    return order
-
-
-def square_part(x, r, amp):
-    return min(model.DMAX, (x - r * amp) ** 2 >> 16)
-
-
-def earliest_minimum(order, score):
-    """First amplitude in the given order whose score is the smallest, and that score."""
-    best = None
-    for amp in order:
-        value = score(amp)
-        if best is None or value < best[1]:
-            best = (amp, value)
-    return best
-
-
-def descent_pick(x, r, qm, table):
-    """Amplitude of smallest F(t) = r^2 t^2 - 2 r x t + 2^16 c(t), exact, ties to the earlier one in zigzag order."""
-    amps = model.amplitudes(qm)
-    return earliest_minimum(zigzag_of(x, r, len(amps)),
-                            lambda amp: r * r * amp * amp - 2 * r * x * amp + (table[amps.index(amp)] << 16))[0]
-
-
 def leaf_pick(x, r, qm, table):
     """Amplitude of smallest A(t) + c(t), ties to the earlier one in zigzag order, and that sum."""
     amps = model.amplitudes(qm)
-    return earliest_minimum(zigzag_of(x, r, len(amps)), lambda amp: square_part(x, r, amp) + table[amps.index(amp)])
-
-
-def path_center(qr, yh, syms, k):
-    """e_k = yh[k] - sum over j > k of R[k][j] s_j, exact."""
-    center_re, center_im = yh[k]
-    for j in range(k + 1, qr.layers):
-        r_re, r_im = qr.R[k][j]
-        t, u = syms[j]
-        center_re -= r_re * t - r_im * u
-        center_im -= r_re * u + r_im * t
-    return center_re, center_im
+    best = None
+    for amp in model.zigzag(x, r, len(amps)):
+        full = model.dist1(x, r, amp) + table[amps.index(amp)]
+        if best is None or full < best[1]:
+            best = (amp, full)
+    return best
 
 
 def soft_descent(qr, rot, qm, costs, prefer):
-    """Path, centers and partial distances of a soft RE's first descent, every level above the leaf on F."""
+    """The first descent with symbol costs in the partial distances and the soft leaf at level 0."""
     tables = cost_tables(costs, prefer, qm, qr.layers)
     amps = model.amplitudes(qm)
-    syms = [None] * qr.layers
-    centers = [None] * qr.layers
+    syms = list(rot.babai)
     peds = [0] * (qr.layers + 1)
     for k in range(qr.layers - 1, 0, -1):
-        x, y = centers[k] = path_center(qr, rot.yh, syms, k)
         r = qr.R[k][k][0]
-        t = descent_pick(x, r, qm, tables[0][k])
-        u = descent_pick(y, r, qm, tables[1][k])
-        syms[k] = (t, u)
-        step = min(model.DMAX, square_part(x, r, t) + square_part(y, r, u))
-        cost = tables[0][k][amps.index(t)] + tables[1][k][amps.index(u)]
-        peds[k] = min(model.DMAX, peds[k + 1] + step + cost)
-
-    # Soft leaf
-    x, y = centers[0] = path_center(qr, rot.yh, syms, 0)
+        cost = tables[0][k][amps.index(syms[k][0])] + tables[1][k][amps.index(syms[k][1])]
+        peds[k] = min(model.DMAX, peds[k + 1] + model.increment(rot.e[k], r, *syms[k]) + cost)
     r = qr.R[0][0][0]
-    amp_i, full_i = leaf_pick(x, r, qm, tables[0][0])
-    amp_q, full_q = leaf_pick(y, r, qm, tables[1][0])
+    amp_i, full_i = leaf_pick(rot.e[0][0], r, qm, tables[0][0])
+    amp_q, full_q = leaf_pick(rot.e[0][1], r, qm, tables[1][0])
     syms[0] = (amp_i, amp_q)
     peds[0] = min(model.DMAX, peds[1] + full_i + full_q)
-    return syms, centers, peds[:qr.layers]
+    return syms, peds[:qr.layers]
 
 
 def expected_out(group, re):
@@ -308,17 +248,17 @@ def expected_out(group, re):
     y = [(ant["re"], ant["im"]) for ant in re["y"]]
     qm = cfg["qm"]
     rot = model.rotate(group.qr, y, re["nv"], qm, cfg["frac"], cfg["clip"])
-    babai, centers, ped = rot.babai, rot.e, rot.ped
+    babai, ped = rot.babai, rot.ped
     if cfg["soft_en"] and not tag["zapr"]:
         costs, prefer = apriori_costs(group.qr, la_bytes(re["la"]), qm, re["nv"], cfg["apr_frac"])
-        babai, centers, ped = soft_descent(group.qr, rot, qm, costs, prefer)
+        babai, ped = soft_descent(group.qr, rot, qm, costs, prefer)
         out["cost"][:len(costs)] = costs
         out["prefer"] = sum(bit << b for b, bit in enumerate(prefer))
         out["la"] = re["la"]
     for k in range(group.layers):
         out["yh"][k] = {"re": rot.yh[k][0], "im": rot.yh[k][1]}
         out["babai"][k] = {"i": babai[k][0], "q": babai[k][1]}
-        out["e"][k] = {"re": centers[k][0], "im": centers[k][1]}
+        out["e"][k] = {"re": rot.e[k][0], "im": rot.e[k][1]}
         out["ped"][k] = ped[k]
     out["invn"] = rot.invn
     out["lsh"] = rot.lsh
@@ -797,73 +737,6 @@ async def leaf_ties(dut):
     cocotb.start_soon(harness.drive_res(res))
     await harness.wait_done(len(res), 40 * len(res))
 
-
-
-def descent_tie(group, re):
-    """True when two amplitudes of one dimension above the leaf tie on F with a nonzero cost table."""
-    value = re.value
-    cfg = value["tag"]["cfg"]
-    qm = cfg["qm"]
-    y = [(ant["re"], ant["im"]) for ant in value["y"]]
-    rot = model.rotate(group.qr, y, value["nv"], qm, cfg["frac"], cfg["clip"])
-    costs, prefer = apriori_costs(group.qr, la_bytes(value["la"]), qm, value["nv"], cfg["apr_frac"])
-    tables = cost_tables(costs, prefer, qm, group.layers)
-    _, centers, _ = soft_descent(group.qr, rot, qm, costs, prefer)
-    amps = model.amplitudes(qm)
-    for k in range(1, group.layers):
-        r = group.qr.R[k][k][0]
-        for part in (0, 1):
-            x = centers[k][part]
-            fulls = sorted(r * r * a * a - 2 * r * x * a + (tables[part][k][n] << 16) for n, a in enumerate(amps))
-            if fulls[0] == fulls[1] and any(tables[part][k]):
-                return True
-    return False
-
-
-@cocotb.test()
-async def descent_ties(dut):
-    """Upper levels where two amplitudes tie on F take the earlier one in zigzag order."""
-    rng = random.Random(cocotb.RANDOM_SEED + 11)
-    groups = []
-    res = []
-    seq = 0
-    # Two layers on their own antennas give r = 2^15 at both levels, and costs equal |L_A| as in leaf_ties, so
-    # F(t) / 2^16 = 2^14 t^2 - x t + c(t) and a cost difference of 2 |x| t closes the gap between two amplitudes.
-    for number, qm in enumerate((2, 4, 6, 8)):
-        H = [[(8192, 0), (0, 0)], [(0, 0), (8192, 0)], [(0, 0), (0, 0)], [(0, 0), (0, 0)]]
-        group = Group(grp=number, layers=2, qm=qm)
-        group.qr = model.qr_group(H, 2, model.ORDER_NATURAL)
-        group.value = group_value(rng, number, group.qr, False)
-        assert group.qr.R[1][1][0] == 1 << 15, group.qr.R
-        nv = (16 - 2 * group.qr.sh) << 12 | 1
-        candidates = []
-        for _ in range(4000):
-            mid = 0 if qm == 2 else rng.choice([0, 1 << 14, -(1 << 14)])
-            y = [(rng.randint(-15, 15), rng.randint(-15, 15)), (mid + rng.randint(-15, 15), rng.randint(-15, 15))]
-            y += [(0, 0)] * (NUM_ANT - 2)
-            value = re_value(rng, 0, number, 2, qm, False, False, False, y, nv)
-            value["tag"]["cfg"].update(soft_en=1, apr_frac=0)
-            value["la"] = sum((8 * rng.randint(-15, 15) & 0xFF) << (8 * n) for n in range(2 * qm))
-            re = Re(value, None, group=group)
-            if descent_tie(group, re):
-                candidates.append(re)
-            if len(candidates) == 12:
-                break
-        assert candidates, f"no tie found for Qm {qm}"
-        groups.append(group)
-        for index, re in enumerate(candidates):
-            tag = re.value["tag"]
-            tag.update(seq=seq, first_in_group=int(index == 0), last_in_group=int(index == len(candidates) - 1))
-            refresh(re)
-            res.append(re)
-            seq += 1
-    dut._log.info("%d descents with a tie", len(res))
-    harness = Harness(dut, rng)
-    await harness.start()
-    cocotb.start_soon(harness.monitor())
-    cocotb.start_soon(harness.drive_groups(groups))
-    cocotb.start_soon(harness.drive_res(res))
-    await harness.wait_done(len(res), 40 * len(res))
 
 
 @cocotb.test()
