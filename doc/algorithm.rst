@@ -537,23 +537,13 @@ Leaf
    leaf update is otherwise unchanged.
 
 First descent
-   Rotation's first descent of a soft RE chooses every level on the full
-   metric. At level k from L-1 down to 1, with ``e_k`` formed as for a hard
-   RE and ``r = R[k][k]``, the in-phase amplitude ``t_k`` is the amplitude t
-   of smallest
-
-   ``F(t) = r^2 t^2 - 2 r e_k.re t + 2^16 cI_k(t)``
-
-   (exact, signed), ties to the earlier amplitude in zigzag order of
-   ``e_k.re``, and ``u_k`` is the same with ``e_k.im`` and ``cQ_k``. The
-   partial distance is ``PED_k = PED_{k+1} + DI_k(s_k) + cI_k(t_k) + cQ_k(u_k)``,
-   saturating at DMAX, and the descent ends in the soft leaf above. Because
-   ``F(t) + e_k.re^2`` is the squared distance to the center, zero costs give
-   the slice, ties and ``r = 0`` included. At each of these levels the
-   engine takes the descent's own symbol out at the start: every ``c_i``
-   starts at 0, a column whose first row not given out is that symbol passes
-   over it, and a row leaves it out of its columns. For the slice this is the
-   hard rule. Levels that the search starts itself take out the slice.
+   Rotation's first descent of a soft RE slices every level above the leaf
+   as for a hard RE, adds the symbol costs to its partial distances and
+   ends in the soft leaf above. At each of those levels the engine takes
+   the descent's own symbol out at the start: every ``c_i`` starts at 0, a
+   column whose first row not given out is that symbol passes over it, and
+   a row leaves it out of its columns. For the slice this is the hard rule.
+   Levels that the search starts itself take out the slice.
 
 Radius in extrinsic mode
    With POST at 0 the clip acts on the extrinsic LLR. A bit whose ML bit
