@@ -132,6 +132,29 @@ def lookahead_path(qr, rot, qm, la_level, frac_a, tables, estimator="variance"):
     return syms
 
 
+def full_metric_path(qr, rot, qm, la_level, frac_a, costs, prefer):
+    # First descent that chooses every level above the leaf on the full metric, then the soft leaf: per dimension
+    # the amplitude of smallest r^2 t^2 - 2 r e t + 2^16 c(t), exact, ties to the earlier one in zigzag order.
+    # The block built it in rotation and withdrew it (study note, Full-metric descent); it takes the arguments of
+    # hsd_model.first_descent.
+    del la_level, frac_a
+    amps = amplitudes(qm)
+    cost_i, cost_q = m.cost_tables(costs, prefer, qm, qr.layers)
+    path = [None] * qr.layers
+    for k in range(qr.layers - 1, 0, -1):
+        e = m._center(qr, rot.yh, path, k)
+        r = qr.R[k][k][0]
+        path[k] = tuple(_full_metric_choice(x, r, amps, cost) for x, cost in ((e[0], cost_i[k]), (e[1], cost_q[k])))
+    e = m._center(qr, rot.yh, path, 0)
+    path[0] = _leaf_choice(e, qr.R[0][0][0], amps, cost_i[0], cost_q[0]).sym
+    return path
+
+
+def _full_metric_choice(x, r, amps, cost):
+    full = [r * r * t * t - 2 * r * x * t + (cost[n] << 16) for n, t in enumerate(amps)]
+    return amps[min(m._zigzag_positions(x, r, amps), key=full.__getitem__)]
+
+
 def path_metric(qr, rot, syms, tables, qm):
     # Integer metric of a whole path: Euclidean distance plus the a priori cost of every level
     return m.path_metric(qr, rot, syms, tables[0], tables[1], amplitudes(qm))

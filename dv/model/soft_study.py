@@ -7,7 +7,7 @@ import numpy as np
 
 import hsd_lookahead
 import soft_model as s
-from hsd_model import first_descent, search
+from hsd_model import search
 from budget_study import AVG, CAP, CLIP, FRAC, RADIUS, draw, prepare, run_schedule
 
 MI_A = 0.5
@@ -15,7 +15,7 @@ FRAC_A = FRAC
 LAYERS = 4
 
 # Look-ahead use: estimator variances (None without an estimator), seed or first descent, and the bound that
-# clears columns and rows. "descent" is the block's own first descent on the full metric, and "none" slices the
+# clears columns and rows. "descent" is the withdrawn first descent on the full metric, and "none" slices the
 # levels above the leaf inside the search.
 VARIANTS = {
     "seed-var": dict(estimator="variance", use="seed", tight=True),
@@ -49,7 +49,7 @@ def options(variant, qr, rot, qm, la_level, costs, prefer):
     design = VARIANTS[variant]
     out = dict(tight=design["tight"])
     if design["use"] == "descent":
-        out["first_path"] = first_descent(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+        out["first_path"] = s.full_metric_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
     elif design["estimator"] == "integer":
         path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
         out["seed" if design["use"] == "seed" else "first_path"] = path
@@ -78,7 +78,7 @@ def first_pass(args):
                                                                               res.d_ml))
         if check:
             # The reference must not depend on where the search starts
-            path = first_descent(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+            path = s.full_metric_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
             other = search(qr, rot, qm, RADIUS, costs=costs, prefer=prefer, first_path=path)
             assert other.ending == "done"
             other_llr = s.soft_llrs(qr, rot, other, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
@@ -93,7 +93,7 @@ def starts(qr, rot, qm, la_level, costs, prefer, d_ml):
     babai = list(rot.babai)
     babai[0] = s._leaf_choice(rot.e[0], qr.R[0][0][0], s.amplitudes(qm), tables[0][0], tables[1][0])[0]
     hits = {"slice descent": s.path_metric(qr, rot, babai, tables, qm) == d_ml}
-    path = first_descent(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+    path = s.full_metric_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
     hits["full-metric descent"] = s.path_metric(qr, rot, path, tables, qm) == d_ml
     for name, estimator in (("look-ahead, variances", "variance"), ("look-ahead, means", "mean"),
                             ("greedy with costs", "greedy")):
