@@ -28,12 +28,13 @@ export MACRO_PLACE_HALO = 5 5
 
 # PINS
 # Some units carry over 20,000 ports, so pins take every track on two layers
-# each way, and the LLR unit gets a die sized by its ports.
+# each way, and the LLR unit gets a die sized by its ports. Its 35,140 ports
+# need a perimeter of about 970 um, which 16% gives with some room.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifeq ($(PNR_UNIT),hsd_llr)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION = 16
 endif
 
 # HOOKS
