@@ -37,6 +37,15 @@ ifeq ($(PNR_UNIT),hsd_llr)
 export CORE_UTILIZATION = 16
 endif
 
+# REPAIR
+# The engine's input paths carry long hold chains, because every register
+# that captures a port waits for the tree's latency, and detailed routing
+# took 40 ps more from them than global routing foresaw. Its timing
+# repairs therefore aim for 40 ps of setup slack.
+ifeq ($(PNR_UNIT),hsd_engine)
+export SETUP_SLACK_MARGIN = 40
+endif
+
 # HOOKS
 export PRE_CTS_TCL = $(PNR_DIR)time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)corner_report.tcl
