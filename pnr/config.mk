@@ -28,12 +28,22 @@ export MACRO_PLACE_HALO = 5 5
 
 # PINS
 # Some units carry over 20,000 ports, so pins take every track on two layers
-# each way, and the LLR unit gets a die sized by its ports.
+# each way, and the LLR unit gets a die sized by its ports. Its 35,140 ports
+# need a perimeter of about 970 um, which 16% gives with some room.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifeq ($(PNR_UNIT),hsd_llr)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION = 16
+endif
+
+# REPAIR
+# The engine's input paths carry long hold chains, because every register
+# that captures a port waits for the tree's latency, and detailed routing
+# took 40 ps more from them than global routing foresaw. Its timing
+# repairs therefore aim for 40 ps of setup slack.
+ifeq ($(PNR_UNIT),hsd_engine)
+export SETUP_SLACK_MARGIN = 40
 endif
 
 # HOOKS
