@@ -249,8 +249,8 @@ has SOFT set, and a hard RE sees no change.
   hold ``A(t) + cI(t)``, and the leaf processor takes the leaf and each
   bit's counter-symbol from their minima. Each level of the first descent
   is set up by a selection with the descent's symbol taken out, which costs
-  a soft RE one set-up turn more than a hard one (L in place of L - 1); the
-  dispatcher's trim and the engine's top-up reach count it.
+  a soft RE one set-up turn more than a hard one (L in place of L - 1). The
+  engine's top-up reach counts it, and the dispatcher's trim does not.
 * The completion record carries the costs and preferred bits, and the LLR
   unit moves the clip radius of each bit by its cost, forms ``L_D`` and
   subtracts the aligned a priori LLR (a priori RAM, above). The status beat

@@ -7,9 +7,9 @@ distance. The bit-true model in ``dv/model`` has this mode beside the hard
 one, and we used it to choose how the look-ahead metric of the second
 reference document (Digital Communication Receiver Algorithms and
 Architectures for Reduced Complexity and High Throughput) should enter the
-search. The block now has soft input with a first descent that chooses
-every level on the full metric (detection algorithm note, Soft input), and
-the look-ahead is not in it.
+search. The block now has soft input with the slice descent of a hard RE
+and the soft leaf (detection algorithm note, Soft input), and neither the
+look-ahead nor the full-metric descent below is in it.
 Nothing in this note is part of the block's specification.
 
 Soft search in the model
@@ -518,13 +518,13 @@ A look-ahead that fits needs a change of the architecture: the means-only
 estimator, whose filter depends on the group alone and can be formed in QR
 once per group, or a latency for soft REs that does not hold up the hard
 REs behind them, with its own design review. Until then soft REs take the
-full-metric descent below.
+slice descent, the variant "no seed" above.
 
 Full-metric descent
 -------------------
 
-The first descent of a soft RE now chooses every level above the leaf on
-the full metric (detection algorithm note, Soft input, First descent). Per
+As a second attempt at the budgeted-accuracy target we chose every level
+of a soft RE's first descent above the leaf on the full metric. Per
 dimension the level takes the amplitude of smallest
 ``r^2 t^2 - 2 r e t + 2^16 c(t)``, which is the squared distance to the
 center plus the scaled cost, less a constant. The value is exact and ties
@@ -533,11 +533,11 @@ is the slice. The centers are formed along the chosen path, and the leaf is
 the soft leaf as before. This is the greedy descent of the tables above in
 integers, with no estimator.
 
-We ran it in ``soft_study.py`` as the variant ``descent``, which passes the
-model's ``first_descent`` to the search as ``detect`` does, on the same
-eight draws and settings as above. On 120 REs of draw 1 at grants from 4
-to 512 the variant matched ``detect`` turn for turn and in every LLR. The
-variant ``none`` is the slice descent, and its rerun reproduced the "no
+We ran it in ``soft_study.py`` as the variant ``descent``, which passes
+``soft_model.full_metric_path`` to the search as the first path, on the same
+eight draws and settings as above. While the descent was the model's own, the
+variant matched ``detect`` turn for turn and in every LLR on 120 REs of
+draw 1 at grants from 4 to 512. The variant ``none`` is the slice descent, and its rerun reproduced the "no
 seed" row above on every draw. The reference stays exact. Started from the
 full-metric descent, the unlimited search finds the same D and ML bits on
 all 16,128 REs, so the 368 unlimited bit errors do not change. Its LLRs
@@ -571,6 +571,23 @@ processor does at level 0. With t odd and at most 15, ``r^2 t^2`` and
 ``2 r e t`` are shifts and adds of ``r^2`` (one product per level, which
 depends on the group alone) and ``r e`` (one product per dimension). The
 levels follow one another, because each center needs the symbols above it.
+
+Rotation was built with it and met its own synthesis at +183 ps with
+349,186 cells, 49,724 flops and 49,446 um^2 (``make synth-unit
+UNIT=hsd_rotate``), 70% more than the slice descent, and the top-level
+tests passed on it. Each level took three stages in place of two, so
+rotation took 20 cycles for every RE in place of 16. On the RTL the
+budgeted a posteriori BER was 1.488e-3 against 8.267e-4 unlimited over the
+2,016 REs of ``make measure HSD_FULL=1`` (1.80 x), with an extrinsic MI of
+0.9807 against 0.9900, and 1.00 x over the 384 REs of
+``test_reduced_soft_ber``. The four cycles, though, hold every RE four
+cycles longer between ingest and dispatch, where the admission limit of 32
+REs applies, and the sustained rate with soft input at group 12 rose to
+4.219 and 4.193 cycles per RE at 10 and 20 dB (``test_reduced_soft_throughput``
+of ``make test``, target 4.19), while the hard rate at group 4 and 20 dB
+rose to 4.189. Because the descent missed the accuracy target anyway and
+broke the rate target, it was taken out of the block again, and soft REs
+keep the slice descent.
 
 Commands, from ``dv/model``:
 
