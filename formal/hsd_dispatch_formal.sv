@@ -16,6 +16,7 @@ module hsd_dispatch_formal
     input time_t                          ingest_now,
     input logic                           ingest_cap_valid,
     input budget_t                        ingest_cap,
+    input logic         [      SEQ_W-1:0] ingest_cap_seq,
     input logic         [     POOL_W-1:0] ctrl_dispatch_pool_max,
     input logic                           ctrl_dispatch_pool_load,
     input logic                           track_load,
@@ -46,6 +47,9 @@ module hsd_dispatch_formal
   eng_load_t                   dispatch_engine_load;
   logic      [NUM_ENGINES-1:0] dispatch_engine_topup_valid;
   topup_t                      dispatch_engine_topup_nodes;
+  logic                        dispatch_apr_wr_en;
+  logic      [     SLOT_W-1:0] dispatch_apr_wr_slot;
+  llr_bytes_t                  dispatch_apr_wr_bytes;
   logic                        dispatch_llr_erase_valid;
   re_tag_t                     dispatch_llr_erase_tag;
   logic                        dispatch_ingest_taken;
@@ -70,6 +74,9 @@ module hsd_dispatch_formal
       .engine_dispatch_topup_need (engine_dispatch_topup_need),
       .dispatch_engine_topup_valid(dispatch_engine_topup_valid),
       .dispatch_engine_topup_nodes(dispatch_engine_topup_nodes),
+      .dispatch_apr_wr_en         (dispatch_apr_wr_en),
+      .dispatch_apr_wr_slot       (dispatch_apr_wr_slot),
+      .dispatch_apr_wr_bytes      (dispatch_apr_wr_bytes),
       .dispatch_llr_erase_valid   (dispatch_llr_erase_valid),
       .llr_dispatch_erase_ready   (llr_dispatch_erase_ready),
       .dispatch_llr_erase_tag     (dispatch_llr_erase_tag),
@@ -80,6 +87,7 @@ module hsd_dispatch_formal
       .ingest_now                 (ingest_now),
       .ingest_cap_valid           (ingest_cap_valid),
       .ingest_cap                 (ingest_cap),
+      .ingest_cap_seq             (ingest_cap_seq),
       .ctrl_dispatch_pool_max     (ctrl_dispatch_pool_max),
       .ctrl_dispatch_pool_load    (ctrl_dispatch_pool_load),
       .dispatch_ctrl_pool_free    (pool_free),
