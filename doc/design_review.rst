@@ -496,19 +496,23 @@ lower bounds, in the extrinsic clip or in the saturation of ``L_D``.
 Review of the full-metric descent and admission at QR's rate
 ------------------------------------------------------------
 
-A soft RE's first descent now chooses every level on the full metric
-(detection algorithm note, Soft input, First descent), which takes rotation
-from 16 to 20 cycles for every RE. One reviewer with only the requirements
-and the specification worked the change by hand and with small scripts
-against the model. The directed tests that its first finding asked for
-showed that bursts of small REs could queue in front of QR, so ingest now
-admits the first RE of a group only after QR has taken the groups ahead
-(interface note, Input stream). A second reviewer, with no part in either
-change, reviewed that rule together with the rotation latency and a trim
-of the grant at the load. The trim passed review but cost the sustained
-rate, because every load waited a cycle for its grant, so it was withdrawn
-and the dispatcher is unchanged. The tests named below are in
-``dv/top/test_latency.py`` unless another file is named.
+A first descent that chose every level of a soft RE on the full metric was
+built as a second attempt at the soft budgeted-accuracy target, and it
+took rotation from 16 to 20 cycles for every RE. One reviewer with only the
+requirements and the specification worked the change by hand and with
+small scripts against the model. The directed tests that its first finding
+asked for showed that bursts of small REs could queue in front of QR, so
+ingest now admits the first RE of a group only after QR has taken the
+groups ahead (interface note, Input stream). A second reviewer, with no
+part in either change, reviewed that rule together with the rotation
+latency and a trim of the grant at the load. The trim passed review but
+cost the sustained rate, because every load waited a cycle for its grant,
+and the full-metric descent pushed the sustained rate with soft input past
+its target at group 12. Both were withdrawn, so the dispatcher is as
+before and rotation takes 16 cycles with the slice descent (study note,
+Full-metric descent). FD2 to FD4 were faults of the withdrawn descent and
+went with it. The tests named below are in ``dv/top/test_latency.py``
+unless another file is named.
 
 .. list-table::
    :header-rows: 1
@@ -536,34 +540,30 @@ and the dispatcher is unchanged. The tests named below are in
        ``test_latency_cap4_burst_group4_soft`` and the other cases of
        the section on the smallest caps
    * - FD2
-     - Rotation's four more cycles move every RE's dispatch four cycles
+     - Rotation's four more cycles moved every RE's dispatch four cycles
        closer to its finish-by time, so a hard RE whose grant the time
-       trims can get one turn less than before (L = 2, A = C = 8, unloaded:
-       grant 7 in place of 8), and hard allocations are no longer bit for
-       bit as before soft input in that case.
+       trims could get one turn less than before (L = 2, A = C = 8,
+       unloaded: grant 7 in place of 8), and hard allocations were no
+       longer bit for bit as before soft input in that case.
      - medium
-     - None in the design: a hard RE takes the same 20 cycles, because REs
-       leave rotation in order. The README lists it, and the figures of
-       the hard targets were measured again.
-     - ``make measure HSD_FULL=1``
+     - Withdrawn with the descent. Rotation takes 16 cycles for every RE.
+     - ``rate_and_latency`` (``make unit-rotate``)
    * - FD3
      - With four more cycles in rotation the REs between ingest and
-       dispatch use about 30.4 of the 32 places at group 4 and line rate,
-       which leaves little room for REs that wait for a context.
+       dispatch used about 30.4 of the 32 places at group 4 and line
+       rate, which left little room for REs that wait for a context.
      - low
-     - None. The sustained rate is measured against its target.
+     - Withdrawn with the descent.
      - ``test_reduced_throughput``, ``make measure HSD_FULL=1``
    * - FD4
-     - The descent's tie rule on the exact F can pick another amplitude
-       than the leaf rule on the floored ``A(t) + c(t)`` (16-QAM,
-       e = -943, r = 435, costs 3, 1, 0, 1: F picks -1, the leaf rule -3),
-       and F needs 53-bit compares.
+     - The descent's tie rule on the exact full metric could pick another
+       amplitude than the leaf rule on the floored ``A(t) + c(t)``
+       (16-QAM, e = -943, r = 435, costs 3, 1, 0, 1: the descent picks -1,
+       the leaf rule -3), and it needed 53-bit compares.
      - low
-     - None. Both choices have the same partial distance, and the exact
-       F is the specification.
-     - ``descent_ties`` (``make unit-rotate``),
-       ``test_descent_is_the_brute_force_minimum_of_f`` (``make
-       model-test``)
+     - Withdrawn with the descent. Both choices had the same partial
+       distance.
+     - none in the block, which has no such descent
    * - FD5
      - Egress restarted its hold of a partial beat at every appended RE,
        so with rank-1 QPSK REs at cap 1 arriving 15 cycles apart the
