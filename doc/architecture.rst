@@ -469,26 +469,35 @@ bursts run behind 64 contexts that a cap broadcast cuts, so their REs load
 after F with the grant L. The worst latencies in cycles were measured on
 the RTL (``make top-latency``). The partial-beat cases
 send the pilot of a rank-1 allocation at cap 1, RE 1 108 cycles later and
-REs 2 to 11 every 15 cycles, so each RE joins the pilot's partial beat
-within 16 cycles of the one before.
+REs 2 to 11 every 15 cycles, one cycle less than the hold, so a hold that
+restarted at every appended RE would keep the pilot's beat waiting for all
+of them.
 
 ========================================== ========== ====== ======== ======
 directed test                              L, cap     group  worst    bound
 ========================================== ========== ====== ======== ======
-``test_latency_cap1_burst``                1, 1       12     186      204
-``test_latency_cap1_burst_group4``         1, 1       4      186      204
-``test_latency_cap2_burst``                2, 2       12     180      208
-``test_latency_cap2_burst_soft``           2, 2 soft  12     184      208
-``test_latency_cap2_burst_group4``         2, 2       4      170      208
-``test_latency_cap4_burst_group4``         4, 4       4      176      216
-``test_latency_cap4_burst_group4_soft``    4, 4 soft  4      180      216
-``test_latency_partial_hold``              1, 1       12     251      204
-``test_latency_partial_hold_group4``       1, 1       4      206      204
+``test_latency_cap1_burst``                1, 1       12     190      204
+``test_latency_cap1_burst_group4``         1, 1       4      175      204
+``test_latency_cap2_burst``                2, 2       12     178      208
+``test_latency_cap2_burst_soft``           2, 2 soft  12     182      208
+``test_latency_cap2_burst_group4``         2, 2       4      168      208
+``test_latency_cap4_burst_group4``         4, 4       4      174      216
+``test_latency_cap4_burst_group4_soft``    4, 4 soft  4      178      216
+``test_latency_partial_hold``              1, 1       12     158      204
+``test_latency_partial_hold_group4``       1, 1       4      158      204
 ========================================== ========== ====== ======== ======
 
-The two partial-beat cases fail. Egress holds the pilot's beat past 16
-cycles while further REs join it, so the pilot leaves 251 cycles after its
-beat at group 12 and 206 at group 4, against 204. They are known issues.
+Every case in the table passes. The cap-1 burst at group 12 comes closest
+to its bound, with 190 cycles against 204. Every figure also stays within
+the 187 + 4S of the second table, which is 191 for the rank-1 and hard
+rank-2 cases, 195 for the soft rank-2 case, 199 for the hard rank-4 case and
+203 for the soft rank-4 case. The group-4 figures stay within it even when
+the rotation wait is taken as 3 cycles in place of 11.
+
+The two partial-beat cases pass as well. Egress holds a partial beat for at
+most 16 cycles from its first byte (interface note, LLR stream), so the
+pilot's beat leaves with the pilot alone, 158 cycles after its received
+vector at both group sizes, and RE 1 follows 174 cycles after the pilot.
 
 Latency at high SNR
 -------------------
