@@ -248,7 +248,7 @@ package hsd_pkg;
   } rx_re_t;
 
   // Rotation output with the first descent, indexed by level. For a soft RE
-  // the descent is the look-ahead descent and ped includes the costs.
+  // ped includes the a priori costs of the descent's symbols.
   typedef struct packed {
     re_tag_t tag;
     yh_cplx_t [MAX_LAYERS-1:0] yh;
