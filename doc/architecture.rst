@@ -129,9 +129,10 @@ bound ``D + rho`` rather than ``rho``, so the bound unit clips a counter
 distance with compares alone. A new ML point lowers the bound of a sphere
 that it does not set by the drop in D, which keeps that sphere's ``rho``.
 
-A loaded context spends ``L - 1`` set-up turns on the levels of the first
-descent (level 1 is set up beside the first leaf), which count no nodes, and
-one turn to move the finished RE into the completion register file. A
+A loaded hard RE spends ``L - 1`` set-up turns on the levels of the first
+descent (level 1 is set up beside the first leaf), and one at L = 1. A soft
+RE spends L, because level 1 is set up before its first leaf (Soft input,
+below). Set-up turns count no nodes. The context spends one more turn to move the finished RE into the completion register file. A
 finished RE leaves from there to the LLR unit, and the context takes a new
 RE at its next turn.
 
@@ -599,11 +600,12 @@ chain.
 synthesis at the ASAP7 SS     slack     worst path                                       run
 corner, 2.604 ns
 ============================= ========= ================================================ ==================================
-one engine, aim 0.95          +166 ps   ``u_leaf.at_s3_q`` to ``u_leaf.gain_s4``         ``make synth-unit UNIT=hsd_engine``
+one engine, aim 0.95          +173 ps   into the leaf's counter registers                ``make synth-unit UNIT=hsd_engine``
 QR, aim 0.95                  +153 ps   ``u_select.best_rec_q`` to                       ``make synth-unit UNIT=hsd_qr``
                                         ``u_select.u_wchain.hm_re_q``
-whole block, aim 0.95, high   +78 ps    ``u_qr.stall_q`` to                              ``make synth``
-effort                                  ``u_qr.u_select.u_wchain.z_im_q``
+whole block, aim 0.95, high   +69 ps    an engine's ``u_topup.topup_req_q``              ``make synth``
+effort                                  to its output port
+                                        ``engine_dispatch_topup_req``
 ============================= ========= ================================================ ==================================
 
 Synthesis spends any spare time on area, so a run built for the full period
@@ -620,5 +622,9 @@ register file's pins missed the clock by 79 ps, where the engine's own run
 kept +146 ps. With the lists written in stage 4 the block kept +68 ps, and
 after the completion order and ingest's stall rule it missed by 26 ps on the
 same squares, now ending at the stage-4 list register. Built with high
-effort, which ``make synth`` now uses, the block keeps +78 ps and its worst
-path moves into QR, from the stall register to the W chain.
+effort, which ``make synth`` now uses, the block kept +78 ps before soft
+input, with its worst path in QR from the stall register to the W chain.
+With soft input it keeps +69 ps, and its worst path ends at an engine's
+output port, which synthesis times with an estimated share of the period
+because it builds the engine once. The next paths inside an engine keep
+about +100 ps.
