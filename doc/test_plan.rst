@@ -190,7 +190,7 @@ Tests
      - nothing lost, duplicated or reordered
    * - ``flow.test_partial_flush_between_symbols``
      - one PRB, one layer, QPSK, with a pause between the symbols
-     - 16-cycle partial-beat flush
+     - partial-beat hold of 16 cycles from the beat's first byte
    * - ``flow.test_partial_flush_inside_symbol``
      - the same pause after the first group
      - flush inside a symbol
@@ -464,7 +464,12 @@ Tests
        with rank and modulation stepping through all 16 pairs and group
        sizes 4, 6 and 12, at SNRs where most REs pass AVG. Every
        allocation of two layers or more must show TAIL, TAIL must come
-       with DONE and with EXH, and the pool must be whole at the end.
+       with DONE and with EXH, and the pool must be whole at the end. AVG
+       and CAP are 2 and 32 at one layer, 4 and 32 at two, 8 and 64 at
+       three and 16 and 96 at four. Each 4-layer allocation but the last is
+       followed by a rank-1 one whose cap broadcast lowers the 4-layer REs'
+       finish-by times, and a rank-1 cap of 16 left them too few turns to
+       pass AVG.
      - tail rule bit-true under every radius code and order mode,
        TAIL, TAIL_COUNT
    * - ``budget.test_tail_reorder_full``
@@ -498,7 +503,9 @@ Tests
        16 or 24, and follow the status stream.
      - TR4
    * - ``targets.test_reduced_*``
-     - the four measurements below at reduced size, in ``make test``
+     - the measurements below at reduced size, in ``make test``.
+       ``test_reduced_soft_ber`` is a known failure (verification note,
+       Known failures).
      - throughput, latency, exactness, budgeted accuracy
    * - ``soak.test_soak_random_mix``
      - random allocations drawn per descriptor over every layer count,
@@ -595,13 +602,17 @@ Tests
        RE must end CUT or trimmed and none DONE. Only the REs that arrived
        after the release are timed, and all of them are. No context frees
        before the cap-64 broadcast, so at most 64 held REs may show an
-       untrimmed grant.
+       untrimmed grant. A known failure (verification note, Known
+       failures).
      - stall stamps, finish-by times of REs taken during a stall
    * - ``latency.test_latency_densest_burst``
      - 31 rank-2 64-QAM REs at group 12, AVG = CAP = 96, whose trees run
        past 96 nodes in the model, arrive within 40 cycles while 64
        searched cap-512 REs of a 4-layer 16-QAM allocation, its last group
-       cut short by ``tlast``, hold every context. Every cap-512 RE must end
+       cut short by ``tlast``, hold every context. The burst starts 144
+       cycles after the last cap-512 beat, once every cap-512 RE has loaded,
+       because a broadcast in the cycle before a load would trim that RE's
+       grant. Every cap-512 RE must end
        CUT, which puts the earliest free context at least 129 cycles after
        the last burst RE, and every burst RE must end trimmed or CUT. No
        output may stall, every RE is timed, and the worst burst latency is
@@ -623,19 +634,23 @@ Tests
        finish-by time
    * - ``latency.test_latency_cap2_burst_group4``
      - the same at group 4. The first RE of each group waits until QR has
-       taken the group ahead, and the first 32 REs must arrive within 16
-       cycles a group after the first group, 116 cycles
-     - latency with QR as the slowest step
+       taken the group ahead, so the first 32 REs may take up to 116
+       cycles to arrive, 16 for each of the seven groups after the first
+       and 4 for the last group's REs.
+     - latency, group rule of admission (interface specification, Input
+       stream)
    * - ``latency.test_latency_cap4_burst_group4``,
        ``latency.test_latency_cap4_burst_group4_soft``
      - the same with 4-layer QPSK, AVG = CAP = 4, at group 4, the first 32
        REs within 116 cycles, hard and soft
-     - latency at the smallest cap with the most set-up turns
+     - latency at the smallest cap with the most set-up turns, group rule
+       of admission
    * - ``latency.test_latency_cap1_burst``,
        ``latency.test_latency_cap1_burst_group4``
      - the same with rank-1 QPSK, AVG = CAP = 1, at group 12 (the first 32
        REs within 36 cycles) and at group 4 (within 116 cycles)
-     - latency of the densest rank-1 bursts for rotation and for QR
+     - latency of the densest rank-1 bursts for rotation and for QR, group
+       rule of admission at group 4
    * - ``latency.test_latency_partial_hold``,
        ``latency.test_latency_partial_hold_group4``
      - one PRB of rank-1 QPSK in minimum-residual order with AVG = CAP = 1
@@ -646,7 +661,9 @@ Tests
        cycle before its first RE. Every beat must be taken in its planned
        cycle, no output may stall, and every RE is timed and checked
        against the model.
-     - latency of a partial LLR beat that REs keep joining (egress hold)
+     - latency of a partial LLR beat that REs keep joining, hold of 16
+       cycles from the beat's first byte (interface specification, LLR
+       stream)
 
 Soft input
 ~~~~~~~~~~
@@ -709,7 +726,8 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
    * - ``soft.test_decoder_stall``
      - a pause of 1,000 cycles a third into the a priori bytes of a cap-128
        soft allocation, with 36 REs of a cap-64 hard allocation behind it
-       whose input has all arrived
+       whose input has all arrived. A known failure (verification note,
+       Known failures).
      - SI3: no RE cut, every RE timed from the later beats
    * - ``soft.test_extrinsic_clip``
      - a priori bytes of 127 at CLIP 127 and of 80 at CLIP 64, F = FA = 3,
@@ -920,6 +938,13 @@ asserts it.
   ``test_qr.test_mr_zero_diagonal`` in minimum-residual order).
 * LLR of one step from a rounded near tie (``test_dr8_near_tie``).
 * Partial LLR beat between and inside symbols (``test_partial_flush_*``).
+* A partial LLR beat that an RE joins every 15 cycles, sent 16 cycles after
+  its first byte (``test_latency_partial_hold``,
+  ``test_latency_partial_hold_group4``, and ``hold_counts_from_first_byte``
+  in ``make unit-egress``).
+* Bursts at group 4 whose groups arrive at QR's rate, each group's first RE
+  held until QR has taken the group ahead (``test_latency_cap*_group4*``,
+  and ``group_waits_for_qr`` in ``make unit-ingest``).
 * Erased REs in the middle and at the end of an allocation
   (``test_lost_and_surplus_beat``).
 * Set and W1C clear on one edge (``test_w1c_set_wins``).
@@ -1238,8 +1263,10 @@ all of them but ``reset_x``, which only resets the block.
 
 The cover points of the engine and QR are their designers', and so are the
 two of the dispatcher on the checker's pool step, which replaced our own
-points of the same meaning on the ports. The column is from the last run of
-``make coverage``, on the final RTL, which hit every point.
+points of the same meaning on the ports. The column is from a run of
+``make coverage`` on the RTL before soft input, which hit every point. The
+rows marked "the top-level modules were not measured" were added after
+that run, and give only the unit testbench that hits them.
 
 Readings of the specification
 -----------------------------

@@ -35,8 +35,8 @@ target       what it runs                                          how it fails
 ``gate``     the reset and smoke tests on the synthesized block    any failure, listed or not
 ============ ===================================================== ===============================
 
-Tests listed in ``dv/known_failures.txt`` fail without failing ``make test``.
-Each of them is also in the README's known issues.
+Tests listed in ``dv/known_failures.txt`` fail without failing ``make test``
+(Known failures, below).
 
 CI
 --
@@ -76,21 +76,6 @@ coverage    2,097         1,004
 whole run   5,061         1,720
 =========== ============= ===============
 
-On the final RTL, with the latency tests, the soak on three seeds and the
-arbiter's proof added, CI passed on eight cores in 1,732 s (28 minutes
-52 s), with test 635 s, mutants 137 s, coverage 921 s, lint 213 s and formal
-1,464 s beside, while the machine was otherwise nearly idle. The two-core
-run was not repeated on it.
-
-With soft input, ``.ci/run`` in a fresh clone with an empty ``HOME`` on eight
-cores took 3,053 s (51 minutes), with test 1,196 s, mutants 207 s and
-coverage 1,610 s, and formal 754 s beside, with other runs on the
-machine. The steps used 215 minutes of processor
-time, so two idle cores need at least 108 minutes, within the limit of 120
-but with little room. That run failed on two points that were fixed after
-it: the line of mutant M54 was gone, and the bound unit's proof had new
-inputs that its harness left undriven.
-
 The two-core run took 84 minutes and the eight-core run 28 minutes 40 s. The
 steps of the eight-core run used 138 minutes of processor time, so two idle
 cores need at least 69 minutes for the same work. On eight cores the path
@@ -99,6 +84,27 @@ that sets the time is the test step, which waits for ``test_reduced_throughput``
 testbench that the waived M60 runs, then coverage, which waits for its top-level build
 (230 s) and the soak module on Verilator (769 s). The proofs took 25 minutes
 beside these, most of it in the ``total`` task.
+
+Two later runs on eight cores are recorded, neither with a two-core run
+beside it.
+
+* At commit 7a3e7f0, the RTL before soft input, with the latency tests, the
+  soak on three seeds and the arbiter's proof added, CI passed in 1,732 s
+  (28 minutes 52 s), with test 635 s, mutants 137 s, coverage 921 s, lint
+  213 s and formal 1,464 s beside, while the machine was otherwise nearly
+  idle.
+* With soft input, in the run recorded at commit 8c67639, before ingest's
+  admission at QR's rate and egress's hold from the first byte, ``.ci/run``
+  in a fresh clone with an empty ``HOME`` took 3,053 s (51 minutes), with test
+  1,196 s, mutants 207 s and coverage 1,610 s, and formal 754 s beside, with
+  other runs on the machine. The steps used 215 minutes of processor time,
+  so two idle cores need at least 108 minutes, within the limit of 120 but
+  with little room. That run failed on two points that were fixed after it:
+  the line of mutant M54 was gone, and the bound unit's proof had new inputs
+  that its harness left undriven.
+
+No CI run is recorded here since those two changes and the smallest-cap
+latency tests.
 
 Unit testbenches
 ----------------
@@ -118,9 +124,34 @@ interface specification. The testbench counts the groups that ingest hands to
 QR and that QR takes, so the first RE of a group is checked against the
 group rule in the same way, and a channel column is never held back. QR's
 ready is random in most tests, and ``group_waits_for_qr`` drives it as QR
-does, 16 cycles after each take. The allocation control testbench checks the
-budget hold in every cycle against the unlimited allocations that it has
-taken and not yet completed.
+does, 16 cycles after each take. In that test rank-1 groups of 4 arrive in
+five beats, and each group's first RE must be taken after QR took the group
+ahead and at most 15 cycles before QR takes its own group. The allocation
+control testbench checks the budget hold in every cycle against the
+unlimited allocations that it has taken and not yet completed.
+
+The group rule leaves at most one group in front of QR, so ingest stages the
+columns of two groups, one waiting for QR and one being written, where it
+had four slots before. The ingest checker follows this in every simulation.
+``admission_ahead_exact`` includes the group rule, ``group_first_after_qr``
+requires that no group waits for QR when a group's first RE is taken, and
+``columns_bound`` allows one waiting group. ``group_wait_cover`` is hit when a
+first RE is held by the group rule alone.
+
+The egress testbench checks the partial-beat hold against its own packing
+model, written from the LLR stream rules of the interface specification, in
+which a beat leaves when full, at the end of its allocation or 16 cycles
+after its first byte was staged. In ``hold_counts_from_first_byte`` QPSK REs
+are written 15 cycles apart, so each RE joins the beat of the one before.
+With the sink ready, the beat sizes must match the model and every beat must
+leave 16 to 24 cycles after the write of its first RE. The sink is then held
+for six REs, and the beat whose hold runs out while another waits at the
+port must take no further RE and must leave in the cycle after that beat.
+The egress checker's ``a_partial_hold`` fails when a partial beat stays
+staged for 16 cycles in a row in which the LLR sink could take a beat. Before
+the hold counted from the first byte, the two top-level partial-hold tests
+failed, with the pilot's LLRs leaving 251 cycles (group 12) and 206 cycles
+(group 4) after its beat against a bound of 204.
 
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
@@ -291,7 +322,8 @@ Every formal property is listed below with its proof and its concurrent twin
 in the bound checker. A k-induction proof holds at every depth, and the depth
 given is the induction length. A cover is reached by bounded model checking
 within the depth given, at the step shown. ``make formal`` ran the nine
-tasks on the RTL of these notes, all passing, together with the planted
+tasks on the RTL before soft input, once the arbiter's proof was added, all
+passing, together with the planted
 faults below, all caught, in 18 minutes with two solvers at once (the make
 variable ``FORMAL_SOLVERS``, one per core unless set) on a machine shared
 with other jobs. The run of ``total`` took 1,016 s of that, the dispatcher's
@@ -498,7 +530,9 @@ LLR at zero it gives the hard search turn for turn (``test_soft_model.py``).
 Its unlimited soft search was checked against exhaustive enumeration of the
 integer metric with costs, and its a posteriori LLRs against floating-point
 max-log with a priori. ``hsd_lookahead.py`` and ``test_lookahead.py`` hold
-the integer look-ahead of the study, which the block does not use.
+the integer look-ahead of the study, and ``soft_model.full_metric_path`` the
+withdrawn full-metric descent (study note, Full-metric descent). The block
+uses neither.
 
 * Unit tests: the engine testbench runs soft REs against the model's search
   (zero costs, whole trees, grants, tails, every radius code with bits that
@@ -517,9 +551,16 @@ the integer look-ahead of the study, which the block does not use.
 * Targets: ``test_reduced_soft_*`` in ``test_targets.py`` measure the soft
   throughput, latency, exactness and budgeted accuracy at reduced size in
   ``make test``, and ``test_soft_*`` the same at full size in ``make measure
-  HSD_FULL=1``, which was not run with soft input.
+  HSD_FULL=1``. The full-size run with soft input is recorded only for the
+  withdrawn full-metric descent. ``test_reduced_soft_ber`` and the rotation
+  test ``soft_lookahead_descent`` are known failures.
 
-The formal tasks were not extended to soft input. The bound unit's proof
+The formal tasks were not extended to soft input. The pool's harness drives
+``ingest_cap_seq``, the sequence number that matches a cap broadcast to its
+REs, as a free input, which the solver had already treated as free while the
+port was left undriven. It also wires the dispatcher's a priori write port
+out to nets of its own, which no property reads. No run of ``make formal``
+since that change is recorded here. The bound unit's proof
 now holds its soft inputs off (soft flag, costs and preferred bits at zero),
 because with them free the solver had not decided the base case after five
 minutes, so it covers hard REs only, and the engine checkers cover the soft
@@ -545,23 +586,34 @@ and merges the data.
 * Verilator never counts an arm whose body is a ``return`` inside a
   function. Such arms stay counted as missed.
 
-The last run, on the final RTL, measured 99.0% of lines and 98.6% of
-branches, with every cover point hit.
+The run recorded with release 1.0, on the RTL before soft input, measured
+99.0% of lines and 98.6% of branches, with every cover point hit. The two
+later CI runs above also ran the coverage step, and their figures are not
+recorded in these notes.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 50 one-line faults, drawn with ``shuf``
-from a fixed seed, 26 in control logic and 24 in data. The first 30 were
-drawn across the units together, and later draws take one row in control and
-one in data logic from each unit named, the engine's sub-units counting as
-units. Each row names its unit's own testbench where the unit has one, and
-is applied to a copy of the tree and run against that test.
-These are deliberate test bugs and never touch the product. A survivor gets a
-new test, or is proved equivalent (``equivalent.txt``), or is waived with its
-reason (``waived.txt``, at most two). The proof matches the signals of the RTL
-and the mutant by name and proves every pair equal by induction with the Yosys
-equivalence passes, and falls back to eqy when a pair is left unproved.
+``dv/mutants/mutants.tsv`` holds 73 one-line faults, drawn with ``shuf``
+from a fixed seed, 38 in control logic and 35 in data. The first 30 were
+drawn across the units together, and later draws take a given number of rows
+in control and in data logic from each unit named, the engine's sub-units and
+the a priori RAM counting as units. A draw with ``SINCE`` set takes only
+lines changed since that revision. Each row names its unit's own testbench
+where the unit has one, and is applied to a copy of the tree and run against
+that test. These are deliberate test bugs and never touch the product. A
+survivor gets a new test, or is proved equivalent (``equivalent.txt``), or is
+waived with its reason (``waived.txt``, at most two). When the mutated line
+lies in a function of its arguments alone, the proof first compares the
+function with its mutant over every input. Otherwise, or when that does not
+build, it matches the signals of the RTL and the mutant by name and proves
+every pair equal by induction with the Yosys equivalence passes, and falls
+back to eqy when a pair is left unproved.
+
+Of the 73 rows, ``equivalent.txt`` lists two (M53 and M71) and
+``waived.txt`` two (M31 and M60), the most allowed. The other 69 are
+expected to be killed by their tests, which ``make mutants`` checks on every
+run.
 
 A row leaves the table only when it does not build or its line is gone.
 
@@ -575,10 +627,28 @@ A row leaves the table only when it does not build or its line is gone.
 * M33 to M40 were drawn after the rework with the same seed.
 * A later timing change to QR's order tree rewrote the line of M36, so it
   left too.
+* Changes to ingest's admission and to QR's order tree removed the lines of
+  M19 and M41 in turn. M41 and M42 were drawn in their places, in data logic
+  as the rows they replaced.
 * M43 to M52 were drawn from the leaf processor, the reorder buffer, the R
   store and the engine's enumeration and level, and M53 to M62 from the
   dispatcher and the engine's bound, turn, done and top-up units once their
   RTL for the tail rule was final.
+* The oldest-first arbiter of the LLR unit removed the line of M30.
+* M64 to M81 were drawn on the lines that soft input added or changed. Egress
+  gave no row, because none of its changed lines takes a fault of the
+  operator list. Matching cap broadcasts to REs by sequence number removed
+  the line of M54 from the dispatcher, and M82 was drawn in its place.
+* M83 to M94 were drawn on the lines changed by the full-metric descent in
+  rotation (M83 to M86), the trim at the load in the dispatcher (M87 to M90)
+  and the admission at QR's rate in ingest (M91 to M94), two rows in control
+  and two in data logic from each unit. The first two changes were
+  withdrawn, their lines went, and M83 to M90 left with them.
+* M95 and M96 were drawn on the lines of egress changed by the hold from the
+  first byte, one in control and one in data logic.
+
+No run of M91 to M96 is recorded here. Each is expected to be killed by its
+unit testbench (``unit-ingest`` and ``unit-egress``).
 
 M43 to M62, the eleven QR rows and the remapped rows M09, M10, M14, M17 and
 M42 were first run with ``run.py --jobs 2``. All were killed but M10, M31,
@@ -592,9 +662,11 @@ leaf's forcing of counter distances past Qm did nothing, so the forcing was
 taken out of the RTL, the row left with its line, and M63 was drawn in its
 place. M60 is waived with M31.
 
-The last full run of ``make mutants`` on the final RTL, all 49 rows, killed
-46, proved M53 equivalent and left M31 and M60, which are waived, in 137 s of
-wall time on eight cores in CI. The rows that have survived a run are these.
+The full run of ``make mutants`` in the CI run at commit 7a3e7f0, before
+soft input, had 49 rows. It killed 46, proved M53 equivalent and left M31 and
+M60, which are waived, in 137 s of wall time on eight cores. Of the rows drawn
+for soft input, M71 and M77 survived their tests at first. The rows that
+have survived a run are these.
 
 ===== ========== ===============================================================
 row   unit       outcome
@@ -613,6 +685,11 @@ M60   done       waived: survived ``unit-engine``, unseen at the engine's ports
                  inputs free
 M62   top-up     survived ``unit-engine``, now killed by
                  ``topups_near_finish_by`` in ``test_engine.py``
+M71   enum       survived ``unit-engine``, proved equivalent by comparing the
+                 masked-minimum function with its mutant
+M77   rob_apr    survived ``unit-rob_apr``, because a read with both banks
+                 enabled returns the same data, then the a priori RAM's
+                 checker gained ``a_bank_enable_asked``
 ===== ========== ===============================================================
 
 M11 inverts the reset branch of the engine's stage-2 flops, so no context
@@ -634,6 +711,11 @@ mutant ends both with node counts that differ from the model.
 M53 changes the dispatcher's credit return only when the grant equals the
 node count, where the return is zero either way. The induction proves the
 unit equivalent in about 20 s. eqy alone split it into some 7,500 partitions.
+
+M71 takes the later of two equal costs in a masked minimum, which returns the
+same value. The induction over the enumeration unit had not finished after
+20 minutes, and the comparison of the function with its mutant proves it in
+about 8 s.
 
 M44 and M60 change values that no port of the engine shows. M44 leaves the
 leaf's counter distance of bit Qm below DMAX, and stage 3 reads only the bits
@@ -677,3 +759,37 @@ so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``).
 it, and that every control output (ready, valid, ``tlast``, ``irq``,
 ``pready`` and ``pslverr``) is known for 64 cycles after that. It runs on
 the RTL too, also from unknown values, with ``make rtl-reset_x``.
+
+Known failures
+--------------
+
+``dv/known_failures.txt`` lists four tests, which are also in the README's
+known issues. ``make test``, ``make measure``, ``make coverage`` and the
+other targets that run top-level modules read the list, so a listed failure
+does not fail them, and the results check reports a listed test that passes.
+``make unit-NAME`` does not read it, so ``make unit-rotate`` fails on
+``soft_lookahead_descent``.
+
+============================= ================= ==============================================
+test                          target            reason
+============================= ================= ==============================================
+``test_latency_stall_stamps`` ``top-latency``   An RE that waits at the dispatcher for a
+                                                context while a cap broadcast lowers its
+                                                finish-by time keeps the grant formed before
+                                                the broadcast, so 65 held REs show an
+                                                untrimmed grant where at most 64 can.
+``test_decoder_stall``        ``top-soft``      Nine hard REs released together after the
+                                                decoder stall end at their finish-by time 1
+                                                or 2 nodes short of a trimmed grant, because
+                                                the trim at dispatch does not count the
+                                                set-up turns of a loaded context.
+``test_reduced_soft_ber``     ``top-targets``   Soft REs take the slice descent with the soft
+                                                leaf, because the study's look-ahead descent
+                                                and the full-metric descent both lengthened
+                                                rotation past what the rate target allows,
+                                                and their budgeted a posteriori BER is about
+                                                three times that of unlimited search against
+                                                1.15.
+``soft_lookahead_descent``    ``unit-rotate``   The test checks the study's look-ahead
+                                                descent, which is not in rotation.
+============================= ================= ==============================================
