@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed twice before design work, each time by reviewers who
 had only the requirements and the plan. They worked concrete cases through it
-and reported the faults they could show. Each fault below held for the plan
-and was fixed in the plan or in the specification, or is listed as open. The
+and reported the faults they could show. Later changes of the architecture
+were reviewed the same way, each in a section of its own. Each fault below
+was fixed in the plan or in the specification, is listed as open, or went
+with a change that was withdrawn. The
 tests named here are in ``dv/top/test_review.py`` unless another module is
 given.
 
@@ -161,7 +163,8 @@ Second review
      - Dense packing held an RE's last bytes until the next symbol, about
        13,700 cycles later.
      - medium
-     - A partial beat leaves after 16 cycles without a next RE.
+     - A partial beat leaves after 16 cycles without a next RE, counted
+       from its first byte since FD5.
      - ``test_partial_beat_inside_allocation``
 
 Review of the tail rule
@@ -505,8 +508,8 @@ asked for showed that bursts of small REs could queue in front of QR, so
 ingest now admits the first RE of a group only after QR has taken the
 groups ahead (interface note, Input stream). A second reviewer, with no
 part in either change, reviewed that rule together with the rotation
-latency and a trim of the grant at the load. The trim passed review but
-cost the sustained rate, because every load waited a cycle for its grant,
+latency and a trim of the grant at the load, and raised no fault against
+the trim. The trim cost the sustained rate, because every load waited a cycle for its grant,
 and the full-metric descent pushed the sustained rate with soft input past
 its target at group 12. Both were withdrawn, so the dispatcher is as
 before and rotation takes 16 cycles with the slice descent (study note,
@@ -537,8 +540,8 @@ unless another file is named.
        pilot. The architecture note gives the path of REs loaded after F.
      - ``test_latency_cap1_burst_group4``,
        ``test_latency_cap2_burst_group4``,
-       ``test_latency_cap4_burst_group4_soft`` and the other cases of
-       the section on the smallest caps
+       ``test_latency_cap4_burst_group4_soft`` and the other smallest-cap
+       cases of the architecture note (Rate and latency budget)
    * - FD2
      - Rotation's four more cycles moved every RE's dispatch four cycles
        closer to its finish-by time, so a hard RE whose grant the time
