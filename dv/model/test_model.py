@@ -328,6 +328,8 @@ def test_near_tie_within_metric_resolution():
         if found != ml:
             near_ties[order_mode] = _near_tie_gap(H, y, 4, 4, det, found, ml) / m.nv_sigma2(nv)
     print(f"near-ties in sigma^2 by order: {near_ties}")
+    assert near_ties, "every order found the exhaustive ML point"
+    assert all(gap < 1e-4 for gap in near_ties.values()), f"a miss wider than the metric resolution: {near_ties}"
 
 
 # INTEGER METRIC BY EXHAUSTIVE ENUMERATION
