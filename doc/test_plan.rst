@@ -1261,9 +1261,9 @@ all of them but ``reset_x``, which only resets the block.
      - a zero diagonal in QR, on internal state
      - ``mixed``, ``review``, unit ``qr``
 
-The cover points of the engine and QR are their designers', and so are the
-two of the dispatcher on the checker's pool step, which replaced our own
-points of the same meaning on the ports. The column is from a run of
+The cover points of the engine and QR sit in their own checkers, and so do
+the two of the dispatcher on the checker's pool step, which replaced points
+of the same meaning on the ports. The column is from a run of
 ``make coverage`` on the RTL before soft input, which hit every point. The
 rows marked "the top-level modules were not measured" were added after
 that run, and give only the unit testbench that hits them.
