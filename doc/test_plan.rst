@@ -708,8 +708,8 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
      - 32-RE limit, a source that holds its a priori bytes stalls
    * - ``soft.test_decoder_stall``
      - a pause of 1,000 cycles a third into the a priori bytes of a cap-128
-       soft allocation, with 36 REs of a cap-64 hard allocation behind it
-       whose input has all arrived
+       soft allocation, with 36 REs of a cap-64 hard allocation behind it.
+       Some hard received vectors must come in before the stream resumes.
      - SI3: no RE cut, every RE timed from the later beats
    * - ``soft.test_extrinsic_clip``
      - a priori bytes of 127 at CLIP 127 and of 80 at CLIP 64, F = FA = 3,
@@ -824,6 +824,63 @@ the smallest at which each case still holds.
        correct.
      - a lost flagged beat is reported and holds the block until a later
        flagged beat matches
+
+``test_soft_gap.py`` holds the cases that the acceptance list of soft input
+needs beyond the two modules above, checked the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - what it does and covers
+     - requirement
+   * - ``soft_gap.test_soft_codes_distinct``
+     - every radius code with POST 0 and 1 at 4 layers and 64-QAM, orders
+       0 to 2, with hard allocations of every rank between them. Each soft
+       allocation must hold an RE whose model result changes under every
+       other radius code, every other order and the other output mode.
+       Codes 2 and 3 are exempt from each other, because the detection
+       algorithm note gives them the same results.
+     - every radius code, order and output mode, with a check that a
+       setting taken wrongly fails
+   * - ``soft_gap.test_apr_close_with_skip_and_no_match``
+     - a flagged beat inside an open a priori allocation that skips the
+       next soft descriptor, then one that matches no descriptor with two
+       beats behind it. Expects six AMISORDER events and the erased REs
+       of the interface specification.
+     - ERR_COUNT of 1 + k for a close with skips, two for a close with no
+       match
+   * - ``soft_gap.test_apr_ahead_window_hard_between``
+     - soft, hard and soft allocations of 24, 24 and 60 REs with no
+       received vector. The last one may be taken only up to RE 16, because
+       the hard REs count in the sequence numbers.
+     - window of 64 REs over hard REs
+   * - ``soft_gap.test_apr_behind_limit_hard_behind``
+     - a soft allocation of 12 REs with its a priori bytes held, and a hard
+       allocation of 48 REs behind it. Exactly 32 received vectors are
+       taken and nothing leaves until the a priori bytes come.
+     - 32-RE limit with hard REs held behind a soft one
+   * - ``soft_gap.test_erased_inside_ashort``
+     - ``tlast`` on the received vector of RE 15 of 24 and on the sixth a
+       priori beat. REs 12 to 15 carry ZAPR, REs 16 to 23 are erased
+       without ZAPR, and ZAPR_COUNT reads 4.
+     - an RE erased on the input stream carries no ZAPR
+   * - ``soft_gap.test_reset_apr_first_cycle``
+     - reset in the middle of a soft allocation on both streams, then a
+       flagged a priori beat with the old allocation number and the
+       descriptor writes and push of a new soft allocation, all from the
+       first cycle after ``rst_n`` rises. ``s_axis_apr_tready`` is sampled
+       every cycle and must stay low until CTRL.ENABLE is written.
+     - SI2: access in the first cycle after reset on the a priori port,
+       no beat taken with ENABLE at 0
+   * - ``soft_gap.test_sign_rule_extrinsic``
+     - extrinsic allocations at 6 dB with a priori LLRs at mutual
+       information 0.9 and F above, equal to and below FA. Where an LLR is
+       below the clip level, ``L_D = L_E + LA_F`` is rebuilt and must carry
+       the sign of HARD, and some of those LLRs must differ in sign from
+       HARD.
+     - SI5: sign rule on L_D in extrinsic mode
 
 Measurements
 ------------
@@ -987,6 +1044,24 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
 * An extrinsic LLR whose sign differs from the hard bit
   (``test_sign_rules``).
 * A refused push of POST without SOFT (``test_post_without_soft``).
+* Hard REs whose received vectors came in during a decoder stall
+  (``test_decoder_stall``).
+
+``test_soft_gap.py`` asserts these:
+
+* Each radius code, order and output mode of a soft allocation changing
+  a result against every other setting (``test_soft_codes_distinct``).
+* A close with one skip and a close that matches nothing on the a priori
+  stream (``test_apr_close_with_skip_and_no_match``).
+* The a priori stream held at the window with a hard allocation inside it
+  (``test_apr_ahead_window_hard_between``), and the input stream held at 32
+  REs with hard REs among them (``test_apr_behind_limit_hard_behind``).
+* An RE erased on the input stream inside the ZAPR range of an ASHORT
+  (``test_erased_inside_ashort``).
+* An a priori beat and a push in the first cycle after reset, with
+  ``s_axis_apr_tready`` low until ENABLE (``test_reset_apr_first_cycle``).
+* An extrinsic LLR below the clip level whose sign differs from HARD while
+  the rebuilt L_D agrees (``test_sign_rule_extrinsic``).
 
 The engine's checker adds cover properties on the search. The engine
 testbench (``make unit-engine``) hits every one of them. The third column

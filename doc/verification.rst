@@ -511,7 +511,12 @@ the integer look-ahead of the study, which the block does not use.
   a decoder stall, skips on either stream, an erased soft RE, a reset in
   the middle of the a priori stream and the sign rules, and
   ``test_soft_review.py`` has one test for each finding of the review of
-  soft input (design review). The environment replays the a priori stream
+  soft input (design review). ``test_soft_gap.py`` adds what the acceptance
+  list of soft input needs beyond them: a check that every radius code,
+  order and output mode changes a result, the window and the 32-RE limit
+  with hard REs in them, a close with a skip or without a match, an erased
+  RE inside an ASHORT, the first cycle after reset on the a priori port and
+  the sign of L_D in extrinsic mode. The environment replays the a priori stream
   rules on its own and checks every RE against ``detect(..., la=...)``,
   the 128-bit status beat and the latency from the later beats.
 * Targets: ``test_reduced_soft_*`` in ``test_targets.py`` measure the soft

@@ -336,8 +336,12 @@ async def test_decoder_stall(dut):
         await inputs
         await env.drain()
         env.finish()
-        gap = soft_alloc.apr_beat_cycles[stall_after + 1] - soft_alloc.apr_beat_cycles[stall_after]
+        resume = soft_alloc.apr_beat_cycles[stall_after + 1]
+        gap = resume - soft_alloc.apr_beat_cycles[stall_after]
         assert gap >= 1000, f"the a priori stream paused only {gap} cycles"
+        behind = sum(cycle < resume for cycle in hard.rx_cycle.values())
+        env.log.info(f"{behind} hard received vectors taken before the a priori stream resumed")
+        assert behind, "no hard RE waited behind the stalled soft allocation"
         cuts = [(record.alloc.tag, record.index) for record in env.sb.records if record.stat["cut"]]
         assert not cuts, f"REs cut across the decoder stall: {cuts}"
         assert env.sb.latency_checked == soft_alloc.desc.num_re + hard.desc.num_re, \

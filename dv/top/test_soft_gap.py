@@ -1,0 +1,326 @@
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
+
+from hsd_env import (ERR_SHORT, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR_EN,
+                     REG_PUSH, REG_ZAPR_COUNT, ZERO_PILOT, Desc, apr_stream_beats, bounded, detect, now)
+from test_soft import (ERR_ALL, RELEASE_WAITS, check_registers, erased_res, quiet, run_apr, send_inputs, soft,
+                       soft_env)
+
+# Codes 2 and 3 differ only in the schedule of spheres they do not have, so no RE tells them apart
+SAME_RESULT = {frozenset((2, 3))}
+
+
+# HELPERS
+def records_of(env, alloc):
+    return [record for record in env.sb.records if record.alloc is alloc]
+
+
+def outcome(det):
+    return det.llr, det.res.nodes, det.res.ending, list(det.hard)
+
+
+def changes_result(env, alloc, desc):
+    """REs of the allocation whose model result under another descriptor differs in a field the scoreboard
+    compares."""
+    changed = 0
+    for record in records_of(env, alloc):
+        if record.det is None:
+            continue
+        pilot = alloc.pilot(record.index) if desc.order == 2 else ZERO_PILOT
+        other = detect(desc, alloc.used[record.index], pilot, record.limit, alloc.apr_taken[record.index])
+        changed += outcome(other) != outcome(record.det)
+    return changed
+
+
+def aligned_apriori(byte, frac, frac_a):
+    value = max(-127, byte)
+    if frac >= frac_a:
+        return value << (frac - frac_a)
+    shift = frac_a - frac
+    magnitude = (abs(value) + (1 << (shift - 1))) >> shift
+    return -magnitude if value < 0 else magnitude
+
+
+async def watch_apr_ready(dut, high):
+    """Logs every cycle in which s_axis_apr_tready is high at the falling edge."""
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.s_axis_apr_tready.value):
+            high.append(now())
+
+
+# MODES
+@cocotb.test()
+async def test_soft_codes_distinct(dut):
+    """Every radius code with POST 0 and 1 at 4 layers and 64-QAM, orders 0 to 2, with a hard allocation of each
+    rank and modulation between them. Every soft allocation must match the model and must contain an RE whose
+    result changes under every other radius code (but the equal codes 2 and 3), every other order and the other
+    output mode, so that a setting taken wrongly cannot pass."""
+    async def body():
+        env = await soft_env(dut)
+        env.apr.p_gap = 0.2
+        env.llr.set_ready(0.8)
+        allocs = []
+        for radius in range(8):
+            for post in (False, True):
+                desc = soft(nprb=2, layers=4, qm=6, group=(4, 6, 12)[radius % 3], order=(radius + post) % 3,
+                            radius=radius, post=post, frac=3, apr_frac=2, avg=32, cap=128, alloc_num=len(allocs))
+                allocs.append(env.make(desc, snr_db=14))
+            layers = radius % 4 + 1
+            hard = Desc(nprb=1, layers=layers, qm=(2, 4, 6, 8)[radius // 2], radius=7 - radius, order=radius % 3,
+                        avg=max(layers, 24), cap=96, alloc_num=len(allocs))
+            allocs.append(env.make(hard, snr_db=16))
+        await env.run(allocs)
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
+
+        for alloc in allocs:
+            desc = alloc.desc
+            if not desc.soft:
+                continue
+            others = [(f"RADIUS {code}", replace(desc, radius=code)) for code in range(8)
+                      if code != desc.radius and frozenset((code, desc.radius)) not in SAME_RESULT]
+            others += [(f"ORDER {order}", replace(desc, order=order)) for order in range(3) if order != desc.order]
+            others.append((f"POST {int(not desc.post)}", replace(desc, post=not desc.post)))
+            same = [name for name, other in others if not changes_result(env, alloc, other)]
+            assert not same, (f"allocation {alloc.tag} (RADIUS {desc.radius}, ORDER {desc.order}, POST "
+                              f"{int(desc.post)}): {', '.join(same)} would give the same result on every RE")
+    await bounded(dut, body(), 400_000)
+
+
+# A PRIORI STREAM ERRORS
+@cocotb.test()
+async def test_apr_close_with_skip_and_no_match(dut):
+    """A flagged beat inside an open a priori allocation that skips the next soft descriptor counts two AMISORDER
+    events, and one that matches no descriptor counts two as well, with one more for every beat dropped behind
+    it. The REs without all their bytes and every RE of the skipped allocation leave erased."""
+    async def body():
+        env = await soft_env(dut)
+        first = env.make(soft(nprb=1, layers=2, qm=4, avg=16, cap=64, apr_frac=1, alloc_num=21))
+        skipped = env.make(soft(nprb=1, layers=2, qm=4, avg=16, cap=64, alloc_num=22))
+        whole = env.make(soft(nprb=1, layers=2, qm=6, avg=16, cap=64, post=True, apr_frac=3, alloc_num=23))
+        cut = env.make(soft(nprb=1, layers=3, qm=4, avg=24, cap=96, apr_frac=2, alloc_num=24))
+        last = env.make(soft(nprb=1, layers=1, qm=8, avg=8, cap=32, post=True, alloc_num=25))
+        stray = apr_stream_beats(replace(last.desc, alloc_num=99), last.la)[:3]
+        beats = first.apr_beats[:3] + whole.apr_beats + cut.apr_beats[:4] + stray + last.apr_beats
+        view = await run_apr(env, [first, skipped, whole, cut, last], beats)
+
+        # 1 + 1 for the close with a skip, 1 + 1 for the close with no match, and the two beats behind it
+        assert view.amisorder == 6 and view.events == 6, f"view counts {view}"
+        assert erased_res(env, first) == list(range(3 * 16 // first.desc.re_bytes, first.desc.num_re))
+        assert len(erased_res(env, skipped)) == skipped.desc.num_re
+        assert erased_res(env, cut) == list(range(4 * 16 // cut.desc.re_bytes, cut.desc.num_re))
+        assert not erased_res(env, whole) and not erased_res(env, last)
+        await check_registers(env, view)
+    await bounded(dut, body(), 100_000)
+
+
+# STREAMS OUT OF STEP
+@cocotb.test()
+async def test_apr_ahead_window_hard_between(dut):
+    """Soft, hard and soft allocations of 24, 24 and 60 REs with no received vector. The hard REs count in the
+    sequence numbers, so the a priori stream takes the first allocation whole and the last one only up to its
+    last beat whose REs lie below RE 16 of it, then stalls until the received vectors come."""
+    async def body():
+        env = await soft_env(dut)
+        first = env.make(soft(nprb=2, layers=2, qm=4, avg=16, cap=64, alloc_num=61))
+        hard = env.make(Desc(nprb=2, layers=2, qm=4, avg=16, cap=64, alloc_num=62))
+        last = env.make(soft(nprb=5, layers=3, qm=2, avg=16, cap=64, post=True, apr_frac=1, alloc_num=63))
+        allocs = [first, hard, last]
+        for alloc in allocs:
+            await env.submit(alloc)
+        window = 64 - first.desc.num_re - hard.desc.num_re
+        expected = next(position for position, beat in enumerate(last.apr_beats) if max(beat.carries) >= window)
+
+        async def decoder():
+            await env.send_apr(first)
+            await env.send_apr(last)
+
+        apr_task = env.spawn(decoder())
+        taken = await quiet(env, lambda: env.apr.accepted)
+        assert len(first.apr_beat_cycles) == len(first.apr_beats), \
+            f"{len(first.apr_beat_cycles)} of {len(first.apr_beats)} beats of the first allocation taken"
+        assert len(last.apr_beat_cycles) == expected, \
+            f"{len(last.apr_beat_cycles)} beats of the last allocation taken ahead, the window allows {expected}"
+        assert not apr_task.done() and taken == len(first.apr_beats) + expected
+
+        await send_inputs(env, allocs)
+        await apr_task
+        await env.drain()
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_apr_behind_limit_hard_behind(dut):
+    """A soft allocation of 12 REs whose a priori bytes are held, with a hard allocation of 48 REs behind it. The
+    hard REs cannot be released ahead of the soft ones, so they count in the 32 between ingest and dispatch, and
+    the input stream stops after exactly 32 received vectors with nothing leaving. It recovers once the a priori
+    bytes come."""
+    async def body():
+        env = await soft_env(dut)
+        held = env.make(soft(nprb=1, layers=2, qm=4, avg=16, cap=64, apr_frac=2, alloc_num=71))
+        hard = env.make(Desc(nprb=4, layers=2, qm=4, avg=16, cap=64, alloc_num=72))
+        await env.submit(held)
+        await env.submit(hard)
+        release = Event()
+
+        async def decoder():
+            await release.wait()
+            await env.send_apr(held)
+
+        inputs = env.spawn(send_inputs(env, [held, hard]))
+        apr_task = env.spawn(decoder())
+        await quiet(env, lambda: env.driver.accepted)
+        taken = len(held.rx_cycle) + len(hard.rx_cycle)
+        assert len(held.rx_cycle) == held.desc.num_re and taken == 32, \
+            f"{len(held.rx_cycle)} soft and {len(hard.rx_cycle)} hard received vectors taken, 12 and 20 expected"
+        assert not inputs.done() and not env.llr.beats, "the hard REs were released ahead of the soft ones"
+
+        release.set()
+        await inputs
+        await apr_task
+        await env.drain()
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
+    await bounded(dut, body(), 100_000)
+
+
+# ERASED SOFT RE
+@cocotb.test()
+async def test_erased_inside_ashort(dut):
+    """tlast on the received vector of RE 15 erases REs 16 to 23, and tlast on the sixth a priori beat leaves REs
+    12 to 23 without all their bytes. REs 12 to 15 run with zero a priori and carry ZAPR, while REs 16 to 23 stay
+    erased without ZAPR and do not count in ZAPR_COUNT."""
+    async def body():
+        env = await soft_env(dut)
+        alloc = env.make(soft(nprb=2, layers=2, qm=4, avg=16, cap=64, apr_frac=1, alloc_num=31))
+        after = env.make(soft(nprb=1, layers=3, qm=2, avg=16, cap=64, post=True, alloc_num=32))
+
+        input_beats = list(alloc.beats)
+        position = next(p for p, beat in enumerate(input_beats) if beat.re == 15)
+        input_beats[position] = replace(input_beats[position], last=1)
+        del input_beats[position + 1:]
+        apr_beats = list(alloc.apr_beats[:6])
+        apr_beats[-1] = replace(apr_beats[-1], last=1)
+
+        view = await run_apr(env, [alloc, after], apr_beats + after.apr_beats, input_beats + after.beats)
+        assert view.ashort == 1 and view.events == 1, f"view counts {view}"
+        assert alloc.apr_state[12:] == ["zapr"] * 12, "the a priori cut does not reach the erased REs"
+        erased = erased_res(env, alloc)
+        zapr = [record.index for record in records_of(env, alloc) if record.stat["zapr"]]
+        assert erased == list(range(16, 24)), f"erased REs {erased}"
+        assert zapr == list(range(12, 16)), f"ZAPR on REs {zapr}"
+        assert not erased_res(env, after)
+        await check_registers(env, view, input_events=1, input_bits=ERR_SHORT)
+        assert await env.apb.read(REG_ZAPR_COUNT) == 4
+    await bounded(dut, body(), 100_000)
+
+
+# RESET
+@cocotb.test()
+async def test_reset_apr_first_cycle(dut):
+    """Reset in the middle of a soft allocation on both streams. From the first cycle after rst_n rises a flagged
+    a priori beat with the old allocation number is presented, and the descriptor writes and the push of a new
+    soft allocation with that number run back to back. s_axis_apr_tready must stay low at every cycle until
+    CTRL.ENABLE is written, although the descriptor is pending, and the new allocation must then run whole."""
+    async def body():
+        env = await soft_env(dut)
+        old = env.make(soft(nprb=8, nsym=2, layers=4, qm=4, avg=32, cap=128, alloc_num=41), snr_db=15)
+        await env.submit(old)
+        inputs = env.spawn(env.driver.send(old.beats, old))
+        apr_task = env.spawn(env.send_apr(old))
+        waited = 0
+        while len(old.apr_beat_cycles) < 10:
+            await RisingEdge(dut.clk)
+            await Timer(1, "ps")
+            waited += 1
+            assert waited < 20_000, f"only {len(old.apr_beat_cycles)} a priori beats taken in {waited} cycles"
+
+        # Reset with the beat and the push set up for the first cycle after release
+        env.driver.abort = env.driver.busy
+        env.apr.abort = env.apr.busy
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_apr_tvalid.value = 0
+        await env.assert_reset(6)
+        new = env.make(soft(nprb=1, layers=3, qm=4, avg=24, cap=96, post=True, apr_frac=2, alloc_num=41),
+                       snr_db=20)
+        high = []
+        watch = env.spawn(watch_apr_ready(dut, high))
+        accepted = env.apr.accepted
+        new_apr_task = env.spawn(env.apr.send(new.apr_beats, new))
+        words = new.desc.words()
+        pushed = await env.apb.burst([(REG_DESC0, True, words[0]), (REG_DESC1, True, words[1]),
+                                      (REG_DESC2, True, words[2]), (REG_DESC3, True, words[3]),
+                                      (REG_PUSH, True, 1)], first_edge=False)
+        assert [result[1] for result in pushed] == [0] * 5, f"pslverr on the descriptor writes {pushed}"
+        assert pushed[0][2] == RELEASE_WAITS, \
+            f"the first write after reset took {pushed[0][2]} wait states, expected {RELEASE_WAITS}"
+        env.sb.expect(new)
+        assert not await inputs and not await apr_task, "the old allocation finished before reset"
+
+        await ClockCycles(dut.clk, 40)
+        assert not high, f"s_axis_apr_tready high at cycles {high[:4]} with CTRL.ENABLE 0"
+        assert env.apr.accepted == accepted, "an a priori beat was taken before CTRL.ENABLE was written"
+        await env.apb.write(REG_ERR_EN, ERR_ALL)
+        await env.apb.write(REG_CTRL, 1)
+        enabled = env.apb.last_edge
+        await env.send(new)
+        await new_apr_task
+        await env.drain()
+        watch.cancel()
+        env.finish()
+        env.log.info(f"CTRL.ENABLE written at cycle {enabled}, s_axis_apr_tready first high at "
+                     f"{min(high, default=None)}, first a priori beat taken at {new.apr_beat_cycles[0]}")
+        assert high and min(high) >= enabled, \
+            f"s_axis_apr_tready first high at cycle {min(high, default=None)}, CTRL.ENABLE written at {enabled}"
+        assert new.apr_beat_cycles[0] > enabled
+        view = env.sb.apr_view()
+        assert view.events == 0 and not erased_res(env, new), f"view counts {view}"
+        await env.check_counters(err_events=0, err_bits=0)
+    await bounded(dut, body(), 100_000)
+
+
+# SIGN RULES
+@cocotb.test()
+async def test_sign_rule_extrinsic(dut):
+    """Extrinsic allocations at 6 dB with a priori LLRs at mutual information 0.9, with F above, equal to and below
+    FA. Wherever an extrinsic LLR is below the clip level it is L_D - LA_F exactly, so L_D is rebuilt from it and
+    every nonzero L_D must carry the sign of its HARD bit. Some extrinsic LLRs must differ in sign from HARD, or
+    the rule is not exercised."""
+    async def body():
+        env = await soft_env(dut)
+        settings = ((3, 3), (3, 1), (1, 3))
+        allocs = [env.make(soft(nprb=2, layers=4, qm=4, avg=64, cap=256, radius=4, order=2, frac=frac,
+                                apr_frac=frac_a, alloc_num=51 + number), snr_db=6, mi=0.9)
+                  for number, (frac, frac_a) in enumerate(settings)]
+        await env.run(allocs)
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
+
+        for alloc in allocs:
+            desc = alloc.desc
+            checked = differ = 0
+            wrong = []
+            for record in records_of(env, alloc):
+                if record.stat["eras"]:
+                    continue
+                for bit, value in enumerate(record.llr):
+                    hard = (record.stat["hard"] >> bit) & 1
+                    if abs(value) >= desc.clip:
+                        continue
+                    posterior = value + aligned_apriori(alloc.apr_taken[record.index][bit], desc.frac,
+                                                        desc.apr_frac)
+                    if posterior:
+                        checked += 1
+                        differ += value != 0 and (value < 0) != bool(hard)
+                        if (posterior < 0) != bool(hard):
+                            wrong.append((record.index, bit, value, posterior, hard))
+            env.log.info(f"F {desc.frac}, FA {desc.apr_frac}: L_D rebuilt on {checked} bits, {differ} of them with "
+                         f"an extrinsic sign other than HARD")
+            assert not wrong, f"F {desc.frac}, FA {desc.apr_frac}: (RE, bit, L_E, L_D, HARD) {wrong[:4]}"
+            assert checked and differ, f"F {desc.frac}, FA {desc.apr_frac}: the case does not exercise the rule"
+    await bounded(dut, body(), 100_000)
