@@ -861,6 +861,17 @@ needs beyond the two modules above, checked the same way.
        allocation of 48 REs behind it. Exactly 32 received vectors are
        taken and nothing leaves until the a priori bytes come.
      - 32-RE limit with hard REs held behind a soft one
+   * - ``soft_gap.test_apr_error_bits_irq``
+     - ASHORT with two beats dropped behind it, and ANOTLAST, with ERR_EN
+       at 0, so ``irq`` must stay low. Each of the three bits then raises
+       ``irq`` alone when enabled and drops it when cleared by a write of
+       one, which leaves the other bits set.
+     - ERR_EN and W1C clear of AMISORDER, ASHORT and ANOTLAST
+   * - ``soft_gap.test_apr_most_negative_byte``
+     - a priori bytes of -128 on half of the bits sent as one, POST 0 and
+       1, F = 2 and FA = 3. Each allocation must hold an RE whose model
+       result would change if -128 were read as it stands.
+     - -128 is read as -127, with a check that a misread fails
    * - ``soft_gap.test_erased_inside_ashort``
      - ``tlast`` on the received vector of RE 15 of 24 and on the sixth a
        priori beat. REs 12 to 15 carry ZAPR, REs 16 to 23 are erased
@@ -1056,6 +1067,10 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
 * The a priori stream held at the window with a hard allocation inside it
   (``test_apr_ahead_window_hard_between``), and the input stream held at 32
   REs with hard REs among them (``test_apr_behind_limit_hard_behind``).
+* Each a priori error bit raising ``irq`` alone and cleared alone
+  (``test_apr_error_bits_irq``).
+* An a priori byte of -128 that changes a result against a raw reading
+  (``test_apr_most_negative_byte``).
 * An RE erased on the input stream inside the ZAPR range of an ASHORT
   (``test_erased_inside_ashort``).
 * An a priori beat and a push in the first cycle after reset, with

@@ -3,8 +3,10 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 
-from hsd_env import (ERR_SHORT, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR_EN,
-                     REG_PUSH, REG_ZAPR_COUNT, ZERO_PILOT, Desc, apr_stream_beats, bounded, detect, now)
+import hsd_model as model
+from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_SHORT, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2,
+                     REG_DESC3, REG_ERR, REG_ERR_EN, REG_PUSH, REG_ZAPR_COUNT, ZERO_PILOT, Desc, apr_stream_beats,
+                     bounded, detect, now)
 from test_soft import (ERR_ALL, RELEASE_WAITS, check_registers, erased_res, quiet, run_apr, send_inputs, soft,
                        soft_env)
 
@@ -41,6 +43,40 @@ def aligned_apriori(byte, frac, frac_a):
     shift = frac_a - frac
     magnitude = (abs(value) + (1 << (shift - 1))) >> shift
     return -magnitude if value < 0 else magnitude
+
+
+def read_raw(byte):
+    return int(byte)
+
+
+def misread_changes(env, alloc):
+    """REs of the allocation whose model result would change if an a priori byte of -128 were read as -128."""
+    changed = 0
+    for record in records_of(env, alloc):
+        if record.det is None:
+            continue
+        pilot = alloc.pilot(record.index) if alloc.desc.order == 2 else ZERO_PILOT
+        kept = model.read_apriori
+        model.read_apriori = read_raw
+        try:
+            other = detect(alloc.desc, alloc.used[record.index], pilot, record.limit, alloc.apr_taken[record.index])
+        finally:
+            model.read_apriori = kept
+        changed += outcome(other) != outcome(record.det)
+    return changed
+
+
+async def sample_irq(dut):
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    return int(dut.irq.value)
+
+
+async def watch_irq(dut, high):
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.irq.value):
+            high.append(now())
 
 
 async def watch_apr_ready(dut, high):
@@ -186,6 +222,69 @@ async def test_apr_behind_limit_hard_behind(dut):
         await env.drain()
         env.finish()
         await env.check_counters(err_events=0, err_bits=0)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_apr_error_bits_irq(dut):
+    """ASHORT with beats dropped behind it, and ANOTLAST, with ERR_EN at 0, so irq must stay low throughout. Each
+    of AMISORDER, ASHORT and ANOTLAST then raises irq alone when enabled and drops it when cleared by a write of
+    one to its own ERR bit, which leaves the other bits set."""
+    async def body():
+        env = await soft_env(dut)
+        await env.apb.write(REG_ERR_EN, 0)
+        high = []
+        env.spawn(watch_irq(dut, high))
+        short = env.make(soft(nprb=2, layers=2, qm=6, avg=24, cap=96, apr_frac=2, alloc_num=81))
+        open_ended = env.make(soft(nprb=1, layers=3, qm=6, avg=24, cap=96, alloc_num=82))
+        last = env.make(soft(nprb=1, layers=2, qm=2, avg=8, cap=32, post=True, alloc_num=83))
+        beats = list(short.apr_beats[:5]) + list(short.apr_beats[6:8])
+        beats[4] = replace(beats[4], last=1)
+        ending = list(open_ended.apr_beats)
+        ending[-1] = replace(ending[-1], last=0)
+        view = await run_apr(env, [short, open_ended, last], beats + ending + last.apr_beats)
+        assert (view.amisorder, view.ashort, view.anotlast) == (2, 1, 1), f"view counts {view}"
+        assert not high, f"irq high at cycles {high[:4]} with ERR_EN at 0"
+        bits = ERR_AMISORDER | ERR_ASHORT | ERR_ANOTLAST
+        await env.check_counters(err_events=view.events, err_bits=bits)
+
+        for bit in (ERR_AMISORDER, ERR_ASHORT, ERR_ANOTLAST):
+            await env.apb.write(REG_ERR_EN, ERR_ALL & ~bits)
+            assert not await sample_irq(dut), f"irq high with ERR 0x{bits:03x} and ERR_EN 0x{ERR_ALL & ~bits:03x}"
+            await env.apb.write(REG_ERR_EN, bit)
+            assert await sample_irq(dut), f"irq low with ERR 0x{bits:03x} and ERR_EN 0x{bit:03x}"
+            await env.apb.write(REG_ERR, bit)
+            bits &= ~bit
+            seen = await env.apb.read(REG_ERR)
+            assert seen == bits, f"ERR reads 0x{seen:03x} after clearing 0x{bit:03x}, expected 0x{bits:03x}"
+            assert not await sample_irq(dut), f"irq high after ERR 0x{bit:03x} was cleared"
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_apr_most_negative_byte(dut):
+    """A priori bytes of -128 on half of the bits sent as one, extrinsic and a posteriori, at F = 2 and FA = 3.
+    Each allocation must match the model, which reads -128 as -127, and must hold an RE whose result would change
+    if -128 were read as it stands."""
+    async def body():
+        env = await soft_env(dut)
+        allocs = []
+        for post in (False, True):
+            alloc = env.make(soft(nprb=2, layers=2, qm=4, avg=64, cap=256, radius=4, frac=2, apr_frac=3, post=post,
+                                  alloc_num=91 + post), snr_db=8)
+            for values, re_rec in zip(alloc.la, alloc.res):
+                for bit, sent in enumerate(re_rec.bits):
+                    if sent and bit % 2:
+                        values[bit] = -128
+            alloc.apr_beats = apr_stream_beats(alloc.desc, alloc.la)
+            allocs.append(alloc)
+        await env.run(allocs)
+        env.finish()
+        await env.check_counters(err_events=0, err_bits=0)
+        for alloc in allocs:
+            changed = misread_changes(env, alloc)
+            env.log.info(f"POST {int(alloc.desc.post)}: {changed} REs would change if -128 were read as it stands")
+            assert changed, f"POST {int(alloc.desc.post)}: no RE tells -128 from -127"
     await bounded(dut, body(), 100_000)
 
 
