@@ -837,7 +837,8 @@ needs beyond the two modules above, checked the same way.
      - requirement
    * - ``soft_gap.test_soft_codes_distinct``
      - every radius code with POST 0 and 1 at 4 layers and 64-QAM, orders
-       0 to 2, with hard allocations of every rank between them. Each soft
+       0 to 2, with hard allocations of every rank between them, each
+       allocation starting before the one ahead of it has left. Each soft
        allocation must hold an RE whose model result changes under every
        other radius code, every other order and the other output mode.
        Codes 2 and 3 are exempt from each other, because the detection

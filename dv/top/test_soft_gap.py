@@ -91,9 +91,10 @@ async def watch_apr_ready(dut, high):
 @cocotb.test()
 async def test_soft_codes_distinct(dut):
     """Every radius code with POST 0 and 1 at 4 layers and 64-QAM, orders 0 to 2, with a hard allocation of each
-    rank and modulation between them. Every soft allocation must match the model and must contain an RE whose
-    result changes under every other radius code (but the equal codes 2 and 3), every other order and the other
-    output mode, so that a setting taken wrongly cannot pass."""
+    rank and modulation between them, each allocation starting before the one ahead of it has left. Every soft
+    allocation must match the model and must contain an RE whose result changes under every other radius code
+    (but the equal codes 2 and 3), every other order and the other output mode, so that a setting taken wrongly
+    cannot pass."""
     async def body():
         env = await soft_env(dut)
         env.apr.p_gap = 0.2
@@ -111,6 +112,9 @@ async def test_soft_codes_distinct(dut):
         await env.run(allocs)
         env.finish()
         await env.check_counters(err_events=0, err_bits=0)
+        overlap = [previous.llr_cycles[-1] - current.rx_cycle[0] for previous, current in zip(allocs, allocs[1:])]
+        env.log.info(f"cycles by which each allocation overlaps the previous one: {overlap}")
+        assert min(overlap) > 0, "an allocation started after the previous one had left"
 
         for alloc in allocs:
             desc = alloc.desc
