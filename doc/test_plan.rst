@@ -868,6 +868,11 @@ needs beyond the two modules above, checked the same way.
        ``irq`` alone when enabled and drops it when cleared by a write of
        one, which leaves the other bits set.
      - ERR_EN and W1C clear of AMISORDER, ASHORT and ANOTLAST
+   * - ``soft_gap.test_apr_and_input_errors_one_cycle``
+     - a stray received vector and a stray a priori beat taken in one
+       cycle while a soft descriptor is pending. ERR_COUNT must read 2 and
+       ERR must hold MISORDER and AMISORDER.
+     - error events of both input streams in one cycle add up
    * - ``soft_gap.test_apr_most_negative_byte``
      - a priori bytes of -128 on half of the bits sent as one, POST 0 and
        1, F = 2 and FA = 3. Each allocation must hold an RE whose model
@@ -883,7 +888,8 @@ needs beyond the two modules above, checked the same way.
        flagged a priori beat with the old allocation number and the
        descriptor writes and push of a new soft allocation, all from the
        first cycle after ``rst_n`` rises. ``s_axis_apr_tready`` is sampled
-       every cycle and must stay low until CTRL.ENABLE is written.
+       every cycle and must stay low until CTRL.ENABLE is written, and the
+       beat must be taken in the cycle after the write.
      - SI2: access in the first cycle after reset on the a priori port,
        no beat taken with ENABLE at 0
    * - ``soft_gap.test_sign_rule_extrinsic``
@@ -1070,6 +1076,8 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
   REs with hard REs among them (``test_apr_behind_limit_hard_behind``).
 * Each a priori error bit raising ``irq`` alone and cleared alone
   (``test_apr_error_bits_irq``).
+* MISORDER and AMISORDER in one cycle
+  (``test_apr_and_input_errors_one_cycle``).
 * An a priori byte of -128 that changes a result against a raw reading
   (``test_apr_most_negative_byte``).
 * An RE erased on the input stream inside the ZAPR range of an ASHORT

@@ -4,9 +4,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 
 import hsd_model as model
-from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_SHORT, REG_CTRL, REG_DESC0, REG_DESC1, REG_DESC2,
-                     REG_DESC3, REG_ERR, REG_ERR_EN, REG_PUSH, REG_ZAPR_COUNT, ZERO_PILOT, Desc, apr_stream_beats,
-                     bounded, detect, now)
+from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_MISORDER, ERR_SHORT, KIND_RX, REG_CTRL, REG_DESC0,
+                     REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_PUSH, REG_ZAPR_COUNT,
+                     ZERO_PILOT, Alloc, AprBeat, Beat, Desc, apr_stream_beats, bounded, detect, now)
 from test_soft import (ERR_ALL, RELEASE_WAITS, check_registers, erased_res, quiet, run_apr, send_inputs, soft,
                        soft_env)
 
@@ -266,6 +266,42 @@ async def test_apr_error_bits_irq(dut):
 
 
 @cocotb.test()
+async def test_apr_and_input_errors_one_cycle(dut):
+    """With a soft descriptor pending and nothing open, a stray received vector and a stray a priori beat are
+    transferred in one cycle. ERR_COUNT must add both events and ERR must hold MISORDER and AMISORDER, and the
+    allocation must then run whole."""
+    async def body():
+        env = await soft_env(dut)
+        alloc = env.make(soft(nprb=1, layers=2, qm=4, avg=16, cap=64, apr_frac=1, alloc_num=85))
+        await env.submit(alloc)
+        await ClockCycles(dut.clk, 10)
+
+        await FallingEdge(dut.clk)
+        collector = Alloc(desc=alloc.desc, res=[])
+        stray_input = env.spawn(env.driver.send([Beat(0x1234, KIND_RX, 0)], collector))
+        stray_apr = env.spawn(env.apr.send([AprBeat(0x5678, 3, 0)]))
+        await stray_input
+        await stray_apr
+        input_cycle = collector.beat_cycles[0]
+        apr_cycle = env.sb.apr_log[-1][1]
+        assert apr_cycle == input_cycle, f"stray beats taken at cycles {input_cycle} and {apr_cycle}"
+        await ClockCycles(dut.clk, 4)
+        assert await env.apb.read(REG_ERR_COUNT) == 2
+        assert await env.apb.read(REG_ERR) == ERR_MISORDER | ERR_AMISORDER
+
+        apr_task = env.spawn(env.send_apr(alloc))
+        await env.send(alloc)
+        await apr_task
+        await env.drain()
+        env.finish()
+        view = env.sb.apr_view()
+        assert view.amisorder == 1 and view.events == 1, f"view counts {view}"
+        assert not erased_res(env, alloc)
+        await check_registers(env, view, input_events=1, input_bits=ERR_MISORDER)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
 async def test_apr_most_negative_byte(dut):
     """A priori bytes of -128 on half of the bits sent as one, extrinsic and a posteriori, at F = 2 and FA = 3.
     Each allocation must match the model, which reads -128 as -127, and must hold an RE whose result would change
@@ -329,7 +365,8 @@ async def test_reset_apr_first_cycle(dut):
     """Reset in the middle of a soft allocation on both streams. From the first cycle after rst_n rises a flagged
     a priori beat with the old allocation number is presented, and the descriptor writes and the push of a new
     soft allocation with that number run back to back. s_axis_apr_tready must stay low at every cycle until
-    CTRL.ENABLE is written, although the descriptor is pending, and the new allocation must then run whole."""
+    CTRL.ENABLE is written, although the descriptor is pending, the beat must be taken in the cycle after the
+    write, and the new allocation must then run whole."""
     async def body():
         env = await soft_env(dut)
         old = env.make(soft(nprb=8, nsym=2, layers=4, qm=4, avg=32, cap=128, alloc_num=41), snr_db=15)
@@ -380,7 +417,8 @@ async def test_reset_apr_first_cycle(dut):
                      f"{min(high, default=None)}, first a priori beat taken at {new.apr_beat_cycles[0]}")
         assert high and min(high) >= enabled, \
             f"s_axis_apr_tready first high at cycle {min(high, default=None)}, CTRL.ENABLE written at {enabled}"
-        assert new.apr_beat_cycles[0] > enabled
+        assert new.apr_beat_cycles[0] == enabled + 1, \
+            f"first a priori beat taken at cycle {new.apr_beat_cycles[0]}, CTRL.ENABLE written at {enabled}"
         view = env.sb.apr_view()
         assert view.events == 0 and not erased_res(env, new), f"view counts {view}"
         await env.check_counters(err_events=0, err_bits=0)
