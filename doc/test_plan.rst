@@ -873,6 +873,12 @@ needs beyond the two modules above, checked the same way.
        cycle while a soft descriptor is pending. ERR_COUNT must read 2 and
        ERR must hold MISORDER and AMISORDER.
      - error events of both input streams in one cycle add up
+   * - ``soft_gap.test_apr_flag_meets_push``
+     - the flagged a priori beat of a soft allocation taken at the edge
+       that completes its own push, with an earlier soft allocation
+       pending. The beat matches none and is one AMISORDER event, and the
+       earlier allocation is not skipped.
+     - a flagged beat and a push in one cycle
    * - ``soft_gap.test_apr_most_negative_byte``
      - a priori bytes of -128 on half of the bits sent as one, POST 0 and
        1, F = 2 and FA = 3. Each allocation must hold an RE whose model
@@ -1078,6 +1084,8 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
   (``test_apr_error_bits_irq``).
 * MISORDER and AMISORDER in one cycle
   (``test_apr_and_input_errors_one_cycle``).
+* A flagged a priori beat taken at the edge of its own push
+  (``test_apr_flag_meets_push``).
 * An a priori byte of -128 that changes a result against a raw reading
   (``test_apr_most_negative_byte``).
 * An RE erased on the input stream inside the ZAPR range of an ASHORT

@@ -515,7 +515,8 @@ the integer look-ahead of the study, which the block does not use.
   list of soft input needs beyond them: a check that every radius code,
   order and output mode changes a result, the window and the 32-RE limit
   with hard REs in them, a close with a skip or without a match, the
-  interrupt enable and clear of each a priori error bit, a byte of -128 that
+  interrupt enable and clear of each a priori error bit, a flagged beat and
+  errors of both streams meeting in one cycle, a byte of -128 that
   changes a result, an erased
   RE inside an ASHORT, the first cycle after reset on the a priori port and
   the sign of L_D in extrinsic mode. The environment replays the a priori stream

@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 import hsd_model as model
 from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_MISORDER, ERR_SHORT, KIND_RX, REG_CTRL, REG_DESC0,
                      REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_PUSH, REG_ZAPR_COUNT,
-                     ZERO_PILOT, Alloc, AprBeat, Beat, Desc, apr_stream_beats, bounded, detect, now)
+                     APR_FLAG, ZERO_PILOT, Alloc, AprBeat, Beat, Desc, apr_stream_beats, apr_view, bounded, detect,
+                     now)
 from test_soft import (ERR_ALL, RELEASE_WAITS, check_registers, erased_res, quiet, run_apr, send_inputs, soft,
                        soft_env)
 
@@ -77,6 +78,40 @@ async def watch_irq(dut, high):
         await FallingEdge(dut.clk)
         if int(dut.irq.value):
             high.append(now())
+
+
+async def push_meeting_beat(env, desc, beat):
+    """Pushes the descriptor with the a priori beat offered for the edge that completes the push, and returns
+    that edge and the edge that took the beat."""
+    dut = env.dut
+    for offset, word in zip((REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3), desc.words()):
+        await env.apb.write(offset, word)
+    access = Event()
+
+    async def offer(position):
+        await access.wait()
+
+    apr_task = env.spawn(env.apr.send([beat], before_beat=offer))
+    async with env.apb.lock:
+        await FallingEdge(dut.clk)
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.paddr.value = REG_PUSH
+        dut.pwrite.value = 1
+        dut.pwdata.value = 1
+        dut.pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        access.set()
+        await FallingEdge(dut.clk)
+        ready, error = int(dut.pready.value), int(dut.pslverr.value)
+        await RisingEdge(dut.clk)
+        pushed = now()
+        dut.psel.value = 0
+        dut.penable.value = 0
+    assert ready and not error, f"push: pready {ready}, pslverr {error}"
+    await apr_task
+    return pushed, env.sb.apr_log[-1][1]
 
 
 async def watch_apr_ready(dut, high):
@@ -298,6 +333,43 @@ async def test_apr_and_input_errors_one_cycle(dut):
         assert view.amisorder == 1 and view.events == 1, f"view counts {view}"
         assert not erased_res(env, alloc)
         await check_registers(env, view, input_events=1, input_bits=ERR_MISORDER)
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_apr_flag_meets_push(dut):
+    """The flagged a priori beat of a soft allocation is taken in the cycle of its own push, while an earlier soft
+    allocation is pending. The beat is compared with the descriptors pending before the push, so it matches none
+    and is dropped as one AMISORDER event, the earlier allocation is not skipped, and both then run whole."""
+    async def body():
+        env = await soft_env(dut)
+        earlier = env.make(soft(nprb=1, layers=2, qm=4, avg=16, cap=64, apr_frac=1, alloc_num=86))
+        pushed = env.make(soft(nprb=1, layers=3, qm=2, avg=16, cap=64, post=True, alloc_num=87))
+        await env.submit(earlier)
+        await ClockCycles(dut.clk, 10)
+        push_edge, beat_edge = await push_meeting_beat(env, pushed.desc, pushed.apr_beats[0])
+        env.sb.expect(pushed)
+        assert beat_edge == push_edge, f"push completed at cycle {push_edge}, flagged beat taken at {beat_edge}"
+        met = len(env.sb.apr_log) - 1
+
+        # The replay has every descriptor pending from the start, so it sees the beat as one that matches none
+        scoreboard = env.sb
+
+        def replay():
+            beats = [beat for beat, _ in scoreboard.apr_log]
+            beats[met] = replace(beats[met], user=APR_FLAG | 0xFF)
+            return apr_view([alloc.desc for alloc in scoreboard.expected[scoreboard.epoch_start:]], beats)
+
+        scoreboard.apr_view = replay
+        inputs = env.spawn(send_inputs(env, [earlier, pushed]))
+        await env.apr.send(earlier.apr_beats + pushed.apr_beats)
+        await inputs
+        await env.drain()
+        env.finish()
+        view = env.sb.apr_view()
+        assert view.amisorder == 1 and view.events == 1, f"view counts {view}"
+        assert not erased_res(env, earlier) and not erased_res(env, pushed)
+        await check_registers(env, view)
     await bounded(dut, body(), 100_000)
 
 
