@@ -4,14 +4,14 @@ import cocotb
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 
 import hsd_model as model
-from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_MISORDER, ERR_SHORT, KIND_RX, REG_CTRL, REG_DESC0,
-                     REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_PUSH, REG_ZAPR_COUNT,
-                     APR_FLAG, ZERO_PILOT, Alloc, AprBeat, Beat, Desc, apr_stream_beats, apr_view, bounded, detect,
-                     now)
+from hsd_env import (APR_FLAG, ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_MISORDER, ERR_SHORT, KIND_RX, REG_CTRL,
+                     REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_PUSH,
+                     REG_ZAPR_COUNT, ZERO_PILOT, Alloc, AprBeat, Beat, Desc, apr_stream_beats, apr_view, bounded,
+                     detect, now)
 from test_soft import (ERR_ALL, RELEASE_WAITS, check_registers, erased_res, quiet, run_apr, send_inputs, soft,
                        soft_env)
 
-# Codes 2 and 3 differ only in the schedule of spheres they do not have, so no RE tells them apart
+# With one sphere over all bits, codes 2 and 3 give the same results
 SAME_RESULT = {frozenset((2, 3))}
 
 
