@@ -786,8 +786,9 @@ test                          target            reason
                                                 finish-by time keeps the grant formed before
                                                 the broadcast, so 65 held REs show an
                                                 untrimmed grant where at most 64 can.
-``test_decoder_stall``        ``top-soft``      Nine hard REs released together after the
-                                                decoder stall end at their finish-by time 1
+``test_decoder_stall``        ``top-soft``      Eleven REs (nine hard, two soft) released
+                                                together after the decoder stall end at
+                                                their finish-by time 1
                                                 or 2 nodes short of a trimmed grant, because
                                                 the trim at dispatch does not count the
                                                 set-up turns of a loaded context.
