@@ -577,8 +577,15 @@ def test_sign_rules_and_hard_bits():
         grant = None if avg is None else 3 * avg
         post = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, radius, post=True, avg=avg), grant, la=case.la)
         ext = m.detect(case.H, case.y, case.nv, _cfg(layers, qm, radius, avg=avg), grant, la=case.la)
+        tables = m.cost_tables(case.costs, case.prefer, qm, layers)
         for det in (post, ext):
-            assert det.hard == m.from_levels(case.qr, det.res.ml_bits, qm)
+            level_bits = m.to_levels(det.qr, det.hard, qm)
+            syms = [m.amp_of_bits(qm, level_bits[k * qm:(k + 1) * qm]) for k in range(layers)]
+            assert s.path_metric(det.qr, det.rot, syms, tables, qm) == det.res.d_ml, i
+        if avg is None:
+            # Unlimited, so the hard point is the exhaustive a posteriori point, the same in both modes
+            best = m.search(case.qr, case.rot, qm, m.RADIUS_NONE, costs=case.costs, prefer=case.prefer)
+            assert post.res.d_ml == ext.res.d_ml == best.d_ml, i
         assert post.hard == ext.hard or post.res.nodes != ext.res.nodes or radius != m.RADIUS_NONE
         lam = m.from_levels(case.qr, post.res.lam, qm)
         for value, bit, reached in zip(post.llr, post.hard, lam):
@@ -621,7 +628,9 @@ def test_zero_apriori_gives_the_hard_llrs():
         radius = (m.RADIUS_NONE, m.RADIUS_FIXED)[i % 2]
         hard_cfg = m.Config(layers, qm, i % 2, radius, FRAC, 127)
         hard = m.detect(H, y, nv, hard_cfg)
-        assert hard.hard == m.output_bits(hard.qr, hard.res.ml_bits, qm)
+        level_bits = m.to_levels(hard.qr, hard.hard, qm)
+        syms = [m.amp_of_bits(qm, level_bits[k * qm:(k + 1) * qm]) for k in range(layers)]
+        assert m.point_distance(hard.qr, hard.rot, syms) == hard.res.d_ml, i
         for post in (False, True):
             cfg = _cfg(layers, qm, radius, order_mode=i % 2, post=post)
             soft = m.detect(H, y, nv, cfg, la=[0] * (layers * qm))
