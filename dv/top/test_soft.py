@@ -254,6 +254,38 @@ async def test_apr_missing_tlast(dut):
 
 
 # STREAMS OUT OF STEP
+async def apr_runs_ahead(env, allocs):
+    """Pushes the allocations and sends the a priori bytes of the soft ones with no received vector. Every soft
+    allocation but the last must be taken whole, and the last only up to its last beat whose REs lie below the
+    oldest unreleased RE plus 64. The received vectors then follow."""
+    for alloc in allocs:
+        await env.submit(alloc)
+    softs = [alloc for alloc in allocs if alloc.desc.soft]
+    ahead, last = softs[:-1], softs[-1]
+    window = 64 - sum(alloc.desc.num_re for alloc in allocs[:-1])
+    expected = next(position for position, beat in enumerate(last.apr_beats) if max(beat.carries) >= window)
+
+    async def decoder():
+        for alloc in softs:
+            await env.send_apr(alloc)
+
+    apr_task = env.spawn(decoder())
+    taken = await quiet(env, lambda: env.apr.accepted)
+    for alloc in ahead:
+        assert len(alloc.apr_beat_cycles) == len(alloc.apr_beats), \
+            f"{len(alloc.apr_beat_cycles)} of {len(alloc.apr_beats)} beats of allocation {alloc.desc.alloc_num} taken"
+    assert len(last.apr_beat_cycles) == expected, \
+        f"{len(last.apr_beat_cycles)} beats of the last allocation taken ahead, the window allows {expected}"
+    assert not apr_task.done() and taken == sum(len(alloc.apr_beats) for alloc in ahead) + expected
+    env.log.info(f"a priori stream stalled {expected} beats into the last allocation")
+
+    await send_inputs(env, allocs)
+    await apr_task
+    await env.drain()
+    env.finish()
+    await env.check_counters(err_events=0, err_bits=0)
+
+
 @cocotb.test()
 async def test_apr_ahead_window(dut):
     """The a priori stream runs ahead alone. A 60-RE allocation is taken whole, and the next one only up to the
@@ -263,29 +295,7 @@ async def test_apr_ahead_window(dut):
         env = await soft_env(dut)
         first = env.make(soft(nprb=5, layers=2, qm=4, avg=16, cap=64, alloc_num=41))
         second = env.make(soft(nprb=8, layers=3, qm=2, avg=16, cap=64, post=True, alloc_num=42))
-        await env.submit(first)
-        await env.submit(second)
-        window = 64 - first.desc.num_re
-        expected = next(position for position, beat in enumerate(second.apr_beats) if max(beat.carries) >= window)
-
-        async def decoder():
-            await env.send_apr(first)
-            await env.send_apr(second)
-
-        apr_task = env.spawn(decoder())
-        taken = await quiet(env, lambda: env.apr.accepted)
-        assert len(first.apr_beat_cycles) == len(first.apr_beats), \
-            f"{len(first.apr_beat_cycles)} of {len(first.apr_beats)} beats of a 60-RE allocation taken"
-        assert len(second.apr_beat_cycles) == expected, \
-            f"{len(second.apr_beat_cycles)} beats of the second allocation taken ahead, the window allows {expected}"
-        assert not apr_task.done() and taken == len(first.apr_beats) + expected
-        env.log.info(f"a priori stream stalled {expected} beats into the second allocation")
-
-        await send_inputs(env, [first, second])
-        await apr_task
-        await env.drain()
-        env.finish()
-        await env.check_counters(err_events=0, err_bits=0)
+        await apr_runs_ahead(env, [first, second])
     await bounded(dut, body(), 100_000)
 
 

@@ -8,8 +8,8 @@ from hsd_env import (APR_FLAG, ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_MISO
                      REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_PUSH,
                      REG_ZAPR_COUNT, ZERO_PILOT, Alloc, AprBeat, Beat, Desc, apr_stream_beats, apr_view, bounded,
                      detect, now)
-from test_soft import (ERR_ALL, RELEASE_WAITS, check_registers, erased_res, quiet, run_apr, send_inputs, soft,
-                       soft_env)
+from test_soft import (ERR_ALL, RELEASE_WAITS, apr_runs_ahead, check_registers, erased_res, quiet, run_apr, send_inputs,
+                       soft, soft_env)
 
 # With one sphere over all bits, codes 2 and 3 give the same results
 SAME_RESULT = {frozenset((2, 3))}
@@ -203,29 +203,7 @@ async def test_apr_ahead_window_hard_between(dut):
         first = env.make(soft(nprb=2, layers=2, qm=4, avg=16, cap=64, alloc_num=61))
         hard = env.make(Desc(nprb=2, layers=2, qm=4, avg=16, cap=64, alloc_num=62))
         last = env.make(soft(nprb=5, layers=3, qm=2, avg=16, cap=64, post=True, apr_frac=1, alloc_num=63))
-        allocs = [first, hard, last]
-        for alloc in allocs:
-            await env.submit(alloc)
-        window = 64 - first.desc.num_re - hard.desc.num_re
-        expected = next(position for position, beat in enumerate(last.apr_beats) if max(beat.carries) >= window)
-
-        async def decoder():
-            await env.send_apr(first)
-            await env.send_apr(last)
-
-        apr_task = env.spawn(decoder())
-        taken = await quiet(env, lambda: env.apr.accepted)
-        assert len(first.apr_beat_cycles) == len(first.apr_beats), \
-            f"{len(first.apr_beat_cycles)} of {len(first.apr_beats)} beats of the first allocation taken"
-        assert len(last.apr_beat_cycles) == expected, \
-            f"{len(last.apr_beat_cycles)} beats of the last allocation taken ahead, the window allows {expected}"
-        assert not apr_task.done() and taken == len(first.apr_beats) + expected
-
-        await send_inputs(env, allocs)
-        await apr_task
-        await env.drain()
-        env.finish()
-        await env.check_counters(err_events=0, err_bits=0)
+        await apr_runs_ahead(env, [first, hard, last])
     await bounded(dut, body(), 100_000)
 
 
