@@ -760,7 +760,8 @@ netlist of the block in the simulator, from unknown values and with the
 kit's cell models. The memory macros have no function in their libraries,
 so ``dv/gate`` gives each one the behaviour of the RAM wrapper it stands
 for. The full block took more than 16 GB in the simulator and was stopped,
-so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``).
+so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``),
+which ``make gate-netlist`` synthesizes before ``make gate`` runs.
 
 ``test_reset_x`` holds ``rst_n`` low for four cycles, checks that ready,
 ``pready`` and both ``tvalid`` are low in reset and until the block has left
