@@ -587,7 +587,9 @@ REs applies, and the sustained rate with soft input at group 12 rose to
 of ``make test``, target 4.19), while the hard rate at group 4 and 20 dB
 rose to 4.189. Because the descent missed the accuracy target anyway and
 broke the rate target, it was taken out of the block again, and soft REs
-keep the slice descent.
+keep the slice descent. With it the same run gives 4.030e-3 against
+8.267e-4 (4.87 x) and an extrinsic MI of 0.9408 against 0.9893, near the
+model's 4.67 x on draw 1.
 
 Commands, from ``dv/model``:
 
