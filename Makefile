@@ -80,6 +80,7 @@ model-test:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider \
 	  --junitxml=$(abspath $(BUILD))/model/results.xml test_model.py test_order.py test_soft_model.py test_lookahead.py > $(abspath $(BUILD))/model/pytest.log 2>&1; \
 	  tail -3 $(abspath $(BUILD))/model/pytest.log
+	$(PYTHON) dv/check_results.py --known $(KNOWN) $(BUILD)/model/results.xml
 
 test: $(addprefix run-soak-seed-,$(SOAK_SEEDS)) $(addprefix run-top-,$(TEST_TOP)) model-test \
   $(addprefix run-unit-,$(UNIT_TESTS)) run-rtl-reset_x
