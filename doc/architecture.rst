@@ -537,8 +537,9 @@ question for the budget rule.
 
 With the tail a hard RE stops spending nodes once no node below its ML
 distance is left, and the worst latency at 30 dB fell from 2,199 to 1,974
-cycles at group 4. At group 12 it stayed at 2,187 cycles (``make measure
-HSD_FULL=1``).
+cycles at group 4, and stayed at 2,187 cycles at group 12 (``make measure
+HSD_FULL=1`` on the RTL of release 1.0). With the oldest-first arbiter the
+same run gives 1,937 and 2,188 cycles.
 
 Timing
 ------
@@ -570,9 +571,9 @@ bypass of the write in the same cycle.
 The set-up of a new level compares the center with each multiple of r beside
 the subtraction that forms its offset, so the zigzag order does not wait for
 a sum and its zero test. The negated multiples for these compares are formed
-in stage 1. At the default aim of 0.95 the worst engine path is then the
+in stage 1. At the default aim of 0.95 the worst engine path was then the
 leaf processor's stage 3, from the point of its context to the gain of a new
-ML point. Built for the full period (``make synth-unit UNIT=hsd_engine
+ML point, and with soft input it ends in the leaf's counter registers. Built for the full period (``make synth-unit UNIT=hsd_engine
 SYNTH_AIM=1``), the engine kept +58 ps, from the context count to the
 position that stage 4 writes back, on the RTL before the leaf's unread
 forcing of counter distances was dropped.

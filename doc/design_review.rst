@@ -496,8 +496,8 @@ rounded half away from zero when F < FA. The specification now says each
 of these. It found no fault in the bounds of the selection, which are true
 lower bounds, in the extrinsic clip or in the saturation of ``L_D``.
 
-Review of the full-metric descent and admission at QR's rate
-------------------------------------------------------------
+Review of the full-metric descent, admission at QR's rate and the egress hold
+-----------------------------------------------------------------------------
 
 A first descent that chose every level of a soft RE on the full metric was
 built as a second attempt at the soft budgeted-accuracy target, and it
@@ -507,9 +507,9 @@ small scripts against the model. The directed tests that its first finding
 asked for showed that bursts of small REs could queue in front of QR, so
 ingest now admits the first RE of a group only after QR has taken the
 groups ahead (interface note, Input stream). A second reviewer, with no
-part in either change, reviewed that rule together with the rotation
-latency and a trim of the grant at the load, and raised no fault against
-the trim. The trim cost the sustained rate, because every load waited a cycle for its grant,
+part in either change, was given that rule together with the rotation
+latency and a trim of the grant at the load in the dispatcher, and the rows
+below are the faults of both reviews. The trim cost the sustained rate, because every load waited a cycle for its grant,
 and the full-metric descent pushed the sustained rate with soft input past
 its target at group 12. Both were withdrawn, so the dispatcher is as
 before and rotation takes 16 cycles with the slice descent (study note,

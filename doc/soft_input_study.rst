@@ -506,7 +506,7 @@ block as it stands:
 * Its latency is 79 stages, so rotation takes 95 cycles for every RE in
   place of 16, because REs leave rotation in order and a hard RE waits
   behind a soft one. With QR's 97 cycles in minimum-residual order, QR and
-  rotation take 191 cycles, past the 134 cycles that the 32 REs between
+  rotation take about 192 cycles, past the 134 cycles that the 32 REs between
   ingest and dispatch cover at line rate, so the throughput target fails.
 * A cap-4 RE would need about 239 cycles even unloaded, against its bound
   of 216.

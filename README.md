@@ -82,8 +82,8 @@ on the channel.
   row it skips. The LLR unit forms the unclipped a posteriori LLR and sends
   it or the extrinsic LLR, with the clip radius moved by each bit's cost.
   Ingest stamps REs on a time base of its own that also stops while the
-  decoder is late, so REs queued behind are not cut for its delay. The
-  look-ahead metric is not in the block (Known issues).
+  decoder is late, so REs queued behind are not cut for its delay beyond
+  one or two nodes (Known issues). The look-ahead metric is not in the block.
 
 The interface is specified in `doc/interface.rst`, the arithmetic in
 `doc/algorithm.rst`, the units in `doc/architecture.rst`, the review of the
@@ -108,7 +108,8 @@ issues). Since release 1.0 ingest also admits a group's first RE only after
 QR has taken every group ahead, and egress counts its partial-beat hold from
 the beat's first byte, because directed tests showed REs at the smallest
 caps leaving past their latency bound. Hard allocations give the same
-measured figures as in release 1.0. The runs of the figures below are named
+measured figures as the RTL before soft input with the oldest-first
+arbiter. The runs of the figures below are named
 with each of them, and the known issues are listed at the end.
 
 ## Use
@@ -178,7 +179,8 @@ unit at full size, and the block as a whole is not laid out.
 - The engine's timing repairs aim for 40 ps of setup slack, because its
   port-capturing registers carry long hold chains and detailed routing took
   about 40 ps more from them than global routing foresaw. The LLR unit's
-  die is sized for the pins of its 35,140 ports (16% utilization).
+  core utilization is set to 16%, so that its die has room for the pins of
+  its 35,140 ports.
 - The routed netlist of each unit is proved equal to its RTL with the
   registers free and the macros compared at their pins. Slot numbers past
   QR's last context, which arrive at the ports of QR's parts when these are
@@ -237,9 +239,12 @@ with 3 fraction bits, average budget 64, cap 512, POOL_MAX at its reset
 value of 1,024). Throughput and latency use four back-to-back copies of a
 52-PRB, two-symbol allocation at 4 layers and 256-QAM with the sink always
 ready, and with soft input its a priori LLRs drawn at a mutual information
-of 0.5 bits per bit. `make measure HSD_FULL=1` ran as three simulations,
-each with a share of `test_measure` (`COCOTB_TEST_FILTER`), and its hard
-figures equal those of release 1.0 to the last digit. `make test` checks
+of 0.5 bits per bit. `make measure HSD_FULL=1` ran as three simulations with
+`COCOTB_TEST_FILTER` set to `test_throughput|test_latency$`, to
+`test_soft_throughput|test_soft_latency` and to
+`test_exactness|test_budgeted_ber|test_soft_exactness|test_soft_ber`, each
+with its own `BUILD`, and its hard figures equal those of the RTL before
+soft input with the oldest-first arbiter to the last digit. `make test` checks
 the same targets at reduced sizes.
 
 | figure | target | measured | run |
@@ -312,7 +317,7 @@ Its worst path ends at an output port of the engine, which synthesis builds
 once and gives an estimated share of the period, and the next paths inside
 an engine keep about +100 ps. The whole block is built with high effort
 (`make synth`), the units with the default effort. Built for the full
-period (`make synth-unit SYNTH_AIM=1`), where synthesis spends spare slack
+period (`make synth-unit UNIT=name SYNTH_AIM=1`), where synthesis spends spare slack
 on area, and before the leaf state was held in place and QR's delay lines
 moved into register files, one engine took 137,738 cells, 15,669 flops and
 +37 ps, and QR took 823,256 cells, 118,466 flops and +24 ps.
@@ -339,8 +344,9 @@ a probe, with its reason.
   was withdrawn (study note, Full-metric descent). A look-ahead that fits
   needs a change of the architecture with its own review. The rotation
   test `soft_lookahead_descent` (`make unit-rotate`) checks the look-ahead
-  path and fails, and `test_reduced_soft_ber` (`make test`) fails on the
-  target. Both are listed in `dv/known_failures.txt`.
+  path and fails, and `test_soft_ber` (`make measure`) and
+  `test_reduced_soft_ber` (`make test`) fail on the target. All three are
+  listed in `dv/known_failures.txt`.
 - `test_latency_stall_stamps` (`make top-latency`, listed in
   `dv/known_failures.txt`) fails its grant check. An RE that waits at the
   dispatcher for a context while a cap broadcast lowers its finish-by time
@@ -360,9 +366,8 @@ a probe, with its reason.
   context.
   Counting them trims more 4-layer REs below their average budget and broke
   `test_budget_modes`, so it was not taken.
-- A trim of the grant at the engine's load, from the finish-by time in
-  force then and counting the set-up turns, was reviewed with no fault
-  raised and made `test_decoder_stall` and `test_latency_stall_stamps`
+- A trim of the grant at the load in the dispatcher, from the finish-by
+  time in force then and counting the set-up turns, made `test_decoder_stall` and `test_latency_stall_stamps`
   pass, but each load then waited a cycle for its grant, which cost the
   sustained rate (4.196 and 4.215 cycles per RE at 20 dB, group 4 and 12,
   in `test_reduced_throughput` of `make test`), so it was withdrawn and
@@ -376,8 +381,8 @@ a probe, with its reason.
 - The budgeted-accuracy target is met on its measurement (1.14 x, `make
   measure HSD_FULL=1`) with little room, and it depends on the stimulus. The
   model's approximate schedule of the engines and the pool
-  (`dv/model/topup_study.py`) puts the same allocation drawn from eight other
-  seeds at 1.03 to 1.50 x, 1.19 x on average, because the four REs of a
+  (`python topup_study.py` in `dv/model`, seeds 2 to 9 by default) puts the
+  same allocation drawn from eight other seeds at 1.03 to 1.50 x, 1.19 x on average, because the four REs of a
   group share a bad channel and need long tails at once while P + B <=
   POOL_MAX holds the pool at 1,024 nodes. With an unbounded pool the model
   reaches 1.07 x. A larger POOL_MAX or a smaller top-up did not help
@@ -426,8 +431,9 @@ a probe, with its reason.
   record buffer uses 16 of the 64 entries of each of its 13 register files.
 - Minimum-residual order, which the recommended settings use, needs more
   nodes than sorted QR on the model's 4-layer, 64-QAM, 20 dB channels (mean
-  852 against 677 per RE unlimited with fixed clipping, printed by
-  `test_order.test_node_count_by_order` of `make model-test`). The order is scored on the group's
+  852 against 677 per RE unlimited with fixed clipping, recorded by
+  `test_order.test_node_count_by_order` of `make model-test` in its
+  results file). The order is scored on the group's
   pilot only.
 - Exact ML can miss on near-ties. R and yh are rounded to integers, so two
   points closer than that rounding can swap, as in
