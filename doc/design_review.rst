@@ -500,22 +500,22 @@ Review of the full-metric descent, admission at QR's rate and the egress hold
 -----------------------------------------------------------------------------
 
 A first descent that chose every level of a soft RE on the full metric was
-built as a second attempt at the soft budgeted-accuracy target, and it
-took rotation from 16 to 20 cycles for every RE. One reviewer with only the
-requirements and the specification worked the change by hand and with
-small scripts against the model. The directed tests that its first finding
-asked for showed that bursts of small REs could queue in front of QR, so
-ingest now admits the first RE of a group only after QR has taken the
-groups ahead (interface note, Input stream). A second reviewer, with no
-part in either change, was given that rule together with the rotation
-latency and a trim of the grant at the load in the dispatcher, and the rows
-below are the faults of both reviews. The trim cost the sustained rate, because every load waited a cycle for its grant,
-and the full-metric descent pushed the sustained rate with soft input past
-its target at group 12. Both were withdrawn, so the dispatcher is as
-before and rotation takes 16 cycles with the slice descent (study note,
-Full-metric descent). FD2 to FD4 were faults of the withdrawn descent and
-went with it. The tests named below are in ``dv/top/test_latency.py``
-unless another file is named.
+built as a second attempt at the soft budgeted-accuracy target, and it took
+rotation from 16 to 20 cycles for every RE. One reviewer with only the
+requirements and the specification worked the change by hand and with small
+scripts against the model. The directed tests that its first finding asked
+for showed that bursts of small REs could queue in front of QR, so ingest
+now admits the first RE of a group only after QR has taken the groups ahead
+(interface note, Input stream). A second reviewer, with no part in either
+change, was given that rule together with the rotation latency and a trim of
+the grant at the load in the dispatcher. The rows below are the faults that
+the two reviews and the directed tests they asked for showed. The trim cost the sustained rate, because every load waited
+a cycle for its grant, and the full-metric descent pushed the sustained rate
+with soft input past its target at group 12. Both were withdrawn, so the
+dispatcher is as before and rotation takes 16 cycles with the slice descent
+(study note, Full-metric descent). FD2 to FD4 were faults of the withdrawn
+descent and went with it. The tests named below are in
+``dv/top/test_latency.py`` unless another file is named.
 
 .. list-table::
    :header-rows: 1

@@ -192,13 +192,13 @@ The table is `pnr/report.py`'s. The rows of the engine, the LLR unit, the
 dispatcher, allocation control, the reorder buffer and the a priori RAM are
 from `make pnr-NAME` with soft input, and the rows of rotation, ingest and
 egress from `make pnr-NAME PNR_CORES=1`, three at once, each on RTL that
-differs from the final one only in a comment of the package. The rows of QR's parts and the R store are from `make pnr
-PNR_JOBS=3 PNR_CORES=3` on the RTL of release 1.0, whose files of these
-units are the same. The package has since gained the types and constants
-of soft input, which these units do not use, and they were not laid out
-again. Cells leave out taps and fillers and count the macros, slack is the
-worst of every path group at 2.604 ns, and times are wall seconds on 8
-cores shared with other work.
+differs from the final one only in a comment of the package. The rows of
+QR's parts and the R store are from `make pnr PNR_JOBS=3 PNR_CORES=3` on the
+RTL of release 1.0, whose files of these units are the same. The package has
+since gained the types and constants of soft input, which these units do not
+use, and they were not laid out again. Cells leave out taps and fillers and
+count the macros, slack is the worst of every path group at 2.604 ns, and
+times are wall seconds on 8 cores shared with other work.
 
 | unit | cells | macros | area um2 | utilization | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | equivalent | synthesis / layout / proof s | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -367,11 +367,12 @@ a probe, with its reason.
   Counting them trims more 4-layer REs below their average budget and broke
   `test_budget_modes`, so it was not taken.
 - A trim of the grant at the load in the dispatcher, from the finish-by
-  time in force then and counting the set-up turns, made `test_decoder_stall` and `test_latency_stall_stamps`
-  pass, but each load then waited a cycle for its grant, which cost the
-  sustained rate (4.196 and 4.215 cycles per RE at 20 dB, group 4 and 12,
-  in `test_reduced_throughput` of `make test`), so it was withdrawn and
-  both tests stay known failures.
+  time in force then and counting the set-up turns, made
+  `test_decoder_stall` and `test_latency_stall_stamps` pass, but each load
+  then waited a cycle for its grant, which cost the sustained rate (4.196
+  and 4.215 cycles per RE at 20 dB, group 4 and 12, in
+  `test_reduced_throughput` of `make test`), so it was withdrawn and both
+  tests stay known failures.
 - The dispatcher trims a grant by the turns that fit before the finish-by
   time as seen at dispatch, and the engine cuts by its own turn timing, so a
   trimmed RE can end cut one or two nodes below its grant. A soft RE with
@@ -380,13 +381,13 @@ a probe, with its reason.
   engine's top-up reach counts it, but the dispatcher's trim does not.
 - The budgeted-accuracy target is met on its measurement (1.14 x, `make
   measure HSD_FULL=1`) with little room, and it depends on the stimulus. The
-  model's approximate schedule of the engines and the pool
-  (`python topup_study.py` in `dv/model`, seeds 2 to 9 by default) puts the
-  same allocation drawn from eight other seeds at 1.03 to 1.50 x, 1.19 x on average, because the four REs of a
-  group share a bad channel and need long tails at once while P + B <=
-  POOL_MAX holds the pool at 1,024 nodes. With an unbounded pool the model
-  reaches 1.07 x. A larger POOL_MAX or a smaller top-up did not help
-  clearly on the other seeds and is not recommended.
+  model's approximate schedule of the engines and the pool (`python
+  topup_study.py` in `dv/model`, seeds 2 to 9 by default) puts the same
+  allocation drawn from eight other seeds at 1.03 to 1.50 x, 1.19 x on
+  average, because the four REs of a group share a bad channel and need long
+  tails at once while P + B <= POOL_MAX holds the pool at 1,024 nodes. With
+  an unbounded pool the model reaches 1.07 x. A larger POOL_MAX or a smaller
+  top-up did not help clearly on the other seeds and is not recommended.
 - The throughput target is read as the sustained rate between the second and
   fourth of four back-to-back copies of the allocation (design review DR11).
   Over one copy alone, from its first input beat to its last LLR beat, the
