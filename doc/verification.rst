@@ -805,9 +805,11 @@ test                          target            reason
                                                 leaf, because the study's look-ahead descent
                                                 and the full-metric descent both lengthened
                                                 rotation past what the rate target allows,
-                                                and their budgeted a posteriori BER is about
-                                                three times that of unlimited search against
-                                                1.15.
+                                                and their budgeted a posteriori BER is 3.25
+                                                times that of unlimited search against 1.15
+                                                (2.821e-3 against 8.681e-4 over 384 REs).
+``test_soft_ber``             ``measure``       The same miss at full size, 4.87 times
+                                                (``make measure HSD_FULL=1``, README).
 ``soft_lookahead_descent``    ``unit-rotate``   The test checks the study's look-ahead
                                                 descent, which is not in rotation.
 ============================= ================= ==============================================
