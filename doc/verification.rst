@@ -28,14 +28,16 @@ target       what it runs                                          how it fails
                                                                    an undriven or multiply driven
                                                                    net
 ``test``     model self-tests, unit testbenches, top-level tests   any failure not listed as known
-``measure``  the requirements' figures (``HSD_FULL=1`` full size)  any target missed
+``measure``  the requirements' figures (``HSD_FULL=1`` full size)  any target missed whose test is
+                                                                   not listed as known
 ``formal``   SymbiYosys proofs of the reorder buffer, the pool,    a proof that does not pass
              the tail rule's tests and the completion arbiter
 ``coverage`` the same cocotb tests on Verilator with coverage      below 90% lines or branches
 ``mutants``  planted faults on copies of the RTL                   a mutant that survives
 ``pnr``      layout of every unit at both corners, and its proof   a missed figure or proof, an
                                                                    unread report
-``gate``     the reset and smoke tests on a synthesized build of the block with two engines    any failure, listed or not
+``gate``     the reset and smoke tests on a synthesized build of   any failure, listed or not
+             the block with two engines
 ============ ===================================================== ===============================
 
 Tests listed in ``dv/known_failures.txt`` fail without failing ``make test``
