@@ -108,12 +108,12 @@ beside it.
   the line of mutant M54 was gone, and the bound unit's proof had new inputs
   that its harness left undriven.
 
-* On the final RTL (commit 4c34dab), with both changes, the smallest-cap
+* On the final RTL (commit 4efeb42), with both changes, the smallest-cap
   latency tests and the soft gap tests, ``.ci/run`` in a fresh clone with an
-  empty ``HOME`` passed in 1,839 s (31 minutes, just over the aim), with test 732 s, mutants 122 s and
-  coverage 958 s, and lint 263 s and formal 610 s beside. The steps used
-  138 minutes of processor time, so two idle cores need at least 69
-  minutes.
+  empty ``HOME`` passed in 1,729 s (29 minutes), with test 701 s, mutants
+  112 s and coverage 887 s, and lint 275 s and formal 567 s beside. The
+  steps used 133 minutes of processor time, so two idle cores need at least
+  67 minutes. A run at commit 4c34dab a little earlier took 1,839 s.
 
 Unit testbenches
 ----------------
