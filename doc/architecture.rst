@@ -257,6 +257,55 @@ has SOFT set, and a hard RE sees no change.
   subtracts the aligned a priori LLR (a priori RAM, above). The status beat
   carries the ML bits in output order and ZAPR.
 
+Look-ahead
+----------
+
+A soft RE's first descent above the leaf follows the look-ahead metric
+(detection algorithm note, Look-ahead). The look-ahead unit
+(``hsd_lookahead``, one instance) forms it beside QR and rotation, from what
+QR has before it forms R and W: the group's exponent, channel columns and
+Gram matrix in layer order, and then the group's order. Hard REs and soft
+REs at L = 1 never enter it.
+
+Records
+   The unit holds ``LA_RECORDS`` (8) group records. QR takes one when it
+   accepts a group whose allocation has soft input (``soft_en`` of
+   ``qr_in_t``) and L >= 2, and raises ``qr_la_take`` in the cycle of that
+   acceptance. It accepts such a group only in a cycle with ``la_qr_free``
+   high, so a wait for a record holds QR's acceptance and never its
+   pipeline. ``la_qr_free`` is registered and is high when fewer than
+   ``LA_RECORDS`` records are taken and not yet freed, counting a take of the
+   cycle before. The n-th take since reset takes record n mod ``LA_RECORDS``.
+   QR writes the record twice, and neither write waits: the channel part
+   (``qr_la_grp_valid``, ``la_grp_t``) once it has formed G, and the order
+   (``qr_la_ord_valid``, ``la_ord_t``) once the order is final. Both carry
+   the record number.
+
+REs
+   Ingest hands the unit every RE whose configuration has SOFT and L >= 2,
+   in order, erased or not, on ``ingest_la_valid``, ``la_ingest_ready`` and
+   ``ingest_la_re`` (``rx_re_t``, as to rotation), as soon as its received
+   vector and its a priori bytes are in, independent of its release to
+   rotation. The unit pairs REs with records in order, as rotation pairs
+   them with W: an RE that is searched, or erased and last in its group,
+   needs its group's record, and the unit takes it only once the record's
+   channel part is written. Any other erased RE passes as a token with no
+   work. The group's last RE, erased or not, frees the record once it has
+   read the order. A group that never reached QR has no last RE in group and
+   no record, and its erased REs pass as tokens.
+
+Paths
+   Every RE that the unit takes leaves exactly one entry, in order, in a
+   FIFO of ``LA_PATH_DEPTH`` (64) entries (``la_path_t``): the symbols of
+   levels L-1 to 1 of a searched RE's look-ahead descent, zeros for a
+   token. Rotation takes one entry for every RE with SOFT and L >= 2 that it
+   takes, in the stage that first needs the path, and holds its pipeline
+   while the entry is not there. Ingest stages at most 64 REs, so the FIFO
+   never holds more.
+
+The unit's reset is the block's reset, and it drops its records, its
+pipeline and its paths with the rest.
+
 Flow control
 ------------
 

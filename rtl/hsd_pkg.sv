@@ -48,6 +48,9 @@ package hsd_pkg;
   localparam int unsigned FINISH_MARGIN = 120;  // K of the finish-by time
   localparam int unsigned PACE_BYTES = 256;
   localparam int unsigned APR_WINDOW = 64;  // a priori staging, REs
+  localparam int unsigned LA_RECORDS = 8;  // look-ahead group records
+  localparam int unsigned LA_REC_W = $clog2(LA_RECORDS);
+  localparam int unsigned LA_PATH_DEPTH = 64;  // look-ahead paths waiting for rotation
   localparam int unsigned RUN_SEQ_W = 20;  // sequence numbers across the whole queue
   localparam logic [COST_W-1:0] COST_MAX = '1;
   localparam int unsigned LD_MAX = 2047;
@@ -151,6 +154,13 @@ package hsd_pkg;
     amp_t i;
   } sym_t;
 
+  typedef logic signed [G_W-1:0] g_part_t;
+
+  typedef struct packed {
+    g_part_t im;
+    g_part_t re;
+  } g_cplx_t;
+
   // Four antennas of one beat, antenna 0 in the low bits
   typedef in_cplx_t [NUM_ANT-1:0] ant_vec_t;
 
@@ -223,6 +233,29 @@ package hsd_pkg;
     ant_vec_t [MAX_LAYERS-1:0] h;  // h[l] is layer l's column
     ant_vec_t pilot;  // first received vector, zero when it never arrived
   } qr_in_t;
+
+  // QR to look-ahead: a soft group's channel with L >= 2, written into the
+  // record that QR took when it accepted the group
+  typedef struct packed {
+    logic [LA_REC_W-1:0] rec;
+    logic [3:0] sh;
+    ant_vec_t [MAX_LAYERS-1:0] h;  // h[l] is layer l's column, before the exponent
+    // Gram matrix of Hn in layer order; only the upper triangle is used and
+    // the diagonal's imaginary part is zero
+    g_cplx_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] g;
+  } la_grp_t;
+
+  // QR to look-ahead: the group's order, once QR has fixed it
+  typedef struct packed {
+    logic [LA_REC_W-1:0] rec;
+    order_t order;
+  } la_ord_t;
+
+  // Look-ahead to rotation: one soft RE's path above the leaf, by level
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    sym_t [MAX_LAYERS-1:1] path;
+  } la_path_t;
 
   // QR output, one group
   typedef struct packed {
