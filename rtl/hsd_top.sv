@@ -103,6 +103,19 @@ module hsd_top
   budget_t                                       ingest_cap;
   logic         [      SEQ_W-1:0]                ingest_cap_seq;
 
+  logic                                          ingest_la_valid;
+  logic                                          la_ingest_ready;
+  rx_re_t                                        ingest_la_re;
+  logic                                          la_qr_free;
+  logic                                          qr_la_take;
+  logic                                          qr_la_grp_valid;
+  la_grp_t                                       qr_la_grp;
+  logic                                          qr_la_ord_valid;
+  la_ord_t                                       qr_la_ord;
+  logic                                          la_rotate_valid;
+  logic                                          rotate_la_ready;
+  la_path_t                                      la_rotate_path;
+
   logic                                          qr_rstore_valid;
   logic                                          rstore_qr_ready;
   rentry_t                                       qr_rstore_entry;
@@ -246,6 +259,9 @@ module hsd_top
       .ingest_rotate_valid       (ingest_rotate_valid),
       .rotate_ingest_ready       (rotate_ingest_ready),
       .ingest_rotate_re          (ingest_rotate_re),
+      .ingest_la_valid           (ingest_la_valid),
+      .la_ingest_ready           (la_ingest_ready),
+      .ingest_la_re              (ingest_la_re),
       .dispatch_ingest_taken     (dispatch_ingest_taken),
       .egress_ingest_bytes       (egress_ingest_bytes),
       .egress_ingest_stall       (egress_ingest_stall),
@@ -268,7 +284,31 @@ module hsd_top
       .qr_rstore_entry(qr_rstore_entry),
       .qr_rotate_valid(qr_rotate_valid),
       .rotate_qr_ready(rotate_qr_ready),
-      .qr_rotate_group(qr_rotate_group)
+      .qr_rotate_group(qr_rotate_group),
+      .la_qr_free     (la_qr_free),
+      .qr_la_take     (qr_la_take),
+      .qr_la_grp_valid(qr_la_grp_valid),
+      .qr_la_grp      (qr_la_grp),
+      .qr_la_ord_valid(qr_la_ord_valid),
+      .qr_la_ord      (qr_la_ord)
+  );
+
+  // LOOK-AHEAD
+  hsd_lookahead u_lookahead (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .ingest_la_valid(ingest_la_valid),
+      .la_ingest_ready(la_ingest_ready),
+      .ingest_la_re   (ingest_la_re),
+      .la_qr_free     (la_qr_free),
+      .qr_la_take     (qr_la_take),
+      .qr_la_grp_valid(qr_la_grp_valid),
+      .qr_la_grp      (qr_la_grp),
+      .qr_la_ord_valid(qr_la_ord_valid),
+      .qr_la_ord      (qr_la_ord),
+      .la_rotate_valid(la_rotate_valid),
+      .rotate_la_ready(rotate_la_ready),
+      .la_rotate_path (la_rotate_path)
   );
 
   // ROTATION
@@ -281,6 +321,9 @@ module hsd_top
       .qr_rotate_valid      (qr_rotate_valid),
       .rotate_qr_ready      (rotate_qr_ready),
       .qr_rotate_group      (qr_rotate_group),
+      .la_rotate_valid      (la_rotate_valid),
+      .rotate_la_ready      (rotate_la_ready),
+      .la_rotate_path       (la_rotate_path),
       .rotate_dispatch_valid(rotate_dispatch_valid),
       .dispatch_rotate_ready(dispatch_rotate_ready),
       .rotate_dispatch_re   (rotate_dispatch_re)
