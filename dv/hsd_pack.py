@@ -18,8 +18,8 @@ def _eval(expr):
     expr = expr.strip()
     for name in sorted(_params, key=len, reverse=True):
         expr = re.sub(rf"\b{name}\b", str(_params[name]), expr)
-    expr = expr.replace("'1", "-1")
-    return int(eval(expr, {"__builtins__": {}}, {}))
+    expr = expr.replace("'1", "-1").replace("$clog2", "clog2")
+    return int(eval(expr, {"__builtins__": {}}, {"clog2": lambda value: (int(value) - 1).bit_length()}))
 
 
 def _dims(text):
