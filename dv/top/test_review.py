@@ -4,8 +4,11 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 import hsd_model as model
-from hsd_env import (ERR_MISORDER, ERR_SHORT, REG_ERR, REG_POOL_MAX, Beat, Desc, Env, Source, apply_view, bounded,
-                     detect, env_int, hard_bits, partial_flush, set_arrivals, zero_diagonal_case)
+from hsd_env import (ERR_MISORDER, ERR_SHORT, REG_ERR, REG_POOL_MAX, ROB_SLOTS, Beat, Desc, Env, Source, apply_view,
+                     bounded, detect, env_int, hard_bits, now, partial_flush, set_arrivals, zero_diagonal_case)
+from hsd_measure import CYCLES_PER_RE_TARGET
+
+FINISH_BY_MARGIN = 120  # cycles past 4 C' in the finish-by time
 
 
 def scrambled(env, indices):
@@ -17,6 +20,24 @@ def scrambled(env, indices):
 def latencies(alloc):
     ends = alloc.llr_cycles[alloc.desc.re_bytes - 1::alloc.desc.re_bytes]
     return [ends[index] - alloc.rx_cycle[index] for index in range(len(ends))]
+
+
+def leave_cycle(alloc, index):
+    return alloc.llr_cycles[(index + 1) * alloc.desc.re_bytes - 1]
+
+
+def slot_waits(alloc):
+    """REs taken while the RE one reorder depth ahead, whose slot they reuse, had not left, so each waited for its
+    slot before dispatch."""
+    return [index for index in range(ROB_SLOTS, alloc.desc.num_re)
+            if alloc.rx_cycle[index] < leave_cycle(alloc, index - ROB_SLOTS)]
+
+
+def early_cuts(alloc):
+    """REs cut before their own finish-by time, which only the lower cap of a later allocation does."""
+    own = 4 * alloc.desc.cap + FINISH_BY_MARGIN
+    return [index for index, stat in enumerate(alloc.stat)
+            if stat["cut"] and leave_cycle(alloc, index) < alloc.rx_cycle[index] + own]
 
 
 @cocotb.test()
@@ -32,13 +53,21 @@ async def test_dr1_pool_ceiling(dut):
         await env.run([easy, hard])
         env.finish()
         worst = max(latencies(hard))
+        hard_start = min(hard.rx_cycle.values())
+        lent_during_hard = [lent for cycle, _, lent in env.pool_reads if cycle >= hard_start]
+        raised = [sum(stat["grant"] > alloc.desc.avg for stat in alloc.stat) for alloc in (easy, hard)]
         dut._log.info(f"10 dB allocation: worst latency {worst} cycles against {4 * 512 + 200}, "
-                      f"{len(env.pool_reads)} pool reads")
+                      f"{len(env.pool_reads)} pool reads, B up to {max(lent_during_hard, default=0)} while it ran, "
+                      f"grants above AVG {raised[0]} at 30 dB and {raised[1]} at 10 dB")
         assert len(env.pool_reads) > 10
+        assert max(lent_during_hard, default=0) > 0, "no nodes were lent while the 10 dB allocation ran"
+        assert raised[1], "no RE of the 10 dB allocation drew on the pool"
     await bounded(dut, body(), 400_000)
 
 
 async def hard_head(dut, snr_db, group, layers, qm, nprb):
+    """A scrambled first RE that draws its grant up to the cap, and easy REs behind it. The reorder buffer must fill
+    while the first RE holds slot 0, so that RE 512 waits for that slot."""
     env = Env(dut)
     await env.start()
     desc = Desc(nprb=nprb, layers=layers, qm=qm, group=group, avg=64, cap=512, alloc_num=3)
@@ -46,21 +75,35 @@ async def hard_head(dut, snr_db, group, layers, qm, nprb):
     await env.run([alloc])
     env.finish()
     head = alloc.stat[0]
+    waits = slot_waits(alloc)
+    filled = sum(cycle < leave_cycle(alloc, 0) for cycle in alloc.rx_cycle.values())
     dut._log.info(f"hard RE: {head['nodes']} nodes of grant {head['grant']}, worst latency "
-                  f"{max(latencies(alloc))} cycles against {4 * desc.cap + 200}")
-    return env, alloc
+                  f"{max(latencies(alloc))} cycles against {4 * desc.cap + 200}; {filled} REs taken before it left, "
+                  f"{len(waits)} REs waited for their reorder slot")
+    assert head["grant"] == desc.cap, f"the first RE got grant {head['grant']}, not the cap"
+    assert filled > ROB_SLOTS, f"only {filled} REs were taken while the first RE held slot 0"
+    assert ROB_SLOTS in waits, "RE 512 did not wait for the slot of the first RE"
+    assert env.sb.latency_checked == desc.num_re
+    return alloc
 
 
 @cocotb.test()
 async def test_dr2_slot_wait(dut):
     """DR2: a hard RE with grant 512 holds slot 0 while easy REs fill the reorder buffer."""
-    await bounded(dut, hard_head(dut, 20, 4, 4, 8, env_int("HSD_REVIEW_BIG_PRB", 48, 60)), 400_000)
+    # At 20 dB the easy REs ask for top-ups too, and the first RE ends with a grant near 130 before the buffer fills
+    await bounded(dut, hard_head(dut, 30, 4, 4, 8, env_int("HSD_REVIEW_BIG_PRB", 48, 60)), 400_000)
 
 
 @cocotb.test()
 async def test_dr13_fast_admission(dut):
     """DR13: at 30 dB with group size 12 and the source always valid, easy REs arrive faster than line rate."""
-    await bounded(dut, hard_head(dut, 30, 12, 4, 8, env_int("HSD_REVIEW_BIG_PRB", 48, 60)), 400_000)
+    async def body():
+        alloc = await hard_head(dut, 30, 12, 4, 8, env_int("HSD_REVIEW_BIG_PRB", 48, 60))
+        arrivals = sorted(alloc.rx_cycle.values())
+        spacing = (arrivals[ROB_SLOTS - 1] - arrivals[0]) / (ROB_SLOTS - 1)
+        dut._log.info(f"the first {ROB_SLOTS} REs arrived {spacing:.2f} cycles apart on average")
+        assert spacing < CYCLES_PER_RE_TARGET, f"the first REs arrived {spacing:.2f} cycles apart, not above line rate"
+    await bounded(dut, body(), 400_000)
 
 
 async def cap_drop(dut, low_cap, group):
@@ -73,8 +116,11 @@ async def cap_drop(dut, low_cap, group):
     await env.run([first, second])
     env.finish()
     lead = latencies(second)[:4]
+    cut = early_cuts(first)
     dut._log.info(f"cap {low_cap} after cap 512: first REs leave after {lead} cycles, "
-                  f"bound {4 * low_cap + 200}")
+                  f"bound {4 * low_cap + 200}; cap-512 REs {cut} cut before their own finish-by time")
+    assert cut, f"the cap-{low_cap} broadcast cut no RE of the cap-512 allocation"
+    assert env.sb.latency_checked == first.desc.num_re + second.desc.num_re
     return env
 
 
@@ -154,6 +200,8 @@ async def test_dr9_budget_above_supply(dut):
         trimmed = sum(stat["grant"] < 128 for stat in alloc.stat)
         dut._log.info(f"{cut} REs cut, {trimmed} grants trimmed, worst latency {max(latencies(alloc))} "
                       f"against {4 * 128 + 200}")
+        assert cut + trimmed, "no RE was trimmed or cut, so the engines kept up with the budget"
+        assert env.sb.latency_checked == alloc.desc.num_re
     await bounded(dut, body(), 400_000)
 
 
@@ -175,6 +223,8 @@ async def test_dr10_settings_per_descriptor(dut):
         await env.drain()
         env.finish()
         assert await env.apb.read(REG_POOL_MAX) == 1024
+        overlaps = [later.first_cycle < earlier.llr_cycles[-1] for earlier, later in zip(allocs, allocs[1:])]
+        assert all(overlaps), f"allocations did not overlap in flight: {overlaps}"
         status_beats = sum(len(alloc.stat) for alloc in allocs if alloc.desc.stat_en)
         assert len(env.stat.beats) == status_beats, \
             f"{len(env.stat.beats)} status beats, {status_beats} expected"
@@ -195,12 +245,10 @@ async def test_pool_borrowing_hard_res(dut):
         env.spawn(env.pool_watch(100))
         await env.run([alloc])
         env.finish()
-        # The pool goes to whichever RE is dispatched while it holds credit, so borrowing is looked for over
-        # the whole allocation and only reported for the hard REs
         lenders = [index for index, stat in enumerate(alloc.stat) if stat["grant"] > desc.avg]
-        assert lenders, "no RE got a grant above its average budget"
         borrowed = [index for index in hard if alloc.stat[index]["grant"] > desc.avg]
         exhausted = [index for index in hard if alloc.stat[index]["exh"]]
+        assert borrowed, "no hard RE got a top-up past its average budget"
 
         errors_budget = errors_unlimited = 0
         for index, re in enumerate(alloc.res):
@@ -250,20 +298,30 @@ async def test_long_stall_then_search(dut):
         env = Env(dut)
         await env.start()
         env.sb.check_latency = False
-        alloc = env.make(Desc(nprb=env_int("HSD_REVIEW_PRB", 4, 26), layers=4, qm=6, avg=64, cap=256,
-                              alloc_num=50), snr_db=15)
+
+        # Two PRBs more than the reorder buffer holds, so the last REs wait for a slot through the stall
+        desc = Desc(nprb=ROB_SLOTS // 12 + 2, layers=4, qm=6, avg=64, cap=256, alloc_num=50)
+        alloc = env.make(desc, snr_db=15)
         env.llr.set_ready(hold=True)
         env.stat.set_ready(hold=True)
         await env.submit(alloc)
         sender = env.spawn(env.send(alloc))
         await ClockCycles(dut.clk, 6000)
+        release = now()
         env.llr.set_ready()
         env.stat.set_ready()
         await sender
         await env.drain()
         env.finish()
+        finish_by = 4 * desc.cap + FINISH_BY_MARGIN
+        waited = [index for index in slot_waits(alloc) if alloc.rx_cycle[index] + finish_by < release]
+        trimmed = [index for index in waited if alloc.stat[index]["grant"] < desc.avg]
+        dut._log.info(f"{len(waited)} REs waited for a reorder slot from more than {finish_by} cycles before the "
+                      f"release, {len(trimmed)} of them trimmed")
+        assert waited, "no RE waited before dispatch through the stall past its finish-by time in cycles"
         cut = [index for index, stat in enumerate(alloc.stat) if stat["cut"]]
         assert not cut, f"REs {cut[:8]} were cut after the stall"
+        assert not trimmed, f"REs {trimmed[:8]} that waited through the stall were dispatched with a trimmed grant"
     await bounded(dut, body(), 200_000)
 
 
