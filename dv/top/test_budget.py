@@ -1,8 +1,9 @@
 import cocotb
+from cocotb.triggers import FallingEdge
 
 import hsd_model as model
 from hsd_env import (REG_CAP_COUNT, REG_CUT_COUNT, REG_EXH_COUNT, REG_NODES_LO, REG_RE_COUNT, REG_TAIL_COUNT,
-                     ROB_SLOTS, ZERO_PILOT, Desc, Env, bounded, detect, encode_nv, env_int, reorder_stall)
+                     ROB_SLOTS, ZERO_PILOT, Desc, Env, bounded, detect, encode_nv, env_int, now, reorder_stall)
 
 # Per rank: AVG, CAP and per modulation the SNR at which most REs pass AVG. Every 4-layer allocation is followed
 # by a rank-1 one whose cap broadcast lowers C', and a cap of 16 there would leave the 4-layer REs too few turns
@@ -10,6 +11,7 @@ from hsd_env import (REG_CAP_COUNT, REG_CUT_COUNT, REG_EXH_COUNT, REG_NODES_LO, 
 RANK_BUDGET = {1: (2, 32), 2: (4, 32), 3: (8, 64), 4: (16, 96)}
 MODULATION_SNR = {2: 6, 4: 10, 6: 14, 8: 18}
 GROUPS = (4, 6, 12)
+NODE_W = 18
 
 
 def tails(alloc):
@@ -78,6 +80,26 @@ async def test_tail_reorder_full(dut):
 
 
 # TAIL RULE REVIEW
+async def topups_in_last_turn(env, events):
+    """Appends (cycle, engine, context) for every context that ends its search holding a top-up served during its
+    last turn. No port shows the grant with every top-up, so each engine's top-up unit is read by hierarchy."""
+    dut = env.dut
+    units = [engine.u_engine.u_topup for engine in dut.g_engine]
+    mask = (1 << NODE_W) - 1
+    while True:
+        await FallingEdge(dut.clk)
+        for number, unit in enumerate(units):
+            ending = int(unit.engine_topup_ending.value)
+            if not ending:
+                continue
+            held = int(unit.engine_topup_grant.value)
+            turn = int(unit.topup_engine_turn_grant.value)
+            for context in range(ending.bit_length()):
+                shift = context * NODE_W
+                if ending >> context & 1 and (held >> shift & mask) > (turn >> shift & mask):
+                    events.append((now(), number, context))
+
+
 @cocotb.test()
 async def test_topup_at_completion(dut):
     """TR1: with A = L every RE asks for a top-up from dispatch, so serves meet first turns and completions.
@@ -94,6 +116,8 @@ async def test_topup_at_completion(dut):
                         alloc_num=40 + index)
             allocs.append(env.make(desc, snr_db=snr))
         env.spawn(env.pool_watch(16))
+        late = []
+        env.spawn(topups_in_last_turn(env, late))
         await env.run(allocs)
         env.finish()
         await env.check_counters()
@@ -104,8 +128,9 @@ async def test_topup_at_completion(dut):
         first_only = sum(s["exh"] and s["nodes"] == a.desc.avg for a in allocs for s in a.stat)
         dut._log.info(f"{len(stats)} REs, {sum(s['tail'] for s in stats)} with TAIL, {raised} with a grant past "
                       f"AVG, {first_only} ended by the grant after the first leaf, "
-                      f"{len(env.pool_reads)} pool reads")
+                      f"{len(env.pool_reads)} pool reads, {len(late)} endings with a top-up served in the last turn")
         assert sum(s["tail"] for s in stats), "no top-up reached a turn"
+        assert late, "no top-up was served to a context during the turn that ended its search"
     await bounded(dut, body(), 300_000)
 
 
