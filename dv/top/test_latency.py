@@ -703,7 +703,7 @@ async def test_latency_cap1_burst_group4(dut):
 
 
 # PARTIAL BEAT HOLD
-SPARSE_FIRST = 108  # cycles from the pilot to RE 1
+SPARSE_FIRST = 100  # cycles from the pilot to RE 1, which then reaches egress inside the pilot's hold
 SPARSE_STEP = 15  # cycles between later REs, one less than the hold
 
 
@@ -758,19 +758,20 @@ async def sparse_hold(dut, group):
     latencies = [alloc.llr_cycles[(index + 1) * desc.re_bytes - 1] - alloc.rx_cycle[index]
                  for index in range(desc.num_re)]
     first_beat = next(beat for beat in env.llr.beats if beat[4] == alloc.tag)
+    joined = bin(first_beat[2]).count("1") // desc.re_bytes
     stalled = sum(sample.stalled for sample in samples.values())
     env.log.info(f"group {group}: pilot's LLR beat left at p + {first_beat[0] - pilot} with "
-                 f"{bin(first_beat[2]).count('1') // desc.re_bytes} REs, bound p + {bound(desc)}; "
-                 f"latencies {latencies}")
+                 f"{joined} REs, bound p + {bound(desc)}; latencies {latencies}")
     env.finish()
 
+    assert joined >= 2, "no RE joined the pilot's partial beat, so its hold never met an append"
     assert stalled == 0, f"an output stalled in {stalled} cycles"
     check_timed(env, [alloc])
 
 
 @cocotb.test()
 async def test_latency_partial_hold(dut):
-    """Rank-1 QPSK REs at group 12 with cap 1, whose pilot is followed by RE 1 after 108 cycles and by REs 2 to 11
+    """Rank-1 QPSK REs at group 12 with cap 1, whose pilot is followed by RE 1 after 100 cycles and by REs 2 to 11
     every 15 cycles, so the pilot's partial beat gains an RE within every hold of 16 cycles."""
     await bounded(dut, sparse_hold(dut, 12), 20_000)
 
