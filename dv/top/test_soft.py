@@ -5,7 +5,8 @@ from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
 from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_BADDESC, ERR_MISORDER, ERR_SHORT, ID_VALUE,
                      REG_CTRL, REG_CUT_COUNT, REG_DESC1, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_STATUS,
-                     REG_ZAPR_COUNT, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, now, set_arrivals)
+                     REG_ZAPR_COUNT, ROB_SLOTS, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, now,
+                     set_arrivals)
 
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 ERR_ALL = (1 << 10) - 1
@@ -457,9 +458,15 @@ async def test_erased_soft_re(dut):
         input_view = await inputs
         await env.drain()
         env.finish()
+        sequence = filler.desc.num_re
         for alloc in allocs:
             erased = erased_res(env, alloc)
             assert erased == list(range(6, alloc.desc.re_per_sym)), f"erased REs {erased}"
+            early = [index for index in erased if alloc.apr_settle[index] <= alloc.rx_cycle[5]]
+            assert not early, f"the a priori bytes of erased REs {early} came in before the early tlast"
+            blank = [index for index in erased if not any(filler.apr_taken[sequence + index - ROB_SLOTS])]
+            assert not blank, f"the reorder slots of erased REs {blank} held zero a priori bytes before"
+            sequence += alloc.desc.num_re
         await env.check_counters(err_events=input_view.short, err_bits=ERR_SHORT)
     await bounded(dut, body(), 100_000)
 
