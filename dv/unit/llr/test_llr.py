@@ -281,6 +281,7 @@ class Bench:
         self.record_slots = []
         self.wait = [0] * (NUM_ENGINES + 1)
         self.max_wait = 0
+        self.overtaken = 0  # grants to an older offer that came in after the oldest offer of the cycle before
         self.errors = []
         self.valid_prob = 1.0
         self.apr = {}  # a priori bytes of each slot, output order
@@ -363,6 +364,7 @@ class Bench:
         dut = self.dut
         erase_offered = False
         last_offers = {}
+        prior_offers = {}
         last_grant = 0
         while True:
             # The record of last cycle's grant arrives now, and an offer
@@ -405,6 +407,9 @@ class Bench:
                 want = 0 if winner is None else 1 << winner
             if grant != want:
                 self.errors.append(f"grant {grant:#x} expected {want:#x} from the offers {last_offers}")
+            passed = oldest(prior_offers)
+            if want and passed is not None and passed in last_offers and not (want >> passed) & 1:
+                self.overtaken += 1
             if grant & ~request:
                 self.errors.append("grant without an offer")
             for req in range(NUM_ENGINES + 1):
@@ -414,6 +419,7 @@ class Bench:
                     else:
                         self.wait[req] += 1
                         self.max_wait = max(self.max_wait, self.wait[req])
+            prior_offers = last_offers
             last_offers = offers
             last_grant = grant
             await RisingEdge(dut.clk)
@@ -648,8 +654,10 @@ async def oldest_first_random(dut):
     for batch, base in enumerate((900, 1900, (1 << 16) - 300, 5000)):
         total += len(spread_ages(bench, base, 300, 0.08 * batch))
         await bench.drain()
-    dut._log.info(f"{bench.records} records, {bench.credit_seen} credits, longest wait {bench.max_wait} cycles")
+    dut._log.info(f"{bench.records} records, {bench.credit_seen} credits, longest wait {bench.max_wait} cycles, "
+                  f"{bench.overtaken} grants to an older offer that came in a cycle after the oldest one")
     assert bench.records == total
+    assert bench.overtaken, "no older record overtook the oldest offer of the cycle before"
 
 
 @cocotb.test()
