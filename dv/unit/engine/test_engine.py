@@ -40,6 +40,7 @@ class Bench:
         self.held = set()  # seq of every completion record written and not yet granted
         self.granted = None  # seq expected on the port in this cycle
         self.order_errors = []
+        self.grant_runs = 0  # grants in the cycle after a read-out, two grants running
         self.cap_events = []
         self.ctx_seq = {}
         self.load_time = {}
@@ -79,13 +80,16 @@ class Bench:
         """Grants the engine's offer at random, never in two cycles in a row, and checks that each
         grant reads the oldest record written before its cycle."""
         dut = self.dut
+        granted_before = False
         while True:
             await FallingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 self.held.clear()
                 self.granted = None
+                granted_before = False
                 dut.llr_engine_grant.value = 0
                 continue
+            granted_before_last = granted_before
             granted_before = self.granted is not None
             if granted_before:
                 rec = unpack("eng_done_t", int(dut.engine_llr_done.value))
@@ -99,6 +103,7 @@ class Bench:
                      and self.rnd.random() < self.ready_prob)
             dut.llr_engine_grant.value = int(grant)
             if grant:
+                self.grant_runs += granted_before_last
                 age = int(dut.engine_llr_age.value)
                 if not self.held:
                     self.order_errors.append("an offer with no record held")
@@ -675,7 +680,9 @@ async def completion_backpressure(dut):
         qm = rnd.choice([2, 4, 6, 8])
         grant = max(layers, rnd.choice([layers, 8, 16, 32]))
         cases.append(make_case(rng, seq, layers, qm, seq % 8, 15.0, grant=grant, name="stall"))
-    await run_cases(dut, cases, ready_prob=0.3, max_gap=1)
+    bench = await run_cases(dut, cases, ready_prob=0.3, max_gap=1)
+    dut._log.info(f"{bench.grant_runs} grants in the cycle after a read-out")
+    assert bench.grant_runs, "the engine was never granted in two grants running"
 
 
 class Responder:
