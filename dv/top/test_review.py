@@ -1,7 +1,7 @@
 from dataclasses import replace
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import hsd_model as model
 from hsd_env import (ERR_MISORDER, ERR_SHORT, REG_ERR, REG_POOL_MAX, ROB_SLOTS, Beat, Desc, Env, Source, apply_view,
@@ -408,10 +408,21 @@ def erase_after_columns(alloc, how):
     alloc.beats = beats
 
 
+async def count_rstore(env, counts):
+    """Counts R store entries written by QR and freed by the dispatcher, read by hierarchy because no port shows
+    them."""
+    dut = env.dut
+    while True:
+        await FallingEdge(dut.clk)
+        counts["written"] += int(dut.qr_rstore_valid.value) & int(dut.rstore_qr_ready.value)
+        counts["freed"] += int(dut.dispatch_rstore_release.value)
+
+
 @cocotb.test()
 async def test_dr6_erased_groups_free_entries(dut):
     """DR6: more than 16 groups whose columns arrived are erased by the input error path, through a short
-    symbol, a misordered beat and a flagged beat, then full traffic flows and every RE leaves."""
+    symbol, a misordered beat and a flagged beat, then full traffic flows and every RE leaves. Every group must
+    take an R store entry and free it, which is counted by hierarchy."""
     async def body():
         env = Env(dut)
         await env.start()
@@ -435,8 +446,14 @@ async def test_dr6_erased_groups_free_entries(dut):
         dut._log.info(f"{erased_groups} groups erased after their columns arrived, then "
                       f"{sum(a.desc.num_re // a.desc.group for a in normal)} groups of normal traffic")
         assert erased_groups > 16
+        counts = dict(written=0, freed=0)
+        env.spawn(count_rstore(env, counts))
         await env.run(allocs)
         env.finish()
+        groups = erased_groups + sum(alloc.desc.num_re // alloc.desc.group for alloc in normal)
+        dut._log.info(f"R store entries: {counts['written']} written, {counts['freed']} freed, {groups} groups sent")
+        assert counts["written"] == counts["freed"] == groups, \
+            f"R store entries {counts}, {groups} groups with their columns"
         err = await env.apb.read(REG_ERR)
         assert err & ERR_SHORT and err & ERR_MISORDER, f"ERR 0x{err:02x}"
     await bounded(dut, body(), 300_000)
