@@ -103,7 +103,8 @@ async def topups_in_last_turn(env, events):
 @cocotb.test()
 async def test_topup_at_completion(dut):
     """TR1: with A = L every RE asks for a top-up from dispatch, so serves meet first turns and completions.
-    The pool must be whole once the block is idle, and every GRANT must follow the pool rules."""
+    The pool must be whole once the block is idle, and every GRANT must follow the pool rules. Top-ups served
+    during the turn that ends a search are seen by hierarchy in the engines' top-up units."""
     async def body():
         env = Env(dut)
         await env.start(pool_max=512)
