@@ -333,13 +333,19 @@ Tests
      - CTRL.ENABLE in mid-allocation
    * - ``review.test_dr1_pool_ceiling``
      - 30 dB then 10 dB at 4 layers, 256-QAM, cap 512, pool read every
-       64 cycles
+       64 cycles. Some pool read while the 10 dB allocation runs must show
+       lent nodes, and some of its REs must get a grant above AVG.
      - DR1
    * - ``review.test_dr2_slot_wait``
-     - a scrambled first RE with grant 512, then 575 easy REs
+     - a scrambled first RE, then 575 easy REs at 30 dB and group size 4.
+       The first RE must reach grant 512, more than 512 REs must be taken
+       before it leaves, and RE 512 must be taken before it, so that RE 512
+       waits for slot 0. At 20 dB the easy REs draw top-ups too, and the
+       first RE ends near grant 130 before the buffer fills.
      - DR2
    * - ``review.test_dr3_cap_broadcast``
-     - a cap-8 allocation behind a cap-512 one with hard REs
+     - a cap-8 allocation behind a cap-512 one with hard REs. Some
+       cap-512 RE must be cut and leave before its own finish-by time.
      - DR3
    * - ``review.test_dr5_first_leaf_anchor``
      - REs that end after one leaf (grant L at 2 and 4 layers, one layer
@@ -351,7 +357,9 @@ Tests
      - 20 groups erased after their columns arrived (``tlast`` on the last
        column in 10 symbols, a misordered beat after the columns in 6,
        and 4 allocations closed by the next flagged beat), then 34 groups
-       of normal traffic. Every RE must leave.
+       of normal traffic. Every RE must leave, and the R store entries
+       that QR writes and the dispatcher frees, counted by hierarchy, must
+       both equal the 54 groups.
      - DR6
    * - ``review.test_dr4_clip_radius_exponent``
      - the same statistics on a channel 16 times smaller (group
@@ -362,31 +370,37 @@ Tests
        LLRs round to zero
      - DR8
    * - ``review.test_dr9_budget_above_supply``
-     - A = C = 128 at 10 dB
+     - A = C = 128 at 10 dB. Some RE must be trimmed or cut.
      - DR9
    * - ``review.test_dr10_settings_per_descriptor``
      - F and STAT_EN changing between allocations in flight, POOL_MAX
-       refused while busy
+       refused while busy. Each allocation's flagged beat must come before
+       the last LLR beat of the one ahead.
      - DR10
    * - ``review.test_dr13_fast_admission``
-     - a scrambled first RE, then easy REs at 30 dB, group size 12
+     - a scrambled first RE, then easy REs at 30 dB, group size 12, with
+       the checks of DR2. The first 512 REs must also arrive less than
+       4.19 cycles apart on average.
      - DR13
    * - ``review.test_pool_borrowing_hard_res``
      - 5% of REs at 6 dB among REs at 22 dB, BER against unlimited
-       search reported
+       search reported. Some hard RE must get a grant above AVG.
      - pool borrowing
    * - ``review.test_lost_and_surplus_beat``
      - one received vector left out, one sent twice, then a clean
        allocation
      - lost or surplus beat, erasure
    * - ``review.test_long_stall_then_search``
-     - a 6,000-cycle sink stall, then no RE may be cut
+     - 528 REs and a 6,000-cycle sink stall. REs past the 512 reorder
+       slots must wait for a slot from more than ``4 C + 120`` cycles
+       before the release, and no RE may be cut or, among those, trimmed.
      - time stops during a stall
    * - ``review.test_zero_diag_nonzero_llrs``
      - as ``test_zero_diagonal``
      - zero-diagonal layer keeps its LLRs
    * - ``review.test_lower_cap_after_cap512``
-     - a cap-32 allocation at group size 12 behind a cap-512 one
+     - a cap-32 allocation at group size 12 behind a cap-512 one. Some
+       cap-512 RE must be cut and leave before its own finish-by time.
      - latency across caps
    * - ``review.test_partial_beat_inside_allocation``
      - a pause after 40 bytes of one allocation
@@ -481,7 +495,9 @@ Tests
      - six allocations with AVG = L at 2 to 4 layers, cap 512 and
        POOL_MAX 512, so every RE asks from dispatch. The pool is read
        every 19 cycles and must read P = POOL_MAX, B = 0 once the block
-       is idle.
+       is idle. Some context must end its search with a top-up served
+       during its last turn, seen by hierarchy in the engines' top-up
+       units.
      - TR1
    * - ``budget.test_tail_tie_on_llr_stream``
      - orthogonal layers with the root layer's in-phase part exactly
@@ -655,12 +671,12 @@ Tests
        ``latency.test_latency_partial_hold_group4``
      - one PRB of rank-1 QPSK in minimum-residual order with AVG = CAP = 1
        and sinks ready. The pilot comes right after the channel column,
-       RE 1 108 cycles after the pilot and REs 2 to 11 every 15 cycles, so
+       RE 1 100 cycles after the pilot and REs 2 to 11 every 15 cycles, so
        each RE joins the pilot's partial LLR beat within 16 cycles of the
        one before. At group 4 the column of each later group comes in the
        cycle before its first RE. Every beat must be taken in its planned
-       cycle, no output may stall, and every RE is timed and checked
-       against the model.
+       cycle, RE 1 must leave in the pilot's beat, no output may stall,
+       and every RE is timed and checked against the model.
      - latency of a partial LLR beat that REs keep joining, hold of 16
        cycles from the beat's first byte (interface specification, LLR
        stream)
@@ -743,7 +759,9 @@ counters, ERR bits and ERR_COUNT against the ingest and a priori views.
    * - ``soft.test_erased_soft_re``
      - 528 soft REs with strong a priori LLRs, then ``tlast`` on a received
        vector in the first symbol of two soft allocations, POST 0 and 1,
-       with the a priori bytes 600 cycles late
+       with the a priori bytes 600 cycles late. The bytes of every erased
+       RE must come in after the early ``tlast``, and the filler RE that
+       held its slot before must have had nonzero bytes.
      - SI4: erased soft REs leave zeros, also in reorder slots that held
        a priori bytes, and wait for their bytes
    * - ``soft.test_reset_apr_traffic``
