@@ -4,10 +4,9 @@ Verification
 The block is verified against one transaction-level reference model,
 ``dv/model/hsd_model.py``, written from the interface specification and the
 detection algorithm note. Expected values come from the model, or for the
-floating-point targets from its exhaustive max-log mode. Two exceptions are
+floating-point targets from its exhaustive max-log mode. One exception is
 listed in the README's known issues: the scoreboard replays an RE that ended
-on its grant or was cut at the design's own node count, and several review
-tests log the property they name and rely on the scoreboard. Every test runs
+on its grant or was cut at the design's own node count. Every test runs
 from a fixed seed. The simulator runs
 every flop of ``hsd_top`` from a random start state in the top-level tests,
 and the bound checkers in ``dv/chk`` run in every simulation. A failed
@@ -124,6 +123,24 @@ and the engine testbench compares node counts, ML bits and all counter
 distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
+
+Each test named in the design review asserts that its case arose, so a
+change that stops the case from arising fails the test (test plan). We read
+the case off the ports, the status beats and the counters where they show
+it. Two cases show on no port, and their tests read internal nets by
+hierarchy:
+
+* ``test_dr6_erased_groups_free_entries`` counts the R store entries that QR
+  writes and the dispatcher frees (``qr_rstore_valid``,
+  ``dispatch_rstore_release``).
+* ``test_topup_at_completion`` reads each engine's top-up unit and compares
+  the grant with every top-up against the grant of the turn that ends the
+  search.
+
+The LLR testbench counts the grants in which an older offer overtakes the
+oldest offer of the cycle before, and ``oldest_first_random`` requires
+some. The engine testbench counts grants in the cycle after a read-out, and
+``completion_backpressure`` requires some.
 
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven
