@@ -3,6 +3,8 @@ hsd_reset_sync.sv
 hsd_ram_sp.sv
 hsd_ram_1r1w.sv
 hsd_alloc_ctrl.sv
+hsd_ingest_walk.sv
+hsd_ingest_out.sv
 hsd_ingest.sv
 hsd_qr_pkg.sv
 hsd_qr_rsqrt_rom.sv

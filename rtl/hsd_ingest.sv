@@ -50,6 +50,10 @@ module hsd_ingest
     output logic ingest_rotate_valid,
     input logic rotate_ingest_ready,
     output rx_re_t ingest_rotate_re,
+    // Look-ahead
+    output logic ingest_la_valid,
+    input logic la_ingest_ready,
+    output rx_re_t ingest_la_re,
     // Flow control
     input logic dispatch_ingest_taken,
     input logic [4:0] egress_ingest_bytes,
@@ -68,8 +72,6 @@ module hsd_ingest
   localparam int unsigned STAGE_DEPTH = 64;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_PTR_W = STAGE_ADDR_W + 1;
-  localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned PEND_W = $clog2(PENDING_MAX + 1);
   localparam int unsigned BUCKET_W = $clog2(PACE_BYTES + 1);
   localparam int unsigned BYTES_W = 17;
@@ -747,6 +749,14 @@ module hsd_ingest
   logic [  RUN_SEQ_W-1:0] rel_seq_q;  // oldest RE not released to rotation
   logic [  RUN_SEQ_W-1:0] read_seq_q;  // oldest RE left in staging
   logic                   stage_read;
+  logic [  RUN_SEQ_W-1:0] la_seq_q;  // oldest RE not passed by the look-ahead reader
+  logic [STAGE_PTR_W-1:0] la_rd_q;
+  logic                   la_together;  // both readers at one RE
+  logic                   la_room;
+  logic                   la_read;  // the look-ahead reader alone
+  logic                   la_take;  // the look-ahead reader reads, alone or with rotation
+  logic                   la_pass;
+  logic                   la_block;
   logic                   out_pop;
   logic [  RUN_SEQ_W-1:0] run_seq_q;  // REs tagged on the input stream
 
@@ -998,18 +1008,23 @@ module hsd_ingest
   // A slot's count and ZAPR mark are cleared when its last RE is released,
   // so a skipped allocation finds them at zero.
   logic [ APR_BEAT_W-1:0] apr_wr_beat_q;
-  logic [    INDEX_W-1:0] slot_done_q   [QUEUE_DEPTH];
+  logic [    INDEX_W-1:0] slot_done_q      [QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] slot_zapr_q;
-  logic [ APR_BEAT_W-1:0] slot_base_q   [QUEUE_DEPTH];
-  logic [        TAG_W:0] walk_head_q;
+  logic [ APR_BEAT_W-1:0] slot_base_q      [QUEUE_DEPTH];
   logic [      TAG_W-1:0] walk_slot;
-  logic                   walk_valid;
   logic                   walk_in_range;
   logic                   walk_last;
-  logic [  RUN_SEQ_W-1:0] walk_offset;
-  logic [    INDEX_W-1:0] walk_index;
-  logic [ APR_ADDR_W-1:0] walk_addr_q;
+  logic                   walk_bytes_in;
   logic [ APR_ADDR_W-1:0] read_addr;
+  logic [      TAG_W-1:0] la_walk_slot;
+  logic                   la_walk_in_range;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only rotation's walk clears a slot, because the look-ahead reader is never behind it.
+  logic                   la_walk_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   la_walk_bytes_in;
+  logic [ APR_ADDR_W-1:0] la_read_addr;
+  logic [ APR_ADDR_W-1:0] apr_read_addr;
   logic [      TAG_W-1:0] apr_slot;
 
   assign apr_slot = apr_start ? match_slot : apr_head_q[TAG_W-1:0];
@@ -1045,7 +1060,8 @@ module hsd_ingest
   // A PRIORI STAGING
   // Beats are kept as they came, even beats in one bank and odd beats in the
   // other. An RE never spans more than two beats, so one read of each bank
-  // finds all its bytes.
+  // finds all its bytes. Rotation's reader has the read ports whenever it
+  // reads, and the look-ahead reader takes the other cycles.
   apr_word_t                  apr_wdata;
   apr_word_t                  apr_even_rdata;
   apr_word_t                  apr_odd_rdata;
@@ -1053,7 +1069,8 @@ module hsd_ingest
   logic      [ APR_ROW_W-1:0] read_even_row;
 
   assign apr_wdata = s_axis_apr_tdata;
-  assign read_beat = read_addr[APR_ADDR_W-1-:APR_BEAT_W];
+  assign apr_read_addr = stage_read ? read_addr : la_read_addr;
+  assign read_beat = apr_read_addr[APR_ADDR_W-1-:APR_BEAT_W];
   assign read_even_row = read_beat[APR_BEAT_W-1:1] + APR_ROW_W'(read_beat[0]);
 
   hsd_ram_1r1w #(
@@ -1064,7 +1081,7 @@ module hsd_ingest
       .we   ((apr_start || apr_continue) && !apr_wr_beat_q[0]),
       .waddr(apr_wr_beat_q[APR_BEAT_W-1:1]),
       .wdata(apr_wdata),
-      .re   (stage_read),
+      .re   (stage_read || la_read),
       .raddr(read_even_row),
       .rdata(apr_even_rdata)
   );
@@ -1077,7 +1094,7 @@ module hsd_ingest
       .we   ((apr_start || apr_continue) && apr_wr_beat_q[0]),
       .waddr(apr_wr_beat_q[APR_BEAT_W-1:1]),
       .wdata(apr_wdata),
-      .re   (stage_read),
+      .re   (stage_read || la_read),
       .raddr(read_beat[APR_BEAT_W-1:1]),
       .rdata(apr_odd_rdata)
   );
@@ -1093,12 +1110,14 @@ module hsd_ingest
   assign apr_front = apr_open_q ? open_first_q + RUN_SEQ_W'(open_done_q)
       : ctrl_ingest_soft_first[apr_head_q[TAG_W-1:0]];
   assign release_block = apr_any && apr_front == read_seq_q;
+  assign la_block = apr_any && apr_front == la_seq_q;
   assign apr_wait = apr_any && apr_front == rel_seq_q && run_seq_q != rel_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_seq_q  <= '0;
       read_seq_q <= '0;
+      la_seq_q   <= '0;
       run_seq_q  <= '0;
     end else begin
       if (out_pop) begin
@@ -1107,36 +1126,59 @@ module hsd_ingest
       if (stage_read) begin
         read_seq_q <= read_seq_q + 1'b1;
       end
+      if (la_pass) begin
+        la_seq_q <= la_seq_q + 1'b1;
+      end
       if (re_fire) begin
         run_seq_q <= run_seq_q + 1'b1;
       end
     end
   end
 
-  // Soft walk
-  // The walk follows the soft ring in RE order and finds the bytes of each
-  // soft RE as it is released.
-  assign walk_slot = walk_head_q[TAG_W-1:0];
-  assign walk_valid = walk_head_q != ctrl_ingest_soft_tail;
-  assign walk_offset = read_seq_q - ctrl_ingest_soft_first[walk_slot];
-  assign walk_index = walk_offset[INDEX_W-1:0];
-  assign walk_in_range = walk_valid && walk_offset < RUN_SEQ_W'(ctrl_ingest_soft_res[walk_slot]);
-  assign walk_last = walk_in_range && walk_index == ctrl_ingest_soft_res[walk_slot] - 1'b1;
-  assign read_addr = walk_index == '0 ? {slot_base_q[walk_slot], 4'b0} : walk_addr_q;
+  // Soft walks
+  // Each reader follows the soft ring in RE order and finds the bytes of each
+  // soft RE as it reads it.
+  hsd_ingest_walk #(
+      .APR_BEAT_W(APR_BEAT_W),
+      .BEAT_BYTES(BEAT_BYTES)
+  ) u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .read                  (stage_read),
+      .seq                   (read_seq_q),
+      .ctrl_ingest_soft_first(ctrl_ingest_soft_first),
+      .ctrl_ingest_soft_res  (ctrl_ingest_soft_res),
+      .ctrl_ingest_soft_bytes(ctrl_ingest_soft_bytes),
+      .ctrl_ingest_soft_tail (ctrl_ingest_soft_tail),
+      .slot_base_q           (slot_base_q),
+      .slot_done_q           (slot_done_q),
+      .slot                  (walk_slot),
+      .in_range              (walk_in_range),
+      .last                  (walk_last),
+      .bytes_in              (walk_bytes_in),
+      .addr                  (read_addr)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_head_q <= '0;
-    end else if (stage_read && walk_last) begin
-      walk_head_q <= walk_head_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_read && walk_in_range) begin
-      walk_addr_q <= read_addr + APR_ADDR_W'(ctrl_ingest_soft_bytes[walk_slot]);
-    end
-  end
+  hsd_ingest_walk #(
+      .APR_BEAT_W(APR_BEAT_W),
+      .BEAT_BYTES(BEAT_BYTES)
+  ) u_la_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .read                  (la_take),
+      .seq                   (la_seq_q),
+      .ctrl_ingest_soft_first(ctrl_ingest_soft_first),
+      .ctrl_ingest_soft_res  (ctrl_ingest_soft_res),
+      .ctrl_ingest_soft_bytes(ctrl_ingest_soft_bytes),
+      .ctrl_ingest_soft_tail (ctrl_ingest_soft_tail),
+      .slot_base_q           (slot_base_q),
+      .slot_done_q           (slot_done_q),
+      .slot                  (la_walk_slot),
+      .in_range              (la_walk_in_range),
+      .last                  (la_walk_last),
+      .bytes_in              (la_walk_bytes_in),
+      .addr                  (la_read_addr)
+  );
 
   // Join
   logic                                join_bytes_q1;
@@ -1145,19 +1187,23 @@ module hsd_ingest
   logic       [                   3:0] join_offset_q1;
   logic                                join_odd_q1;
   logic       [                   5:0] join_size_q1;
-  logic                                walk_bytes_in;
+  logic                                join_in_range;
+  logic                                join_bytes_in;
+  logic       [             TAG_W-1:0] join_slot;
   logic       [2*BEAT_BYTES*LLR_W-1:0] join_window;
   llr_bytes_t                          join_la;
 
-  assign walk_bytes_in = walk_in_range && walk_index < slot_done_q[walk_slot];
+  assign join_in_range = stage_read ? walk_in_range : la_walk_in_range;
+  assign join_bytes_in = stage_read ? walk_bytes_in : la_walk_bytes_in;
+  assign join_slot = stage_read ? walk_slot : la_walk_slot;
 
   always_ff @(posedge clk) begin
-    join_bytes_q1  <= walk_bytes_in;
-    join_zapr_q1   <= walk_in_range && !walk_bytes_in && slot_zapr_q[walk_slot];
-    join_erase_q1  <= walk_in_range && !walk_bytes_in && !slot_zapr_q[walk_slot];
-    join_offset_q1 <= read_addr[3:0];
+    join_bytes_q1  <= join_bytes_in;
+    join_zapr_q1   <= join_in_range && !join_bytes_in && slot_zapr_q[join_slot];
+    join_erase_q1  <= join_in_range && !join_bytes_in && !slot_zapr_q[join_slot];
+    join_offset_q1 <= apr_read_addr[3:0];
     join_odd_q1    <= read_beat[0];
-    join_size_q1   <= ctrl_ingest_soft_bytes[walk_slot];
+    join_size_q1   <= ctrl_ingest_soft_bytes[join_slot];
   end
 
   always_comb begin
@@ -1181,11 +1227,7 @@ module hsd_ingest
   logic                         stage_read_q1;
   staged_re_t                   stage_rdata;
   rx_re_t                       stage_joined;
-  rx_re_t                       out_re_q      [OUT_DEPTH];
-  logic                         out_head_q;
-  logic       [OUT_COUNT_W-1:0] out_count_q;
-  logic       [  OUT_COUNT_W:0] out_used;
-  logic                         out_push_slot;
+  logic                         out_room;
 
   hsd_ram_1r1w #(
       .WIDTH($bits(staged_re_t)),
@@ -1195,8 +1237,8 @@ module hsd_ingest
       .we   (re_valid_q1),
       .waddr(stage_wr_q[STAGE_ADDR_W-1:0]),
       .wdata(re_q1),
-      .re   (stage_read),
-      .raddr(stage_rd_q[STAGE_ADDR_W-1:0]),
+      .re   (stage_read || la_read),
+      .raddr(stage_read ? stage_rd_q[STAGE_ADDR_W-1:0] : la_rd_q[STAGE_ADDR_W-1:0]),
       .rdata(stage_rdata)
   );
 
@@ -1204,19 +1246,14 @@ module hsd_ingest
   // in the next cycle, counting the read already in flight.
   assign stage_level = stage_wr_q - stage_rd_q;
   assign out_pop = ingest_rotate_valid && rotate_ingest_ready;
-  assign out_used = (OUT_COUNT_W + 1)'(out_count_q) + (OUT_COUNT_W + 1)'(stage_read_q1)
-      - (OUT_COUNT_W + 1)'(out_pop);
-  assign stage_read = stage_level != '0 && out_used < (OUT_COUNT_W + 1)'(OUT_DEPTH)
-      && !release_block;
-  assign out_push_slot = out_head_q ^ out_count_q[0];
+  assign stage_read = stage_level != '0 && out_room && !release_block
+      && !(la_together && la_walk_in_range && !la_room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_wr_q    <= '0;
       stage_rd_q    <= '0;
       stage_read_q1 <= 1'b0;
-      out_head_q    <= 1'b0;
-      out_count_q   <= '0;
     end else begin
       if (re_valid_q1) begin
         stage_wr_q <= stage_wr_q + 1'b1;
@@ -1225,18 +1262,20 @@ module hsd_ingest
         stage_rd_q <= stage_rd_q + 1'b1;
       end
       stage_read_q1 <= stage_read;
-      if (out_pop) begin
-        out_head_q <= !out_head_q;
-      end
-      out_count_q <= out_count_q + OUT_COUNT_W'(stage_read_q1) - OUT_COUNT_W'(out_pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_read_q1) begin
-      out_re_q[out_push_slot] <= stage_joined;
-    end
-  end
+  hsd_ingest_out u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_flight(stage_read_q1),
+      .push     (stage_read_q1),
+      .push_re  (stage_joined),
+      .room     (out_room),
+      .valid    (ingest_rotate_valid),
+      .ready    (rotate_ingest_ready),
+      .re       (ingest_rotate_re)
+  );
 
   // An RE is erased when either stream erased it, and only a searched RE
   // carries ZAPR or its bytes. No cycle in which only ingest's base stops
@@ -1252,7 +1291,50 @@ module hsd_ingest
     stage_joined.la = join_bytes_q1 && !stage_rdata.tag.erased ? join_la : '0;
   end
 
-  assign ingest_rotate_valid = out_count_q != '0;
-  assign ingest_rotate_re    = out_re_q[out_head_q];
+  // LOOK-AHEAD RELEASE
+  // The look-ahead reader passes every RE in order and is never behind
+  // rotation's on a soft RE. It passes a hard RE without a read. It reads a
+  // soft RE in a cycle that rotation's reader leaves free, or shares
+  // rotation's read when both stand at that RE, and hands on the REs of two or
+  // more layers. Rotation's reader waits at a soft RE that the look-ahead
+  // reader has not passed only while the look-ahead buffer is full.
+  logic [STAGE_PTR_W-1:0] la_level;
+  logic                   la_skip;
+  logic                   la_shared;
+  logic                   la_take_q1;
+  logic                   la_push;
+
+  assign la_level = stage_wr_q - la_rd_q;
+  assign la_together = la_rd_q == stage_rd_q;
+  assign la_skip = la_level != '0 && !la_walk_in_range;
+  assign la_shared = stage_read && la_together && la_walk_in_range;
+  assign la_read = !stage_read && la_level != '0 && la_walk_in_range && la_room && !la_block;
+  assign la_take = la_shared || la_read;
+  assign la_pass = la_skip || la_take;
+  assign la_push = la_take_q1 && stage_joined.tag.cfg.soft_en && stage_joined.tag.cfg.layers >= 3'd2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      la_rd_q    <= '0;
+      la_take_q1 <= 1'b0;
+    end else begin
+      if (la_pass) begin
+        la_rd_q <= la_rd_q + 1'b1;
+      end
+      la_take_q1 <= la_take;
+    end
+  end
+
+  hsd_ingest_out u_la_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_flight(la_take_q1),
+      .push     (la_push),
+      .push_re  (stage_joined),
+      .room     (la_room),
+      .valid    (ingest_la_valid),
+      .ready    (la_ingest_ready),
+      .re       (ingest_la_re)
+  );
 
 endmodule

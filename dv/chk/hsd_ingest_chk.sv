@@ -57,6 +57,17 @@ module hsd_ingest_chk
     input logic                                     ingest_rotate_valid,
     input logic                                     rotate_ingest_ready,
     input rx_re_t                                   ingest_rotate_re,
+    input logic                                     ingest_la_valid,
+    input logic                                     la_ingest_ready,
+    input rx_re_t                                   ingest_la_re,
+    input logic    [  RUN_SEQ_W-1:0]                la_seq_q,
+    input logic                                     la_read,
+    input logic                                     la_take,
+    input logic                                     la_take_q1,
+    input logic                                     la_walk_in_range,
+    input logic                                     la_walk_bytes_in,
+    input logic    [        TAG_W:0]                la_walk_head_q,
+    input logic    [            1:0]                la_count_q,
     input logic                                     dispatch_ingest_taken,
     input logic    [            4:0]                egress_ingest_bytes,
     input logic                                     egress_ingest_stall,
@@ -119,9 +130,13 @@ module hsd_ingest_chk
   take_needs_pending :
   assert property (ingest_ctrl_take |-> $past(ctrl_ingest_pend_valid));
 
+  la_held_until_ready :
+  assert property (ingest_la_valid && !la_ingest_ready |=> ingest_la_valid && $stable(ingest_la_re));
+
   // Checked outside the disable so that reset itself is covered.
   input_not_ready_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axis_tready
+                   && !ingest_la_valid);
 
   // ADMISSION
   pending_bound :
@@ -371,8 +386,11 @@ module hsd_ingest_chk
   soft_release_settled :
   assert property (stage_read && walk_in_range |-> walk_bytes_in || walk_head_q != apr_head_q);
 
+  la_release_settled :
+  assert property (la_take && la_walk_in_range |-> la_walk_bytes_in || la_walk_head_q != apr_head_q);
+
   soft_join_matches_tag :
-  assert property (stage_read_q1 |-> (join_bytes_q1 || join_zapr_q1 || join_erase_q1)
+  assert property (stage_read_q1 || la_take_q1 |-> (join_bytes_q1 || join_zapr_q1 || join_erase_q1)
                    == staged_soft);
 
   apr_window_wait_cover :
@@ -384,6 +402,99 @@ module hsd_ingest_chk
 
   zapr_release_cover :
   cover property (stage_read_q1 && join_zapr_q1);
+
+  // LOOK-AHEAD RELEASE
+  // The REs that one side has taken and the other not yet are kept here, and
+  // each must reach the other side in order and unchanged.
+  localparam int unsigned LA_SEEN_DEPTH = 64;
+  localparam int unsigned LA_SEEN_W = $clog2(LA_SEEN_DEPTH);
+
+  rx_re_t la_seen_q[LA_SEEN_DEPTH];
+  logic [LA_SEEN_W:0] la_seen_wr_q;
+  logic [LA_SEEN_W:0] la_seen_rd_q;
+  logic la_seen_from_la_q;  // the kept REs came from the look-ahead side
+  logic la_fire;
+  logic rotate_fire;
+  logic rotate_needs_la;
+  logic la_seen_empty;
+  logic both_fire;  // both sides take the same RE while nothing is kept
+  logic la_match;  // the look-ahead side meets a kept RE
+  logic rotate_match;
+  logic la_keep;
+  logic rotate_keep;
+
+  function automatic logic takes_path(input re_cfg_t cfg);
+    return cfg.soft_en && cfg.layers >= 3'd2;
+  endfunction
+
+  assign la_fire = ingest_la_valid && la_ingest_ready;
+  assign rotate_fire = ingest_rotate_valid && rotate_ingest_ready;
+  assign rotate_needs_la = rotate_fire && takes_path(ingest_rotate_re.tag.cfg);
+  assign la_seen_empty = la_seen_wr_q == la_seen_rd_q;
+  assign both_fire = la_fire && rotate_needs_la && la_seen_empty;
+  assign la_match = la_fire && !la_seen_empty && !la_seen_from_la_q;
+  assign rotate_match = rotate_needs_la && !la_seen_empty && la_seen_from_la_q;
+  assign la_keep = la_fire && !la_match && !both_fire;
+  assign rotate_keep = rotate_needs_la && !rotate_match && !both_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      la_seen_wr_q <= '0;
+      la_seen_rd_q <= '0;
+      la_seen_from_la_q <= 1'b0;
+    end else begin
+      if (la_seen_empty && (la_keep || rotate_keep)) begin
+        la_seen_from_la_q <= la_keep;
+      end
+      if (la_keep || rotate_keep) begin
+        la_seen_wr_q <= la_seen_wr_q + 1'b1;
+      end
+      if (la_match || rotate_match) begin
+        la_seen_rd_q <= la_seen_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (la_keep) begin
+      la_seen_q[la_seen_wr_q[LA_SEEN_W-1:0]] <= ingest_la_re;
+    end else if (rotate_keep) begin
+      la_seen_q[la_seen_wr_q[LA_SEEN_W-1:0]] <= ingest_rotate_re;
+    end
+  end
+
+  la_only_soft_layers :
+  assert property (ingest_la_valid |-> takes_path(ingest_la_re.tag.cfg));
+
+  la_same_as_rotation :
+  assert property (both_fire |-> ingest_la_re == ingest_rotate_re);
+
+  la_in_order :
+  assert property (la_match |-> ingest_la_re == la_seen_q[la_seen_rd_q[LA_SEEN_W-1:0]]);
+
+  rotation_in_order :
+  assert property (rotate_match |-> ingest_rotate_re == la_seen_q[la_seen_rd_q[LA_SEEN_W-1:0]]);
+
+  la_seen_bound :
+  assert property (la_seen_wr_q - la_seen_rd_q <= (LA_SEEN_W + 1)'(PENDING_MAX));
+
+  la_reader_not_behind :
+  assert property (RUN_SEQ_W'(la_seq_q - read_seq_q) <= RUN_SEQ_W'(PENDING_MAX));
+
+  la_read_leaves_rotation_port :
+  assert property (la_read |-> !stage_read);
+
+  la_buffer_bound :
+  assert property (la_count_q <= 2'd2);
+
+  la_while_rotation_waits_cover :
+  cover property (la_fire && ingest_rotate_valid && !rotate_ingest_ready);
+
+  la_shared_read_cover :
+  cover property (la_take && stage_read);
+
+  la_buffer_full_cover :
+  cover property (la_count_q == 2'd2 && !la_ingest_ready);
 
   // STAGING
   group_first_after_qr :
@@ -441,7 +552,7 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .open_part_q              (open_part_q),
     .rel_seq_q                (rel_seq_q),
     .read_seq_q               (read_seq_q),
-    .walk_head_q              (walk_head_q),
+    .walk_head_q              (u_walk.head_q),
     .walk_in_range            (walk_in_range),
     .walk_bytes_in            (walk_bytes_in),
     .stage_read               (stage_read),
@@ -463,6 +574,17 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .ingest_rotate_valid      (ingest_rotate_valid),
     .rotate_ingest_ready      (rotate_ingest_ready),
     .ingest_rotate_re         (ingest_rotate_re),
+    .ingest_la_valid          (ingest_la_valid),
+    .la_ingest_ready          (la_ingest_ready),
+    .ingest_la_re             (ingest_la_re),
+    .la_seq_q                 (la_seq_q),
+    .la_read                  (la_read),
+    .la_take                  (la_take),
+    .la_take_q1               (la_take_q1),
+    .la_walk_in_range         (la_walk_in_range),
+    .la_walk_bytes_in         (la_walk_bytes_in),
+    .la_walk_head_q           (u_la_walk.head_q),
+    .la_count_q               (u_la_out.count_q),
     .dispatch_ingest_taken    (dispatch_ingest_taken),
     .egress_ingest_bytes      (egress_ingest_bytes),
     .egress_ingest_stall      (egress_ingest_stall),
@@ -492,5 +614,5 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .re_bytes_q               (re_bytes_q),
     .col_count_q              (col_count_q),
     .stage_level              (stage_level),
-    .out_count_q              (out_count_q)
+    .out_count_q              (u_out.count_q)
 );

@@ -352,7 +352,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
         # stall and hold are a probability or a function of the cycle
         self.knobs = dict(valid=1.0, qr_ready=1.0, rot_ready=1.0, stall=0.0, hold=0.0, egress=True,
-                          dispatch=True, dispatch_delay=(1, 6), enable=True, apr_valid=1.0)
+                          dispatch=True, dispatch_delay=(1, 6), enable=True, apr_valid=1.0, la_ready=1.0)
         self.quiet()
 
     def quiet(self):
@@ -369,6 +369,7 @@ class Bench:
         dut.ctrl_ingest_pend_mask.value = 0
         dut.qr_ingest_ready.value = 0
         dut.rotate_ingest_ready.value = 0
+        dut.la_ingest_ready.value = 0
         dut.dispatch_ingest_taken.value = 0
         dut.egress_ingest_bytes.value = 0
         dut.egress_ingest_stall.value = 0
@@ -406,6 +407,7 @@ class Bench:
             assert int(dut.s_axis_apr_tready.value) == 0, "a priori tready high in reset"
             assert int(dut.ingest_qr_valid.value) == 0
             assert int(dut.ingest_rotate_valid.value) == 0
+            assert int(dut.ingest_la_valid.value) == 0
         self.quiet()
         dut.rst_n.value = 1
         await ReadOnly()
@@ -414,6 +416,9 @@ class Bench:
         self.now = 1
         self.groups = []
         self.res = []
+        self.res_cycles = []
+        self.la_res = []  # REs handed to the look-ahead unit, with their cycles
+        self.la_cycles = []
         self.caps = []
         self.drops = 0
         self.shorts = 0
@@ -517,9 +522,11 @@ class Bench:
                 desc["alloc_num"] << 8 * age for age, (_, desc) in enumerate(pend))
             dut.ctrl_ingest_pend_mask.value = (1 << len(pend)) - 1
             qr_ready = self.draw("qr_ready")
-            rot_ready = random.random() < knobs["rot_ready"]
+            rot_ready = self.draw("rot_ready")
+            la_ready = self.draw("la_ready")
             dut.qr_ingest_ready.value = int(qr_ready)
             dut.rotate_ingest_ready.value = int(rot_ready)
+            dut.la_ingest_ready.value = int(la_ready)
             taken_now = 0
             if knobs["dispatch"] and self.dispatch_queue and self.dispatch_queue[0][0] <= self.cycle:
                 taken_now = 1
@@ -614,10 +621,14 @@ class Bench:
             if int(dut.ingest_rotate_valid.value) and rot_ready:
                 record = hsd_pack.unpack("rx_re_t", dut.ingest_rotate_re.value)
                 self.res.append(record)
+                self.res_cycles.append(self.cycle)
                 self.release_offsets.append(self.offset)
                 delay = random.randint(*knobs["dispatch_delay"])
                 bytes_ = record["tag"]["cfg"]["layers"] * record["tag"]["cfg"]["qm"]
                 self.dispatch_queue.append((self.cycle + delay, bytes_))
+            if int(dut.ingest_la_valid.value) and la_ready:
+                self.la_res.append(hsd_pack.unpack("rx_re_t", dut.ingest_la_re.value))
+                self.la_cycles.append(self.cycle)
             if int(dut.ingest_ctrl_take.value):
                 self.takes += 1
                 pend.popleft()
@@ -657,6 +668,7 @@ class Bench:
                     self.apr_current = None
                 return beats
             if (not beats and current is None and len(self.res) == len(model.res)
+                    and len(self.la_res) == len(self.la_expected())
                     and not self.apr_beats and self.apr_current is None
                     and len(self.groups) == len(model.groups)
                     and (not self.dispatch_queue or not knobs["dispatch"])
@@ -708,7 +720,19 @@ class Bench:
             joined.append(want)
         return joined
 
+    def la_expected(self):
+        """Indices into the rotation releases of the REs that the look-ahead unit must get."""
+        return [number for number, record in enumerate(self.res) if takes_path(record)]
+
+    def check_la(self):
+        """The look-ahead unit got every soft RE of two or more layers, in order, as rotation got it."""
+        expected = [self.res[number] for number in self.la_expected()]
+        assert len(self.la_res) == len(expected), f"{len(self.la_res)} REs to the look-ahead, {len(expected)} expected"
+        for number, (got, want) in enumerate(zip(self.la_res, expected)):
+            assert got == want, f"look-ahead RE {number}: {got} != {want}"
+
     def check(self):
+        self.check_la()
         model = self.model
         assert len(self.groups) == len(model.groups)
         for number, (got, want) in enumerate(zip(self.groups, model.groups)):
@@ -746,6 +770,11 @@ class Bench:
             count = 12 * desc["num_prb"] * desc["num_sym"]
             assert [tag["index"] for tag in tags] == list(range(count)), f"allocation {number}"
             assert [tag["last_in_alloc"] for tag in tags] == [0] * (count - 1) + [1]
+
+
+def takes_path(record):
+    cfg = record["tag"]["cfg"]
+    return bool(cfg["soft_en"]) and cfg["layers"] >= 2
 
 
 async def bench(dut, seed):
@@ -2022,7 +2051,7 @@ async def apr_window_wraps(dut):
     tb = await bench(dut, 74)
     start_seq = (1 << 20) - 40
     await FallingEdge(dut.clk)
-    for counter in (dut.rel_seq_q, dut.read_seq_q, dut.run_seq_q):
+    for counter in (dut.rel_seq_q, dut.read_seq_q, dut.la_seq_q, dut.run_seq_q):
         counter.value = start_seq
     tb.now = (tb.now + 1) & TIME_MASK
     tb.announced = tb.seq_base = start_seq
@@ -2040,3 +2069,79 @@ async def apr_window_wraps(dut):
     assert taken == [8]
     assert tb.apr.waits > 40
     assert all(record["la"] for record in tb.res)
+
+
+# LOOK-AHEAD RELEASE
+
+def la_records(tb, alloc):
+    return [record for record in tb.la_res if record["tag"]["alloc"] == alloc]
+
+
+@cocotb.test()
+async def la_release_before_rotation(dut):
+    """Soft REs of two or more layers reach the look-ahead unit while rotation takes nothing."""
+    tb = await bench(dut, 80)
+    start = tb.cycle
+    opened = start + 300
+    tb.knobs.update(rot_ready=lambda cycle: cycle > opened)
+    descs = [soft(layers=2, qm=4, group=6, num_prb=1, num_sym=2, alloc_num=60),
+             make_desc(layers=4, qm=8, group=4, num_prb=1, num_sym=1, alloc_num=61),
+             soft(layers=1, qm=6, group=4, num_prb=1, num_sym=1, alloc_num=62),
+             soft(layers=4, qm=2, group=12, num_prb=1, num_sym=1, alloc_num=63)]
+    beats = [item for desc in descs for item in alloc_stream(desc)]
+    apr = [item for desc in descs if desc["soft_en"] for item in apr_stream(desc)]
+    await tb.run(descs, beats, apr_beats=apr)
+    tb.check_complete(descs)
+    first = la_records(tb, 0)
+    assert len(first) == 24 and all(record["la"] for record in first)
+    early = [cycle for cycle, record in zip(tb.la_cycles, tb.la_res) if record["tag"]["alloc"] == 0]
+    assert max(early) < min(tb.res_cycles), f"look-ahead REs up to cycle {max(early)}, rotation from {min(tb.res_cycles)}"
+    assert not la_records(tb, 1) and not la_records(tb, 2) and len(la_records(tb, 3)) == 12
+
+
+@cocotb.test()
+async def la_random_ready(dut):
+    """Soft, hard, short and erased REs with the look-ahead unit, rotation and QR all stalling."""
+    tb = await bench(dut, 81)
+    tb.knobs.update(valid=0.8, apr_valid=0.5, rot_ready=0.6, la_ready=0.4, qr_ready=0.7, stall=0.1)
+    descs = [soft(layers=3, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=70),
+             make_desc(layers=2, qm=6, group=6, num_prb=1, num_sym=1, alloc_num=71),
+             soft(layers=2, qm=8, group=12, num_prb=1, num_sym=2, alloc_num=72),
+             soft(layers=4, qm=4, group=6, num_prb=1, num_sym=1, alloc_num=73),
+             soft(layers=1, qm=2, group=4, num_prb=1, num_sym=1, alloc_num=74)]
+    streams = [alloc_stream(desc) for desc in descs]
+    # A lost received vector erases the rest of its symbol in the third allocation
+    del streams[2][find(streams[2], KIND_RX, 1, 3)]
+    beats = [item for stream in streams for item in stream]
+    short = apr_stream(descs[3])[:3]
+    short[-1]["last"] = True
+    apr = apr_stream(descs[0]) + apr_stream(descs[2]) + short + apr_stream(descs[4])
+    await tb.run(descs, beats, max_cycles=40000, apr_beats=apr)
+    tb.check_complete(descs)
+    kinds = {(record["tag"]["erased"], record["tag"]["zapr"]) for record in tb.la_res}
+    assert {(0, 0), (1, 0), (0, 1)} <= kinds, f"look-ahead REs seen: {sorted(kinds)}"
+
+
+@cocotb.test()
+async def la_hard_release_unchanged(dut):
+    """The hard REs ahead of a soft allocation leave for rotation in the same cycles however slowly
+    the look-ahead unit takes the soft ones."""
+    releases = []
+    tb = await bench(dut, 82)
+    for la_ready in (lambda cycle: True, lambda cycle: cycle % 7 == 0):
+        random.seed(82)
+        await tb.reset()
+        await tb.idle(20)
+        start = tb.cycle
+        tb.knobs.update(valid=lambda cycle: cycle % 3 != 0, qr_ready=lambda cycle: True,
+                        rot_ready=lambda cycle: cycle % 2 == 0, apr_valid=lambda cycle: True,
+                        dispatch_delay=(4, 4), la_ready=la_ready)
+        descs = [make_desc(layers=4, qm=8, group=4, num_prb=2, num_sym=1, alloc_num=80),
+                 soft(layers=2, qm=4, group=4, num_prb=1, num_sym=2, alloc_num=81),
+                 make_desc(layers=2, qm=2, group=6, num_prb=1, num_sym=1, alloc_num=82)]
+        beats = [item for desc in descs for item in alloc_stream(desc)]
+        await tb.run(descs, beats, apr_beats=apr_stream(descs[1]))
+        tb.check_complete(descs)
+        releases.append([cycle - start for cycle, record in zip(tb.res_cycles, tb.res)
+                         if record["tag"]["alloc"] == 0])
+    assert len(releases[0]) == 24 and releases[0] == releases[1], releases
