@@ -14,6 +14,12 @@ module hsd_rotate
     // Rotation needs neither the zero-diagonal flags nor the lower triangle of R.
     input  qr_out_t  qr_rotate_group,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     la_rotate_valid,
+    output logic     rotate_la_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The sequence number is only checked.
+    input  la_path_t la_rotate_path,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     rotate_dispatch_valid,
     input  logic     dispatch_rotate_ready,
     output rot_out_t rotate_dispatch_re
@@ -61,6 +67,7 @@ module hsd_rotate
   endfunction
 
   localparam int unsigned ST_SLICE_TOP = st_slice(MAX_LAYERS - 1);
+  localparam int unsigned ST_PATH = ST_SLICE_TOP - 1;  // look-ahead path taken
   localparam int unsigned ST_PED_TOP = st_ped(MAX_LAYERS - 1);
   localparam int unsigned ST_READ_LAST = st_slice(0);
   localparam int unsigned COST_LEAD = 3;  // byte pick to costs, ready as the level is sliced
@@ -109,6 +116,11 @@ module hsd_rotate
     endcase
   endfunction
 
+  // A soft RE of two or more layers descends along its look-ahead path
+  function automatic logic takes_path(input logic soft_en, input logic [2:0] layers);
+    return soft_en && layers >= 3'd2;
+  endfunction
+
   function automatic logic [3:0] bit_length(input logic [MANT_W-1:0] value);
     logic [3:0] length;
     length = '0;
@@ -135,6 +147,9 @@ module hsd_rotate
 
   // HANDSHAKE AND CONTROL
   logic run_q;
+  logic out_ready;
+  logic path_needed;  // the RE at the path stage takes a look-ahead path
+  logic path_wait;
   logic advance;
   logic qr_fire;
   logic ingest_fire;
@@ -204,7 +219,13 @@ module hsd_rotate
 
   // An erased RE needs its group's entry only when it closes the group.
   assign re_needs_grp = !ingest_rotate_re.tag.erased || ingest_rotate_re.tag.last_in_group;
-  assign advance = !valid_q[ST_OUT] || dispatch_rotate_ready;
+  assign out_ready = !valid_q[ST_OUT] || dispatch_rotate_ready;
+  assign path_needed = valid_q[ST_PATH] && takes_path(
+      tag_q[ST_PATH].cfg.soft_en, tag_q[ST_PATH].cfg.layers
+  );
+  assign path_wait = path_needed && !la_rotate_valid;
+  assign advance = out_ready && !path_wait;
+  assign rotate_la_ready = out_ready && path_needed;
   assign rotate_ingest_ready = run_q && advance && (grp_avail || !re_needs_grp);
   assign ingest_fire = ingest_rotate_valid && rotate_ingest_ready;
 
@@ -234,6 +255,9 @@ module hsd_rotate
       if (advance) begin
         valid_q <= {valid_q[ST_OUT-1:0], ingest_fire};
         pop_q   <= {pop_q[ST_READ_LAST-1:0], ingest_fire && ingest_rotate_re.tag.last_in_group};
+      end else if (dispatch_rotate_ready) begin
+        // The output can leave while the path hold keeps the stages behind it
+        valid_q[ST_OUT] <= 1'b0;
       end
     end
   end
@@ -470,16 +494,31 @@ module hsd_rotate
     end
   end
 
+  // LOOK-AHEAD PATH
+  // The path's symbols take the place of every slice above the leaf, so the
+  // centers and partial distances below follow the path unchanged.
+  sym_t [MAX_LAYERS-1:1] path_sym;
+
+  always_comb begin
+    for (int unsigned k = 1; k < MAX_LAYERS; k++) begin
+      path_sym[k] = k < tag_q[ST_PATH].cfg.layers ? la_rotate_path.path[k] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (advance && valid_q[ST_SLICE_TOP-1]) begin
       sym_q[ST_SLICE_TOP] <= '0;
-      sym_q[ST_SLICE_TOP][MAX_LAYERS-1] <= sym_upd[MAX_LAYERS-1];
+      if (path_needed) begin
+        sym_q[ST_SLICE_TOP][MAX_LAYERS-1:1] <= path_sym;
+      end else begin
+        sym_q[ST_SLICE_TOP][MAX_LAYERS-1] <= sym_upd[MAX_LAYERS-1];
+      end
     end
     for (int unsigned n = ST_SLICE_TOP + 1; n < ST_OUT; n++) begin
       if (advance && valid_q[n-1]) begin
         sym_q[n] <= sym_q[n-1];
         for (int unsigned k = 1; k < MAX_LAYERS - 1; k++) begin
-          if (n == st_slice(k)) begin
+          if (n == st_slice(k) && !takes_path(tag_q[n-1].cfg.soft_en, tag_q[n-1].cfg.layers)) begin
             sym_q[n][k] <= sym_upd[k];
           end
         end

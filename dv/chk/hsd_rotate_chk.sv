@@ -3,6 +3,8 @@ module hsd_rotate_chk
   import hsd_pkg::*;
 #(
     parameter int unsigned GROUP_DEPTH = 4,
+    parameter int unsigned ST_PATH = 4,
+    parameter int unsigned ST_OUT = 15,
     localparam int unsigned PTR_W = $clog2(GROUP_DEPTH)
 ) (
     input logic               clk,
@@ -16,6 +18,13 @@ module hsd_rotate_chk
     input logic               rotate_dispatch_valid,
     input logic               dispatch_rotate_ready,
     input rot_out_t           rotate_dispatch_re,
+    input logic               la_rotate_valid,
+    input logic               rotate_la_ready,
+    input la_path_t           la_rotate_path,
+    input logic [ST_OUT:0]    valid_q,
+    input re_tag_t            path_tag,
+    input logic               path_wait,
+    input logic               advance,
     input logic               re_needs_grp,
     input logic     [PTR_W:0] grp_wr_ptr_q,
     input logic     [PTR_W:0] grp_use_ptr_q,
@@ -34,6 +43,21 @@ module hsd_rotate_chk
   logic out_apr_active;
   logic [MAX_BITS-1:0] out_bit_used;
   logic [MAX_BITS-1:0] out_cost_nonzero;
+  logic path_fire;
+  logic path_needed;
+  logic path_legal;
+  logic [15:0] path_takes_q;
+  logic [15:0] path_pops_q;
+
+  function automatic logic takes_path(input re_cfg_t cfg);
+    return cfg.soft_en && cfg.layers >= 3'd2;
+  endfunction
+
+  function automatic logic amp_legal(input amp_t amp, input logic [3:0] qm);
+    amp_t limit;
+    limit = amp_t'(side_top(qm));
+    return amp[0] && amp <= limit && amp >= -limit;
+  endfunction
 
   assign ingest_fire = ingest_rotate_valid && rotate_ingest_ready;
   assign qr_fire = qr_rotate_valid && rotate_qr_ready;
@@ -50,6 +74,36 @@ module hsd_rotate_chk
 
   assign use_grp_id = grp_id_q[grp_use_ptr_q[PTR_W-1:0]];
   assign use_grp_layers = grp_layers_q[grp_use_ptr_q[PTR_W-1:0]];
+
+  // Look-ahead paths taken against path REs taken
+  assign path_fire = la_rotate_valid && rotate_la_ready;
+  assign path_needed = valid_q[ST_PATH] && takes_path(path_tag.cfg);
+
+  always_comb begin
+    path_legal = 1'b1;
+    for (int unsigned k = 1; k < MAX_LAYERS; k++) begin
+      if (k < path_tag.cfg.layers && !amp_legal(la_rotate_path.path[k].i, path_tag.cfg.qm)) begin
+        path_legal = 1'b0;
+      end
+      if (k < path_tag.cfg.layers && !amp_legal(la_rotate_path.path[k].q, path_tag.cfg.qm)) begin
+        path_legal = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_takes_q <= '0;
+      path_pops_q  <= '0;
+    end else begin
+      if (ingest_fire && takes_path(ingest_rotate_re.tag.cfg)) begin
+        path_takes_q <= path_takes_q + 1'b1;
+      end
+      if (path_fire) begin
+        path_pops_q <= path_pops_q + 1'b1;
+      end
+    end
+  end
 
   // A priori bytes of the output RE
   assign out_apr_active = rotate_dispatch_re.tag.cfg.soft_en && !rotate_dispatch_re.tag.zapr
@@ -86,10 +140,40 @@ module hsd_rotate_chk
       rotate_dispatch_re
   ));
 
+  path_held_until_ready :
+  assert property (la_rotate_valid && !rotate_la_ready |=> la_rotate_valid && $stable(
+      la_rotate_path
+  ));
+
   // Checked outside the disable so that reset itself is covered.
   nothing_accepted_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !rotate_ingest_ready && !rotate_qr_ready
-                   && !rotate_dispatch_valid);
+                   && !rotate_dispatch_valid && !rotate_la_ready);
+
+  // LOOK-AHEAD PATH
+  path_ready_only_when_needed :
+  assert property (rotate_la_ready |-> path_needed);
+
+  path_matches_re :
+  assert property (path_fire |-> la_rotate_path.seq == path_tag.seq);
+
+  path_symbols_legal :
+  assert property (path_fire && !path_tag.erased |-> path_legal);
+
+  path_hold_stops_pipeline :
+  assert property (path_needed && !la_rotate_valid |-> path_wait && !advance && !rotate_ingest_ready);
+
+  path_pops_follow_takes :
+  assert property (path_pops_q <= path_takes_q && path_takes_q - path_pops_q <= 16'(ST_PATH + 1));
+
+  path_pops_complete :
+  assert property (valid_q[ST_PATH:0] == '0 |-> path_takes_q == path_pops_q);
+
+  path_hold_cover :
+  cover property (path_wait);
+
+  path_hold_output_cover :
+  cover property (path_wait && rotate_dispatch_valid && dispatch_rotate_ready);
 
   // GROUP MATCH
   re_matches_group :
@@ -140,7 +224,9 @@ module hsd_rotate_chk
 endmodule
 
 bind hsd_rotate hsd_rotate_chk #(
-    .GROUP_DEPTH(GROUP_DEPTH)
+    .GROUP_DEPTH(GROUP_DEPTH),
+    .ST_PATH    (ST_PATH),
+    .ST_OUT     (ST_OUT)
 ) u_rotate_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -153,6 +239,13 @@ bind hsd_rotate hsd_rotate_chk #(
     .rotate_dispatch_valid(rotate_dispatch_valid),
     .dispatch_rotate_ready(dispatch_rotate_ready),
     .rotate_dispatch_re   (rotate_dispatch_re),
+    .la_rotate_valid      (la_rotate_valid),
+    .rotate_la_ready      (rotate_la_ready),
+    .la_rotate_path       (la_rotate_path),
+    .valid_q              (valid_q),
+    .path_tag             (tag_q[ST_PATH]),
+    .path_wait            (path_wait),
+    .advance              (advance),
     .re_needs_grp         (re_needs_grp),
     .grp_wr_ptr_q         (grp_wr_ptr_q),
     .grp_use_ptr_q        (grp_use_ptr_q),

@@ -7,6 +7,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+import hsd_lookahead
 import hsd_model as model
 import hsd_pack as hp
 from hsd_channel import noise_variance, random_channel, random_symbols, received
@@ -42,6 +43,7 @@ class Re:
     accepted: int = -1
     waited: int = 0
     group: Group = None
+    path: dict = None  # look-ahead FIFO entry, for a soft RE of two or more layers
 
 
 def rand_signed(rng, width):
@@ -237,7 +239,88 @@ def soft_descent(qr, rot, qm, costs, prefer):
     return syms, peds[:qr.layers]
 
 
-def expected_out(group, re):
+def path_descent(qr, rot, qm, costs, prefer, path):
+    """Centers and partial distances with costs along a given path of levels L-1 to 1, and the soft leaf."""
+    size = qr.layers
+    tables = cost_tables(costs, prefer, qm, size)
+    amps = model.amplitudes(qm)
+    syms = [None] * size
+    centers = [None] * size
+    peds = [0] * (size + 1)
+    for k in range(size - 1, -1, -1):
+        e_re, e_im = rot.yh[k]
+        for j in range(k + 1, size):
+            p = model.cmul(qr.R[k][j], syms[j])
+            e_re -= p[0]
+            e_im -= p[1]
+        centers[k] = (e_re, e_im)
+        r = qr.R[k][k][0]
+        if k == 0:
+            syms[0] = (leaf_pick(e_re, r, qm, tables[0][0])[0], leaf_pick(e_im, r, qm, tables[1][0])[0])
+        else:
+            syms[k] = path[k]
+        t, u = syms[k]
+        cost = tables[0][k][amps.index(t)] + tables[1][k][amps.index(u)]
+        peds[k] = min(model.DMAX, peds[k + 1] + model.increment(centers[k], r, t, u) + cost)
+    return syms, centers, peds[:size]
+
+
+def takes_path(value):
+    cfg = value["tag"]["cfg"]
+    return bool(cfg["soft_en"]) and cfg["layers"] >= 2
+
+
+def rotation_inputs(group, re):
+    cfg = re["tag"]["cfg"]
+    y = [(ant["re"], ant["im"]) for ant in re["y"]]
+    return model.rotate(group.qr, y, re["nv"], cfg["qm"], cfg["frac"], cfg["clip"])
+
+
+def searched_costs(group, re):
+    """Costs and preferred bits by level; zero unless the RE is soft with its a priori bytes."""
+    tag = re["tag"]
+    cfg = tag["cfg"]
+    bits = group.layers * cfg["qm"]
+    if not cfg["soft_en"] or tag["zapr"]:
+        return [0] * bits, [0] * bits
+    return apriori_costs(group.qr, la_bytes(re["la"]), cfg["qm"], re["nv"], cfg["apr_frac"])
+
+
+def model_path(group, re):
+    """The look-ahead descent of the reference model, with zero a priori for a ZAPR RE."""
+    tag = re["tag"]
+    cfg = tag["cfg"]
+    qm = cfg["qm"]
+    qr = group.qr
+    costs, prefer = searched_costs(group, re)
+    la = la_bytes(re["la"]) if not tag["zapr"] else [0] * LLR_BYTES
+    la_levels = [max(-127, la[qr.order[k] * qm + q]) for k in range(qr.layers) for q in range(qm)]
+    return hsd_lookahead.lookahead(qr, rotation_inputs(group, re), qm, la_levels, cfg["apr_frac"], costs, prefer)
+
+
+def choose_path(rng, group, re):
+    """FIFO entry of a soft RE: zeros for an erased one, else the model's look-ahead path or any legal path."""
+    entry = hp.zero("la_path_t")
+    tag = re["tag"]
+    entry["seq"] = tag["seq"]
+    if tag["erased"]:
+        return entry
+    layers = tag["cfg"]["layers"]
+    if rng.random() < 0.5:
+        path = model_path(group, re).path
+    else:
+        amps = model.amplitudes(tag["cfg"]["qm"])
+        path = [(rng.choice(amps), rng.choice(amps)) for _ in range(layers)]
+    for k in range(1, layers):
+        entry["path"][k - 1] = {"i": path[k][0], "q": path[k][1]}
+    return entry
+
+
+def entry_path(entry, layers):
+    return [None] + [(entry["path"][k - 1]["i"], entry["path"][k - 1]["q"]) for k in range(1, layers)]
+
+
+def expected_out(group, re, path=None):
     """Rotation output predicted by the reference model; erased REs leave only their tag."""
     tag = re["tag"]
     out = hp.zero("rot_out_t")
@@ -245,25 +328,35 @@ def expected_out(group, re):
     if tag["erased"]:
         return out
     cfg = tag["cfg"]
-    y = [(ant["re"], ant["im"]) for ant in re["y"]]
     qm = cfg["qm"]
-    rot = model.rotate(group.qr, y, re["nv"], qm, cfg["frac"], cfg["clip"])
-    babai, ped = rot.babai, rot.ped
-    if cfg["soft_en"] and not tag["zapr"]:
-        costs, prefer = apriori_costs(group.qr, la_bytes(re["la"]), qm, re["nv"], cfg["apr_frac"])
+    rot = rotation_inputs(group, re)
+    babai, centers, ped = rot.babai, rot.e, rot.ped
+    costs, prefer = searched_costs(group, re)
+    if takes_path(re):
+        babai, centers, ped = path_descent(group.qr, rot, qm, costs, prefer, entry_path(path, group.layers))
+    elif cfg["soft_en"] and not tag["zapr"]:
         babai, ped = soft_descent(group.qr, rot, qm, costs, prefer)
+    if cfg["soft_en"] and not tag["zapr"]:
         out["cost"][:len(costs)] = costs
         out["prefer"] = sum(bit << b for b, bit in enumerate(prefer))
         out["la"] = re["la"]
     for k in range(group.layers):
         out["yh"][k] = {"re": rot.yh[k][0], "im": rot.yh[k][1]}
         out["babai"][k] = {"i": babai[k][0], "q": babai[k][1]}
-        out["e"][k] = {"re": rot.e[k][0], "im": rot.e[k][1]}
+        out["e"][k] = {"re": centers[k][0], "im": centers[k][1]}
         out["ped"][k] = ped[k]
     out["invn"] = rot.invn
     out["lsh"] = rot.lsh
     out["rclip"] = rot.rclip
     return out
+
+
+def make_re(path_rng, group, value):
+    """An RE with its expected output, and its FIFO entry when it takes a path."""
+    path = None
+    if takes_path(value):
+        path = choose_path(path_rng, group, value) if group else hp.zero("la_path_t") | {"seq": value["tag"]["seq"]}
+    return Re(value, expected_out(group, value, path), group=group, path=path)
 
 
 def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=None, erase_rate=0.0,
@@ -292,7 +385,7 @@ def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=Non
                                  rng.randrange(1 << 16))
                 if soft_rng:
                     make_soft(soft_rng, value, soft_rate, zapr_rate, junk_rate)
-                res.append(Re(value, expected_out(None, value)))
+                res.append(make_re(soft_rng, None, value))
                 seq += 1
         count = rng.choice(sizes)
         for index in range(count):
@@ -302,7 +395,7 @@ def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=Non
             value = re_value(rng, seq, group.grp, size_l, size_q, index == 0, index == count - 1, erased, y, nv)
             if soft_rng:
                 make_soft(soft_rng, value, soft_rate, zapr_rate, junk_rate)
-            res.append(Re(value, expected_out(group, value), group=group))
+            res.append(make_re(soft_rng, group, value))
             seq += 1
     return groups, res
 
@@ -325,12 +418,14 @@ def diff_fields(expected, got, path="rot"):
 
 
 class Harness:
-    def __init__(self, dut, rng, in_gap=0.0, qr_gap=0.0, out_stall=0.0):
+    def __init__(self, dut, rng, in_gap=0.0, qr_gap=0.0, out_stall=0.0, path_gap=0.0):
         self.dut = dut
         self.rng = rng
         self.in_gap = in_gap
         self.qr_gap = qr_gap
         self.out_stall = out_stall
+        self.path_gap = path_gap
+        self.path_task = None
         self.cycle = 0
         self.pending = deque()
         self.received = 0
@@ -348,6 +443,8 @@ class Harness:
         dut.dispatch_rotate_ready.value = 0
         dut.ingest_rotate_re.value = 0
         dut.qr_rotate_group.value = 0
+        dut.la_rotate_valid.value = 0
+        dut.la_rotate_path.value = 0
         await self.reset()
 
     async def reset(self, cycles=3):
@@ -358,6 +455,7 @@ class Harness:
             assert int(dut.rotate_ingest_ready.value) == 0, "RE ready in reset"
             assert int(dut.rotate_qr_ready.value) == 0, "group ready in reset"
             assert int(dut.rotate_dispatch_valid.value) == 0, "output valid in reset"
+            assert int(dut.rotate_la_ready.value) == 0, "path ready in reset"
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
 
@@ -366,25 +464,41 @@ class Harness:
             await RisingEdge(self.dut.clk)
             self.cycle += 1
 
+    async def offer(self, valid, data, ready, value, gap):
+        """Offers one item after random gaps and returns once it is taken."""
+        dut = self.dut
+        while self.rng.random() < gap:
+            valid.value = 0
+            await RisingEdge(dut.clk)
+        valid.value = 1
+        data.value = value
+        while True:
+            await ReadOnly()
+            fire = int(ready.value) == 1
+            await RisingEdge(dut.clk)
+            if fire:
+                return
+
     async def drive_groups(self, groups):
         dut = self.dut
         for group in groups:
-            while self.rng.random() < self.qr_gap:
-                dut.qr_rotate_valid.value = 0
-                await RisingEdge(dut.clk)
-            dut.qr_rotate_valid.value = 1
-            dut.qr_rotate_group.value = hp.pack("qr_out_t", group.value)
-            while True:
-                await ReadOnly()
-                fire = int(dut.rotate_qr_ready.value) == 1
-                await RisingEdge(dut.clk)
-                if fire:
-                    break
+            await self.offer(dut.qr_rotate_valid, dut.qr_rotate_group, dut.rotate_qr_ready,
+                             hp.pack("qr_out_t", group.value), self.qr_gap)
         dut.qr_rotate_valid.value = 0
+
+    async def drive_paths(self, res):
+        """The look-ahead FIFO: one entry per soft RE of two or more layers, in order, with random gaps."""
+        dut = self.dut
+        for re in res:
+            if re.path is not None:
+                await self.offer(dut.la_rotate_valid, dut.la_rotate_path, dut.rotate_la_ready,
+                                 hp.pack("la_path_t", re.path), self.path_gap)
+                dut.la_rotate_valid.value = 0
 
     async def drive_res(self, res, spacing=0):
         """Offers REs in order; with spacing, the next RE is offered that many cycles after the last offer."""
         dut = self.dut
+        self.path_task = cocotb.start_soon(self.drive_paths(res))
         for re in res:
             while spacing == 0 and self.rng.random() < self.in_gap:
                 dut.ingest_rotate_valid.value = 0
@@ -567,7 +681,7 @@ async def rclip_floor(dut):
 
 
 def refresh(re):
-    re.expected = expected_out(re.group, re.value)
+    re.expected = expected_out(re.group, re.value, re.path)
 
 
 @cocotb.test()
@@ -578,7 +692,7 @@ async def soft_random_traffic(dut):
     groups, res = make_traffic(rng, 300, erase_rate=0.05, stray_rate=0.05, soft_rng=soft_rng)
     kinds = {(re.value["tag"]["cfg"]["soft_en"], re.value["tag"]["zapr"], re.value["tag"]["erased"]) for re in res}
     assert {(1, 0, 0), (1, 1, 0), (0, 0, 0), (1, 0, 1)} <= kinds, f"missing kinds of RE: {sorted(kinds)}"
-    harness = Harness(dut, rng, in_gap=0.3, qr_gap=0.5, out_stall=0.3)
+    harness = Harness(dut, rng, in_gap=0.3, qr_gap=0.5, out_stall=0.3, path_gap=0.5)
     await harness.start()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups(groups))
@@ -602,7 +716,7 @@ async def soft_every_mode(dut):
                 refresh(re)
             groups += part_groups
             res += part_res
-    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.3)
+    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.3, path_gap=0.3)
     await harness.start()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups(groups))
@@ -660,14 +774,14 @@ async def cost_extremes(dut):
             tag["cfg"].update(soft_en=1, apr_frac=frac_a)
             la = [pattern[(n + index) % len(pattern)] for n in range(layers * qm)]
             value["la"] = sum((v & 0xFF) << (8 * n) for n, v in enumerate(la))
-            res.append(Re(value, expected_out(group, value), group=group))
+            res.append(make_re(rng, group, value))
             seq += 1
 
     costs = [c for re in res for c in re.expected["cost"]]
     assert COST_MAX in costs, "no cost saturates"
     half_res = [re for re in res if re.group.layers == 1 and re.group.qr.sh == 2]
     assert half_res and all(1 in re.expected["cost"][:2] for re in half_res), "half a unit does not round up"
-    harness = Harness(dut, rng, out_stall=0.2)
+    harness = Harness(dut, rng, out_stall=0.2, path_gap=0.2)
     await harness.start()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups(groups))
@@ -745,7 +859,7 @@ async def soft_reset_in_traffic(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 10)
     soft_rng = random.Random(cocotb.RANDOM_SEED + 20)
     groups, res = make_traffic(rng, 20, soft_rng=soft_rng, soft_rate=0.8)
-    harness = Harness(dut, rng, in_gap=0.2, qr_gap=0.3, out_stall=0.2)
+    harness = Harness(dut, rng, in_gap=0.2, qr_gap=0.3, out_stall=0.2, path_gap=0.3)
     await harness.start()
     monitor = cocotb.start_soon(harness.monitor())
     group_task = cocotb.start_soon(harness.drive_groups(groups))
@@ -753,14 +867,16 @@ async def soft_reset_in_traffic(dut):
     await ClockCycles(dut.clk, 60)
     group_task.cancel()
     re_task.cancel()
+    harness.path_task.cancel()
     monitor.cancel()
     dut.ingest_rotate_valid.value = 0
     dut.qr_rotate_valid.value = 0
+    dut.la_rotate_valid.value = 0
     assert harness.received > 0 and harness.pending, "reset did not fall in mid-traffic"
     await harness.reset(cycles=4)
 
     groups, res = make_traffic(rng, 30, erase_rate=0.05, soft_rng=soft_rng, soft_rate=0.8)
-    after = Harness(dut, rng, in_gap=0.2, qr_gap=0.2, out_stall=0.2)
+    after = Harness(dut, rng, in_gap=0.2, qr_gap=0.2, out_stall=0.2, path_gap=0.3)
     cocotb.start_soon(after._count())
     cocotb.start_soon(after.monitor())
     cocotb.start_soon(after.drive_groups(groups))
@@ -769,9 +885,7 @@ async def soft_reset_in_traffic(dut):
 
 @cocotb.test()
 async def soft_lookahead_descent(dut):
-    """The path, centers and partial distances of soft REs follow the look-ahead descent of the reference model."""
-    import hsd_lookahead
-
+    """Soft REs given the model's look-ahead paths leave with its path, centers and partial distances."""
     rng = random.Random(cocotb.RANDOM_SEED + 9)
     soft_rng = random.Random(cocotb.RANDOM_SEED + 19)
     groups = []
@@ -785,24 +899,42 @@ async def soft_lookahead_descent(dut):
 
     # Only the descent fields change, so the rest of each expected record stays as formed
     for re in res:
-        value = re.value
-        cfg = value["tag"]["cfg"]
-        qm = cfg["qm"]
-        qr = re.group.qr
-        y = [(ant["re"], ant["im"]) for ant in value["y"]]
-        rot = model.rotate(qr, y, value["nv"], qm, cfg["frac"], cfg["clip"])
-        la = la_bytes(value["la"])
-        costs, prefer = apriori_costs(qr, la, qm, value["nv"], cfg["apr_frac"])
-        la_levels = [max(-127, la[qr.order[k] * qm + q]) for k in range(qr.layers) for q in range(qm)]
-        ahead = hsd_lookahead.lookahead(qr, rot, qm, la_levels, cfg["apr_frac"], costs, prefer)
-        for k in range(qr.layers):
+        ahead = model_path(re.group, re.value)
+        size = re.group.layers
+        if size >= 2:
+            for k in range(1, size):
+                re.path["path"][k - 1] = {"i": ahead.path[k][0], "q": ahead.path[k][1]}
+            costs, prefer = searched_costs(re.group, re.value)
+            mine = path_descent(re.group.qr, rotation_inputs(re.group, re.value), re.value["tag"]["cfg"]["qm"],
+                                costs, prefer, ahead.path)
+            assert mine == (ahead.path, ahead.centers, ahead.peds), "testbench descent differs from the model"
+        for k in range(size):
             re.expected["babai"][k] = {"i": ahead.path[k][0], "q": ahead.path[k][1]}
             re.expected["e"][k] = {"re": ahead.centers[k][0], "im": ahead.centers[k][1]}
             re.expected["ped"][k] = ahead.peds[k]
 
-    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.2)
+    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.2, path_gap=0.3)
     await harness.start()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups(groups))
     cocotb.start_soon(harness.drive_res(res))
     await harness.wait_done(len(res), 40 * len(res))
+
+
+@cocotb.test()
+async def path_hold(dut):
+    """A late path holds rotation, hard REs behind it included, and every RE still leaves once and in order."""
+    rng = random.Random(cocotb.RANDOM_SEED + 11)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 21)
+    groups, res = make_traffic(rng, 60, sizes=(2, 4, 6), erase_rate=0.1, soft_rng=soft_rng, soft_rate=0.6,
+                               zapr_rate=0.2)
+    assert sum(1 for re in res if re.path) > 40, "too few REs take a path"
+    harness = Harness(dut, rng, path_gap=0.8)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 60 * len(res))
+    held = sum(1 for latency in harness.latencies if latency > LATENCY_MAX)
+    dut._log.info("%d of %d REs held past %d cycles by a late path", held, len(res), LATENCY_MAX)
+    assert held > 0, "no RE was held by a late path"
