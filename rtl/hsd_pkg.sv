@@ -10,7 +10,7 @@ package hsd_pkg;
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned RSTORE_ENTRIES = 16;
   localparam int unsigned ROB_SLOTS = 512;
-  localparam int unsigned PENDING_MAX = 32;
+  localparam int unsigned PENDING_MAX = 40;  // REs between ingest and dispatch
 
   // WIDTHS
   localparam int unsigned IN_W = 16;  // input sample part

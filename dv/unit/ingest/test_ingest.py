@@ -11,7 +11,7 @@ import hsd_pack
 
 CLK_NS = 2.604
 KIND_RX = 4
-PENDING_MAX = 32
+PENDING_MAX = hsd_pack.param("PENDING_MAX")
 QUEUE_DEPTH = 16
 PACE_BYTES = 256
 PACE_STEP = 16
@@ -1107,7 +1107,7 @@ async def lost_column(dut):
 @cocotb.test()
 async def erasures_are_admitted(dut):
     tb = await bench(dut, 20)
-    # Pending REs: a symbol of 72 erased REs stops at 32 while nothing is dispatched
+    # Pending REs: a symbol of 72 erased REs stops at the limit while nothing is dispatched
     desc = make_desc(layers=1, qm=2, group=12, num_prb=6, num_sym=2, alloc_num=24)
     beats = alloc_stream(desc)
     bad = find(beats, KIND_RX, 0, 0)
@@ -1589,10 +1589,11 @@ async def apr_window_ahead(dut):
 
 @cocotb.test()
 async def apr_window_behind(dut):
-    """Received vectors run ahead up to the 32 REs between ingest and dispatch while the a
+    """Received vectors run ahead up to the admission limit of REs between ingest and dispatch while the a
     priori stream lags, and the time base stops while the oldest RE waits for its bytes alone."""
     tb = await bench(dut, 53)
-    descs = [soft(layers=4, qm=8, group=4, num_prb=4, num_sym=1, cap=16, alloc_num=6),
+    # At cap 24 the outstanding bytes allow 48 REs of 32 bytes, more than the admission limit
+    descs = [soft(layers=4, qm=8, group=4, num_prb=4, num_sym=1, cap=24, alloc_num=6),
              make_desc(layers=2, qm=2, group=4, num_prb=1, num_sym=1, cap=8, alloc_num=7)]
     start = tb.cycle
     tb.knobs.update(apr_valid=lambda cycle: cycle > start + 400 and cycle % 3 == 0,
@@ -1625,8 +1626,9 @@ async def apr_time_stop_spacing(dut):
         assert after[3] - before[3] == 2, f"stamps {before[3]} and {after[3]} while time stops"
     # Every RE is stamped at its received vector, and the wait moves the stamps later on
     # the block's time base, which kept running. A waiting cycle that takes a received
-    # vector, or follows one, counts on both bases.
-    assert tb.apr_wait_cycles > 50 and 40 < tb.offset < tb.apr_wait_cycles
+    # vector, or follows one, counts on both bases, and at most the admission limit of
+    # REs is taken while nothing leaves.
+    assert tb.apr_wait_cycles > 50 and tb.apr_wait_cycles - 2 * PENDING_MAX < tb.offset < tb.apr_wait_cycles
     arrivals = [record["tag"]["arrival"] for record in tb.res]
     assert arrivals == sorted(arrivals)
     assert [arrival - tb.offset for arrival in arrivals] == [entry[3] for entry in tb.rx_log]
