@@ -230,6 +230,17 @@ has SOFT set, and a hard RE sees no change.
   stream can run up to 64 REs ahead of the oldest RE that ingest has not
   released. An RE leaves for rotation with its bytes, or with zeros and
   ZAPR when its a priori allocation ended early.
+* A soft RE of two or more layers also leaves for the look-ahead unit, in
+  order and filled as for rotation, as soon as its bytes are in or known to
+  be missing (Look-ahead, below). A second reader of the staging RAMs passes
+  every RE in order. It passes a hard RE without a read, reads a soft RE in
+  the cycles that rotation's reader leaves free, or shares its read when
+  both readers stand at the same RE, and keeps two REs for the unit as
+  rotation's reader does. Rotation's reader never waits for the other at a
+  hard RE, so hard REs leave for rotation in the same cycles as before. At
+  a soft RE that the look-ahead reader has not passed it waits only while
+  the look-ahead buffer is full, so the look-ahead reader is never behind it
+  and the REs stay staged until rotation takes them.
 * Ingest stamps each RE on a time base of its own, which stops for output
   stalls and also while the oldest RE waits for a priori bytes alone. An
   offset counter holds the cycles in which only that base stopped, and the
@@ -239,7 +250,15 @@ has SOFT set, and a hard RE sees no change.
 * Rotation turns each byte into a cost in metric units and a preferred bit,
   by level, adds the symbol costs to the partial distances of its first
   descent and ends it in the soft leaf, at one RE every 2 cycles with its
-  latency of 16 cycles.
+  latency of 16 cycles. A soft RE of two or more layers, erased or not,
+  takes one look-ahead path entry when it sits in rotation's stage 4, 5
+  cycles after rotation took it when nothing holds, and rotation's pipeline
+  holds while the entry is missing. The output still hands an RE to the
+  dispatcher during such a hold. The path's symbols take the place of the
+  slices of levels L-1 to 1, so each center ``e_k = yh_k - sum R[k][j] s_j``
+  and the partial distances with their costs follow the path, and the RE
+  ends in the soft leaf. A soft RE at L = 1 takes the soft leaf alone, and
+  hard REs never wait for a path.
 * An engine stores the 32 costs of each context once. When it writes a
   level's lists it writes the level's in-phase and quadrature costs in
   zigzag order beside them, with the suffix minima of the quadrature costs,
