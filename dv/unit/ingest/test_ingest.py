@@ -12,6 +12,7 @@ import hsd_pack
 CLK_NS = 2.604
 KIND_RX = 4
 PENDING_MAX = hsd_pack.param("PENDING_MAX")
+LA_DELAY = 4  # received vector taken to the look-ahead offer, staging write, read and buffer
 QUEUE_DEPTH = 16
 PACE_BYTES = 256
 PACE_STEP = 16
@@ -2098,6 +2099,10 @@ async def la_release_before_rotation(dut):
     assert len(first) == 24 and all(record["la"] for record in first)
     early = [cycle for cycle, record in zip(tb.la_cycles, tb.la_res) if record["tag"]["alloc"] == 0]
     assert max(early) < min(tb.res_cycles), f"look-ahead REs up to cycle {max(early)}, rotation from {min(tb.res_cycles)}"
+    # The a priori beats run ahead of the vectors, so each RE is written to staging, read and offered in turn
+    taken = [entry[0] for entry in tb.rx_log if entry[2] == 0]
+    delays = {offered - received for received, offered in zip(taken, early)}
+    assert delays == {LA_DELAY}, f"look-ahead offers {sorted(delays)} cycles after the received vector"
     assert not la_records(tb, 1) and not la_records(tb, 2) and len(la_records(tb, 3)) == 12
 
 
