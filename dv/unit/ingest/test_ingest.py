@@ -13,6 +13,7 @@ CLK_NS = 2.604
 KIND_RX = 4
 PENDING_MAX = hsd_pack.param("PENDING_MAX")
 LA_DELAY = 4  # received vector taken to the look-ahead offer, staging write, read and buffer
+LA_APR_DELAY = 3  # a priori beat taken to the offer of the first RE that it completes
 QUEUE_DEPTH = 16
 PACE_BYTES = 256
 PACE_STEP = 16
@@ -420,6 +421,7 @@ class Bench:
         self.res_cycles = []
         self.la_res = []  # REs handed to the look-ahead unit, with their cycles
         self.la_cycles = []
+        self.apr_cycles = []  # cycle of every a priori beat taken
         self.caps = []
         self.drops = 0
         self.shorts = 0
@@ -576,6 +578,7 @@ class Bench:
                     f"oldest RE {len(self.res)}, pending {self.apr.pending()}, open {self.apr.open}")
                 if apr_ready:
                     self.apr_current = None
+                    self.apr_cycles.append(self.cycle)
             elif not self.apr.pending() or not enable:
                 assert apr_ready == 0, f"a priori tready without a soft descriptor at cycle {self.cycle}"
             amisorder = int(dut.ingest_ctrl_err_amisorder.value)
@@ -2152,3 +2155,19 @@ async def la_hard_release_unchanged(dut):
         releases.append([cycle - start for cycle, record in zip(tb.res_cycles, tb.res)
                          if record["tag"]["alloc"] == 0])
     assert len(releases[0]) == 24 and releases[0] == releases[1], releases
+
+
+@cocotb.test()
+async def la_release_after_apr(dut):
+    """A soft RE whose a priori bytes come last is offered to the look-ahead unit as soon as its beat is taken."""
+    tb = await bench(dut, 83)
+    start = tb.cycle
+    tb.knobs.update(apr_valid=lambda cycle: cycle > start + 120, rot_ready=0.0)
+    desc = soft(layers=2, qm=4, group=6, num_prb=1, num_sym=2, alloc_num=64)  # 24 REs, two a priori beats a RE pair
+    await tb.run([desc], alloc_stream(desc), stop_after=start + 300, apr_beats=apr_stream(desc))
+    assert len(tb.rx_log) == 24 and max(entry[0] for entry in tb.rx_log) < start + 120
+    # Each beat of 16 bytes completes two REs of 8 bytes
+    expected = [cycle + LA_APR_DELAY for cycle in tb.apr_cycles for _ in range(2)]
+    assert len(tb.la_cycles) == 24 and not tb.res
+    assert tb.la_cycles[0] == expected[0], f"first offer in cycle {tb.la_cycles[0]}, beat in {tb.apr_cycles[0]}"
+    assert all(offer >= want for offer, want in zip(tb.la_cycles, expected))
