@@ -17,7 +17,7 @@ module hsd_rotate
     input  logic     la_rotate_valid,
     output logic     rotate_la_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The sequence number is only checked.
+    // Only the checker reads the sequence number.
     input  la_path_t la_rotate_path,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     rotate_dispatch_valid,
