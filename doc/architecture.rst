@@ -333,9 +333,12 @@ dispatcher, rotation and the admission limits to ``s_axis_tready``. Deadlock
 cannot occur because an RE holds its reorder slot before it takes a context,
 and the LLR unit's writes never wait on egress.
 
-Admission bounds the work ahead of every RE. Fewer than 40 REs wait between
-ingest and dispatch, which covers the wait of a soft RE in minimum-residual
-order at line rate (about 141 cycles, or 34 REs). An output-pacing bucket of
+Admission bounds the work ahead of every RE. A hard RE is admitted while
+fewer than 32 REs wait between ingest and dispatch, and a soft RE while
+fewer than 40 wait. The soft limit covers the wait of a soft RE in
+minimum-residual order at line rate, which also waits for its look-ahead
+path (about 141 cycles, or 34 REs). A hard RE keeps the hard limit, so hard
+traffic is admitted exactly as without soft input. An output-pacing bucket of
 256 bytes refilled at 16 bytes per cycle keeps REs from arriving faster than
 egress can send them, and the LLR bytes accepted and not yet sent stay within
 64 bytes per node of the RE's cap. With these limits the REs ahead of any RE
@@ -447,7 +450,7 @@ or sorted group that follows a minimum-residual group by 16 cycles therefore
 leaves 83 cycles after its pilot, and no group leaves later than 97.
 
 A group arrives in ``L + G`` beats, fewer than QR's 16 cycles at group 4
-and 6 and at group 12 below four layers. Neither the limit of 40 REs nor the
+and 6 and at group 12 below four layers. Neither the limits of REs nor the
 byte limits hold such groups to QR's rate, and a burst of them at a small
 cap would otherwise queue in front of QR, and its last groups would reach
 dispatch long after their finish-by time. Ingest therefore admits the first
@@ -489,17 +492,18 @@ Unloaded the path takes at most 25 cycles, or 41 when the RE's last beat waits f
 the next RE to fill it. Completions reach the LLR unit oldest first, one
 every 2 cycles, so an RE cut at F waits in the arbiter only for older REs
 that ended near F and have not yet been taken. Their finish-by times are at
-least one count apart, and two during a stall, and the admission limit of
-40 REs before dispatch bounds how many of them end together. The densest
+least one count apart, and two during a stall, and the admission limits
+before dispatch bound how many of them end together, at most 39. The densest
 case we know without a stall is 39 rank-2 REs at group 12 that arrive in 44
 cycles, three groups of 12 and three REs of a fourth with two column beats
 before each group, and are all trimmed behind 64 busy contexts. The last of
 them waits 2 x 38 - 44 + 3 = 35 cycles, where the 3 is the turn grid, so 76
 of the 80 cycles are used. Each further RE adds a cycle until the fourth
 group is full, so the same case fits the 80 cycles up to a limit of 44 REs.
-``test_latency_densest_burst`` runs this case with the 31 REs of a limit of
-32, and the other directed tests of ``dv/top/test_latency.py`` run the
-other cases of the review. The case with 39 REs has no directed test yet.
+``test_latency_densest_burst`` runs this case with the 31 REs of the hard
+limit, and the other directed tests of ``dv/top/test_latency.py`` run the
+other cases of the review. The case with 39 soft REs has no directed test
+yet.
 
 At the smallest caps an RE can reach its engine after its finish-by time.
 A load after ``F - 4(S + 1)`` gets the grant floor of L nodes, so the RE

@@ -72,7 +72,7 @@ module hsd_ingest
   localparam int unsigned STAGE_DEPTH = 64;
   localparam int unsigned STAGE_ADDR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned STAGE_PTR_W = STAGE_ADDR_W + 1;
-  localparam int unsigned PEND_W = $clog2(PENDING_MAX + 1);
+  localparam int unsigned PEND_W = $clog2(PENDING_MAX_SOFT + 1);
   localparam int unsigned BUCKET_W = $clog2(PACE_BYTES + 1);
   localparam int unsigned BYTES_W = 17;
   localparam int unsigned SC_W = 12;  // subcarriers of a symbol, up to 3,276
@@ -545,6 +545,8 @@ module hsd_ingest
   logic                admit_stall_ok;
   logic                admit_budget_ok;
   logic                unlimited_next;
+  logic                soft_next;
+  logic [  PEND_W-1:0] pend_limit;
   logic                group_idle_ok;
   logic                group_fire_ok;
   logic                col_clear_next;  // no group waits for QR in the next cycle
@@ -565,10 +567,10 @@ module hsd_ingest
   assign outstanding_idle = outstanding_q - BYTES_W'(egress_ingest_bytes);
   assign outstanding_fire = outstanding_q + BYTES_W'(re_bytes_q) - BYTES_W'(egress_ingest_bytes);
 
-  assign admit_idle = pend_idle < PEND_W'(PENDING_MAX)
+  assign admit_idle = pend_idle < pend_limit
       && bucket_idle >= BUCKET_W'(re_bytes_next)
       && outstanding_idle + BYTES_W'(re_bytes_next) <= byte_limit_next;
-  assign admit_fire = pend_fire < PEND_W'(PENDING_MAX)
+  assign admit_fire = pend_fire < pend_limit
       && bucket_fire >= BUCKET_W'(re_bytes_next)
       && outstanding_fire + BYTES_W'(re_bytes_next) <= byte_limit_next;
 
@@ -576,6 +578,12 @@ module hsd_ingest
   // The stall term comes from the output ports, but it only reaches the
   // admission flop, so tready keeps no path from the sinks.
   assign unlimited_next = arm ? ctrl_ingest_pend_desc.unlimited : cfg_q.unlimited;
+
+  // A soft RE may wait behind more REs, because it also waits for its
+  // look-ahead path. A hard RE keeps the hard limit, so hard traffic is
+  // admitted as without soft input.
+  assign soft_next = arm ? ctrl_ingest_pend_desc.soft_en : cfg_q.soft_en;
+  assign pend_limit = soft_next ? PEND_W'(PENDING_MAX_SOFT) : PEND_W'(PENDING_MAX);
   assign admit_stall_ok = !(rx_fire && time_stop);
   assign admit_budget_ok = unlimited_next || !ctrl_ingest_budget_hold;
 

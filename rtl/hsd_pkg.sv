@@ -10,7 +10,8 @@ package hsd_pkg;
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned RSTORE_ENTRIES = 16;
   localparam int unsigned ROB_SLOTS = 512;
-  localparam int unsigned PENDING_MAX = 40;  // REs between ingest and dispatch
+  localparam int unsigned PENDING_MAX = 32;  // REs between ingest and dispatch, hard RE admitted
+  localparam int unsigned PENDING_MAX_SOFT = 40;  // the same, soft RE admitted
 
   // WIDTHS
   localparam int unsigned IN_W = 16;  // input sample part

@@ -140,7 +140,7 @@ module hsd_ingest_chk
 
   // ADMISSION
   pending_bound :
-  assert property (pend_count_q <= 6'(PENDING_MAX));
+  assert property (pend_count_q <= 6'(PENDING_MAX_SOFT));
 
   taken_needs_pending :
   assert property (dispatch_ingest_taken |-> pend_count_q != '0);
@@ -194,8 +194,10 @@ module hsd_ingest_chk
   end
 
   logic limits_ok;  // every admission limit but the group rule
+  logic [5:0] pending_limit;
 
-  assign limits_ok = pend_count_q < 6'(PENDING_MAX) && bucket_q >= 9'(re_bytes_q)
+  assign pending_limit = cfg_q.soft_en ? 6'(PENDING_MAX_SOFT) : 6'(PENDING_MAX);
+  assign limits_ok = pend_count_q < pending_limit && bucket_q >= 9'(re_bytes_q)
       && outstanding_q + 17'(re_bytes_q) <= byte_limit_q && !stalled_take_q
       && (cfg_q.unlimited || !budget_hold_q);
 
@@ -236,7 +238,7 @@ module hsd_ingest_chk
   cover property (budget_hold_q && !ctrl_ingest_budget_hold ##1 rx_fire && !cfg_q.unlimited);
 
   pending_room_for_re :
-  assert property (re_fire |-> pend_count_q < 6'(PENDING_MAX));
+  assert property (re_fire |-> pend_count_q < pending_limit);
 
   // ERASURE
   one_re_per_cycle :
@@ -476,10 +478,10 @@ module hsd_ingest_chk
   assert property (rotate_match |-> ingest_rotate_re == la_seen_q[la_seen_rd_q[LA_SEEN_W-1:0]]);
 
   la_seen_bound :
-  assert property (la_seen_wr_q - la_seen_rd_q <= (LA_SEEN_W + 1)'(PENDING_MAX));
+  assert property (la_seen_wr_q - la_seen_rd_q <= (LA_SEEN_W + 1)'(PENDING_MAX_SOFT));
 
   la_reader_not_behind :
-  assert property (RUN_SEQ_W'(la_seq_q - read_seq_q) <= RUN_SEQ_W'(PENDING_MAX));
+  assert property (RUN_SEQ_W'(la_seq_q - read_seq_q) <= RUN_SEQ_W'(PENDING_MAX_SOFT));
 
   la_read_leaves_rotation_port :
   assert property (la_read |-> !stage_read);
@@ -504,7 +506,7 @@ module hsd_ingest_chk
   assert property (col_count_q <= 2'd1);
 
   stage_bound :
-  assert property (stage_level <= 7'(PENDING_MAX));
+  assert property (stage_level <= 7'(PENDING_MAX_SOFT));
 
   output_bound :
   assert property (out_count_q <= 2'd2);

@@ -12,6 +12,7 @@ import hsd_pack
 CLK_NS = 2.604
 KIND_RX = 4
 PENDING_MAX = hsd_pack.param("PENDING_MAX")
+PENDING_MAX_SOFT = hsd_pack.param("PENDING_MAX_SOFT")
 LA_DELAY = 4  # received vector taken to the look-ahead offer, staging write, read and buffer
 LA_APR_DELAY = 3  # a priori beat taken to the offer of the first RE that it completes
 QUEUE_DEPTH = 16
@@ -84,7 +85,8 @@ class Model:
 
     def admit(self):
         bytes_ = self.re_bytes()
-        return (self.pending < PENDING_MAX and self.bucket >= bytes_
+        pending_max = PENDING_MAX_SOFT if self.active["desc"]["soft_en"] else PENDING_MAX
+        return (self.pending < pending_max and self.bucket >= bytes_
                 and self.outstanding + bytes_ <= self.limit())
 
     def emit(self, erased, item=None, now=None):
@@ -1604,11 +1606,11 @@ async def apr_window_behind(dut):
                     dispatch_delay=(1, 3))
     beats = [item for desc in descs for item in alloc_stream(desc)]
     await tb.run(descs, beats, apr_beats=apr_stream(descs[0]))
-    assert tb.max_pending == PENDING_MAX
+    assert tb.max_pending == PENDING_MAX_SOFT
     assert tb.apr_wait_cycles > 300
     # REs received during the wait are stamped at least two counts apart
     stalled = [entry for entry in tb.rx_log if entry[0] < start + 400]
-    for before, after in zip(stalled[PENDING_MAX - 8:], stalled[PENDING_MAX - 7:]):
+    for before, after in zip(stalled[PENDING_MAX_SOFT - 8:], stalled[PENDING_MAX_SOFT - 7:]):
         assert after[3] - before[3] >= 1
     # The hard REs behind the soft allocation leave after it, in order
     assert [record["tag"]["alloc"] for record in tb.res] == [0] * 48 + [1] * 12
@@ -1632,7 +1634,7 @@ async def apr_time_stop_spacing(dut):
     # the block's time base, which kept running. A waiting cycle that takes a received
     # vector, or follows one, counts on both bases, and at most the admission limit of
     # REs is taken while nothing leaves.
-    assert tb.apr_wait_cycles > 50 and tb.apr_wait_cycles - 2 * PENDING_MAX < tb.offset < tb.apr_wait_cycles
+    assert tb.apr_wait_cycles > 50 and tb.apr_wait_cycles - 2 * PENDING_MAX_SOFT < tb.offset < tb.apr_wait_cycles
     arrivals = [record["tag"]["arrival"] for record in tb.res]
     assert arrivals == sorted(arrivals)
     assert [arrival - tb.offset for arrival in arrivals] == [entry[3] for entry in tb.rx_log]
