@@ -494,7 +494,7 @@ every 2 cycles, so an RE cut at F waits in the arbiter only for older REs
 that ended near F and have not yet been taken. Their finish-by times are at
 least one count apart, and two during a stall, and the admission limits
 before dispatch bound how many of them end together, at most 39. The densest
-case we know without a stall is 39 rank-2 REs at group 12 that arrive in 44
+case we know without a stall is 39 soft rank-2 REs at group 12 that arrive in 44
 cycles, three groups of 12 and three REs of a fourth with two column beats
 before each group, and are all trimmed behind 64 busy contexts. The last of
 them waits 2 x 38 - 44 + 3 = 35 cycles, where the 3 is the turn grid, so 76
