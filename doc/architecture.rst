@@ -230,6 +230,17 @@ has SOFT set, and a hard RE sees no change.
   stream can run up to 64 REs ahead of the oldest RE that ingest has not
   released. An RE leaves for rotation with its bytes, or with zeros and
   ZAPR when its a priori allocation ended early.
+* A soft RE of two or more layers also leaves for the look-ahead unit, in
+  order and filled as for rotation, as soon as its bytes are in or known to
+  be missing (Look-ahead, below). A second reader of the staging RAMs passes
+  every RE in order. It passes a hard RE without a read, reads a soft RE in
+  the cycles that rotation's reader leaves free, or shares its read when
+  both readers stand at the same RE, and keeps two REs for the unit as
+  rotation's reader does. Rotation's reader never waits for the other at a
+  hard RE, so hard REs leave for rotation in the same cycles as before. At
+  a soft RE that the look-ahead reader has not passed it waits only while
+  the look-ahead buffer is full, so the look-ahead reader is never behind it
+  and the REs stay staged until rotation takes them.
 * Ingest stamps each RE on a time base of its own, which stops for output
   stalls and also while the oldest RE waits for a priori bytes alone. An
   offset counter holds the cycles in which only that base stopped, and the
@@ -239,7 +250,15 @@ has SOFT set, and a hard RE sees no change.
 * Rotation turns each byte into a cost in metric units and a preferred bit,
   by level, adds the symbol costs to the partial distances of its first
   descent and ends it in the soft leaf, at one RE every 2 cycles with its
-  latency of 16 cycles.
+  latency of 16 cycles. A soft RE of two or more layers, erased or not,
+  takes one look-ahead path entry when it sits in rotation's stage 4, 5
+  cycles after rotation took it when nothing holds, and rotation's pipeline
+  holds while the entry is missing. The output still hands an RE to the
+  dispatcher during such a hold. The path's symbols take the place of the
+  slices of levels L-1 to 1, so each center ``e_k = yh_k - sum R[k][j] s_j``
+  and the partial distances with their costs follow the path, and the RE
+  ends in the soft leaf. A soft RE at L = 1 takes the soft leaf alone, and
+  hard REs never wait for a path.
 * An engine stores the 32 costs of each context once. When it writes a
   level's lists it writes the level's in-phase and quadrature costs in
   zigzag order beside them, with the suffix minima of the quadrature costs,
@@ -314,14 +333,18 @@ dispatcher, rotation and the admission limits to ``s_axis_tready``. Deadlock
 cannot occur because an RE holds its reorder slot before it takes a context,
 and the LLR unit's writes never wait on egress.
 
-Admission bounds the work ahead of every RE. Fewer than 32 REs wait between
-ingest and dispatch, an output-pacing bucket of 256 bytes refilled at
-16 bytes per cycle keeps REs from arriving faster than egress can send them,
-and the LLR bytes accepted and not yet sent stay within 64 bytes per node of
-the RE's cap. With these limits the REs ahead of any RE drain within four
-cycles per node of its cap. The first RE of a group also waits until QR has
-taken every group ahead of it, which keeps small groups at QR's rate (Rate
-and latency budget).
+Admission bounds the work ahead of every RE. A hard RE is admitted while
+fewer than 32 REs wait between ingest and dispatch, and a soft RE while
+fewer than 40 wait. The soft limit covers the wait of a soft RE in
+minimum-residual order at line rate, which also waits for its look-ahead
+path (about 141 cycles, or 34 REs). A hard RE keeps the hard limit, so hard
+traffic is admitted exactly as without soft input. An output-pacing bucket of
+256 bytes refilled at 16 bytes per cycle keeps REs from arriving faster than
+egress can send them, and the LLR bytes accepted and not yet sent stay within
+64 bytes per node of the RE's cap. With these limits the REs ahead of any RE
+drain within four cycles per node of its cap. The first RE of a group also
+waits until QR has taken every group ahead of it, which keeps small groups at
+QR's rate (Rate and latency budget).
 
 Budget and time
 ---------------
@@ -427,7 +450,7 @@ or sorted group that follows a minimum-residual group by 16 cycles therefore
 leaves 83 cycles after its pilot, and no group leaves later than 97.
 
 A group arrives in ``L + G`` beats, fewer than QR's 16 cycles at group 4
-and 6 and at group 12 below four layers. Neither the limit of 32 REs nor the
+and 6 and at group 12 below four layers. Neither the limits of REs nor the
 byte limits hold such groups to QR's rate, and a burst of them at a small
 cap would otherwise queue in front of QR, and its last groups would reach
 dispatch long after their finish-by time. Ingest therefore admits the first
@@ -461,21 +484,26 @@ record read from the register file         1
 LLR unit, both halves                      8
 reorder write to the RE's last beat        6
 partial last beat waiting for the next RE  16
-wait behind older completions              29
-total                                      70
+wait behind older completions              35
+total                                      76
 ========================================== ==========
 
 Unloaded the path takes at most 25 cycles, or 41 when the RE's last beat waits for
 the next RE to fill it. Completions reach the LLR unit oldest first, one
 every 2 cycles, so an RE cut at F waits in the arbiter only for older REs
 that ended near F and have not yet been taken. Their finish-by times are at
-least one count apart, and two during a stall, and the admission limit of
-32 REs before dispatch bounds how many of them end together. The densest
-case we know without a stall is 31 rank-2 REs at group 12 that arrive in 34
-cycles and are all trimmed behind 64 busy contexts. The last of them waits
-2 x 30 - 34 + 3 = 29 cycles, where the 3 is the turn grid, so 70 of the 80
-cycles are used. The directed tests of ``dv/top/test_latency.py`` run this
-case and the others of the review.
+least one count apart, and two during a stall, and the admission limits
+before dispatch bound how many of them end together, at most 39. The densest
+case we know without a stall is 39 soft rank-2 REs at group 12 that arrive in 44
+cycles, three groups of 12 and three REs of a fourth with two column beats
+before each group, and are all trimmed behind 64 busy contexts. The last of
+them waits 2 x 38 - 44 + 3 = 35 cycles, where the 3 is the turn grid, so 76
+of the 80 cycles are used. Each further RE adds a cycle until the fourth
+group is full, so the same case fits the 80 cycles up to a limit of 44 REs.
+``test_latency_densest_burst`` runs this case with the 31 REs of the hard
+limit, and the other directed tests of ``dv/top/test_latency.py`` run the
+other cases of the review. The case with 39 soft REs has no directed test
+yet.
 
 At the smallest caps an RE can reach its engine after its finish-by time.
 A load after ``F - 4(S + 1)`` gets the grant floor of L nodes, so the RE
