@@ -628,6 +628,7 @@ module hsd_ingest
   logic     [            2:0] col_layers_q   [COL_SLOTS];
   logic     [            3:0] col_qm_q       [COL_SLOTS];
   logic     [            1:0] col_order_q    [COL_SLOTS];
+  logic                       col_soft_q     [COL_SLOTS];
   logic     [ COL_SLOT_W-1:0] col_wr_q;
   logic     [ COL_SLOT_W-1:0] col_rd_q;
   logic     [COL_COUNT_W-1:0] col_count_q;
@@ -656,6 +657,7 @@ module hsd_ingest
       col_layers_q[col_wr_q] <= cfg_q.layers;
       col_qm_q[col_wr_q]     <= cfg_q.qm;
       col_order_q[col_wr_q]  <= order_q;
+      col_soft_q[col_wr_q]   <= cfg_q.soft_en;
     end
     if (col_handoff) begin
       col_pilot_q[col_wr_q] <= rx_fire ? ant_vec_t'(in_data) : ant_vec_t'('0);
@@ -685,6 +687,7 @@ module hsd_ingest
   assign ingest_qr_group.order_mode = col_order_q[col_rd_q];
   assign ingest_qr_group.h          = col_h_q[col_rd_q];
   assign ingest_qr_group.pilot      = col_pilot_q[col_rd_q];
+  assign ingest_qr_group.soft_en    = col_soft_q[col_rd_q];
 
   // RE TAGGING
   // The tag register loads every cycle, because only the cycle after a taken

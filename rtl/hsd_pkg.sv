@@ -232,6 +232,7 @@ package hsd_pkg;
     logic [1:0] order_mode;
     ant_vec_t [MAX_LAYERS-1:0] h;  // h[l] is layer l's column
     ant_vec_t pilot;  // first received vector, zero when it never arrived
+    logic soft_en;
   } qr_in_t;
 
   // QR to look-ahead: a soft group's channel with L >= 2, written into the

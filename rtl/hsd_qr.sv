@@ -13,7 +13,13 @@ module hsd_qr
     output rentry_t qr_rstore_entry,
     output logic    qr_rotate_valid,
     input  logic    rotate_qr_ready,
-    output qr_out_t qr_rotate_group
+    output qr_out_t qr_rotate_group,
+    input  logic    la_qr_free,
+    output logic    qr_la_take,
+    output logic    qr_la_grp_valid,
+    output la_grp_t qr_la_grp,
+    output logic    qr_la_ord_valid,
+    output la_ord_t qr_la_ord
 );
 
   // SIZES
@@ -48,6 +54,9 @@ module hsd_qr
   localparam int unsigned STEP_PAIRS = 5;  // Gram pairs scaled by the exponent
   localparam int unsigned STEP_OUT_MR = MR_STEP_OUT;
   localparam int unsigned STEPS = STEP_OUT_MR + 1;
+  localparam int unsigned STEP_LA_GRP = STEP_PAIRS + 1;  // first step with all of G in flops
+  localparam int unsigned STEP_SEL_1 = row_base(1) + row_lead(1) + 1;
+  localparam int unsigned STEP_SEL_2 = row_base(2) + row_lead(2) + 1;
 
   // Results wait in rings until the output step. A group leaves at most
   // STEP_OUT_MR + 1 steps after it was accepted, also behind a
@@ -87,8 +96,17 @@ module hsd_qr
   logic [CTX_W:0] flight_q;  // groups accepted and not yet sent
   logic [CTX_W:0] flight_next;
 
+  logic la_need;
+  logic la_wait;
+  logic [LA_REC_W-1:0] la_rec_q;  // record of the next take
+
+  // A soft group of two or more layers needs a look-ahead record, and waits
+  // for one at the input while the pipeline runs on.
+  assign la_need = ingest_qr_group.soft_en && ingest_qr_group.layers >= 3'd2;
+  assign la_wait = ingest_qr_valid && la_need && !la_qr_free;
+
   assign adv = !stall_q;
-  assign qr_ingest_ready = run_q && adv && (gap_q == GAP_LAST);
+  assign qr_ingest_ready = run_q && adv && (gap_q == GAP_LAST) && !la_wait;
   assign accept = ingest_qr_valid && qr_ingest_ready;
   assign out_load = adv && out_due_q;
   assign own_delay = (ingest_qr_group.order_mode == ORDER_MIN_RESIDUAL) ? DUE_W'(STEP_OUT_MR + 1)
@@ -128,9 +146,13 @@ module hsd_qr
   ant_vec_t in_pilot_q;
   logic [2:0] in_layers_q;
   logic [1:0] in_mode_q;
+  logic in_la_q;  // the group holds a look-ahead record
+  logic [LA_REC_W-1:0] in_rec_q;
 
   always_ff @(posedge clk) begin
     if (accept) begin
+      in_la_q     <= la_need;
+      in_rec_q    <= la_rec_q;
       in_layers_q <= ingest_qr_group.layers;
       in_mode_q   <= ingest_qr_group.order_mode;
       in_pilot_q  <= ingest_qr_group.pilot;
@@ -314,15 +336,21 @@ module hsd_qr
   logic [CTX-1:0][3:0] meta_sh_q;
   logic [CTX-1:0] meta_mr_q;
   logic [CTX-1:0][DUE_W-1:0] meta_due_q;
+  logic [CTX-1:0][LA_REC_W-1:0] meta_rec_q;
+  logic [CTX-1:0] meta_la_sorted_q;
+  logic [CTX-1:0] meta_la_mr_q;
   logic [STEPS-1:0][CTX_W-1:0] step_slot_q;
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      meta_grp_q[meta_slot_q]    <= ingest_qr_group.grp;
-      meta_layers_q[meta_slot_q] <= ingest_qr_group.layers;
-      meta_qm_q[meta_slot_q]     <= ingest_qr_group.qm;
-      meta_mr_q[meta_slot_q]     <= ingest_qr_group.order_mode == ORDER_MIN_RESIDUAL;
-      meta_due_q[meta_slot_q]    <= time_q + delay;
+      meta_grp_q[meta_slot_q]       <= ingest_qr_group.grp;
+      meta_layers_q[meta_slot_q]    <= ingest_qr_group.layers;
+      meta_qm_q[meta_slot_q]        <= ingest_qr_group.qm;
+      meta_mr_q[meta_slot_q]        <= ingest_qr_group.order_mode == ORDER_MIN_RESIDUAL;
+      meta_due_q[meta_slot_q]       <= time_q + delay;
+      meta_rec_q[meta_slot_q]       <= la_rec_q;
+      meta_la_sorted_q[meta_slot_q] <= la_need && ingest_qr_group.order_mode == ORDER_SORTED;
+      meta_la_mr_q[meta_slot_q]     <= la_need && ingest_qr_group.order_mode == ORDER_MIN_RESIDUAL;
     end
     if (adv && step_q[0]) begin
       meta_sh_q[step_slot_q[0]] <= sh;
@@ -343,12 +371,18 @@ module hsd_qr
   logic [SLOT_N-1:0][3:0] slot_sh;
   logic [SLOT_N-1:0] slot_mr;
   logic [SLOT_N-1:0][DUE_W-1:0] slot_due;
+  logic [SLOT_N-1:0][LA_REC_W-1:0] slot_rec;
+  logic [SLOT_N-1:0] slot_la_sorted;
+  logic [SLOT_N-1:0] slot_la_mr;
 
   assign slot_grp = (SLOT_N * GRP_W)'(meta_grp_q);
   assign slot_layers = (SLOT_N * 3)'(meta_layers_q);
   assign slot_sh = (SLOT_N * 4)'(meta_sh_q);
   assign slot_mr = SLOT_N'(meta_mr_q);
   assign slot_due = (SLOT_N * DUE_W)'(meta_due_q);
+  assign slot_rec = (SLOT_N * LA_REC_W)'(meta_rec_q);
+  assign slot_la_sorted = SLOT_N'(meta_la_sorted_q);
+  assign slot_la_mr = SLOT_N'(meta_la_mr_q);
 
   // A group accepted into the next output slot is due far later than the
   // next cycle, so its own write is not looked through.
@@ -413,6 +447,11 @@ module hsd_qr
   logic [MAX_LAYERS-1:0][ROOT_W-1:0] ctx_rdiag;
 
   // CHOLESKY ROWS
+  // Row 3's pick is not read, because the sorted order takes the layer left.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MAX_LAYERS-1:0][1:0] sel_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_row
     hsd_qr_row #(
         .ROW  (k),
@@ -445,6 +484,7 @@ module hsd_qr
         .next_chosen(bank_chosen[k+1]),
         .next_layers(bank_layers[k+1]),
         .next_mode  (bank_mode[k+1]),
+        .sel_pick   (sel_pick[k]),
         .out_slot   (out_slot_q),
         .ctx_row    (ctx_row[k]),
         .ctx_w      (ctx_w[k]),
@@ -455,6 +495,7 @@ module hsd_qr
   end
 
   // MINIMUM-RESIDUAL ORDER
+  order_t mr_best_order;
   order_t mr_order;
   logic [MAX_LAYERS-1:0] mr_zdiag;
   r_mat_t mr_r;
@@ -499,28 +540,29 @@ module hsd_qr
       .STEPS(STEPS),
       .CTX  (CTX)
   ) u_select (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adv        (adv),
-      .step_q     (step_q),
-      .step_slot_q(step_slot_q),
-      .meta_layers(meta_layers_q),
-      .meta_qm    (meta_qm_q),
-      .meta_sh    (meta_sh_q),
-      .meta_mr    (meta_mr_q),
-      .in_h       (in_h_q),
-      .root_row   (root_row),
-      .root_row_r (root_row_r),
-      .l1_row     (l1_row),
-      .l1_row_r   (l1_row_r),
-      .l2_row     (l2_row),
-      .l2_row_r   (l2_row_r),
-      .l3_row     (l3_row),
-      .l3_thr     (l3_thr),
-      .mr_order   (mr_order),
-      .mr_zdiag   (mr_zdiag),
-      .mr_r       (mr_r),
-      .mr_w       (mr_w)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adv          (adv),
+      .step_q       (step_q),
+      .step_slot_q  (step_slot_q),
+      .meta_layers  (meta_layers_q),
+      .meta_qm      (meta_qm_q),
+      .meta_sh      (meta_sh_q),
+      .meta_mr      (meta_mr_q),
+      .in_h         (in_h_q),
+      .root_row     (root_row),
+      .root_row_r   (root_row_r),
+      .l1_row       (l1_row),
+      .l1_row_r     (l1_row_r),
+      .l2_row       (l2_row),
+      .l2_row_r     (l2_row_r),
+      .l3_row       (l3_row),
+      .l3_thr       (l3_thr),
+      .mr_best_order(mr_best_order),
+      .mr_order     (mr_order),
+      .mr_zdiag     (mr_zdiag),
+      .mr_r         (mr_r),
+      .mr_w         (mr_w)
   );
 
   // OUTPUT
@@ -579,5 +621,114 @@ module hsd_qr
   assign qr_rstore_entry = out_q.rent;
   assign qr_rotate_valid = rotate_pend_q;
   assign qr_rotate_group = out_q;
+
+
+  // LOOK-AHEAD RECORDS
+  assign qr_la_take = accept && la_need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      la_rec_q <= '0;
+    end else if (qr_la_take) begin
+      la_rec_q <= (la_rec_q == LA_REC_W'(LA_RECORDS - 1)) ? '0 : la_rec_q + 1'b1;
+    end
+  end
+
+  // Channel part
+  // Every operand holds the group's value from STEP_LA_GRP until at least
+  // step 15, because the next group is accepted 16 steps on.
+  assign qr_la_grp_valid = adv && step_q[STEP_LA_GRP] && in_la_q;
+
+  always_comb begin
+    qr_la_grp = '0;
+    qr_la_grp.rec = in_rec_q;
+    qr_la_grp.sh = sh_q;
+    qr_la_grp.h = in_h_q;
+    for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
+      qr_la_grp.g[l][l].re = g_part_t'(gram_s_q[l]);
+    end
+    for (int unsigned id = 0; id < PAIRS; id++) begin
+      qr_la_grp.g[pair_row(id)][pair_col(id)].re = g_part_t'(gram_a_re_q[id]);
+      qr_la_grp.g[pair_row(id)][pair_col(id)].im = g_part_t'(gram_a_im_q[id]);
+    end
+  end
+
+  // Sorted order
+  // A row's pick holds for 16 steps after its selection and the next row
+  // selects 15 steps later, so the picks are gathered on the way. The last
+  // level's pick is the one layer left, so the order is final once row 2
+  // has selected.
+  logic [1:0][1:0] la_pick_q;  // rows 0 and 1
+  order_t la_sorted_order;
+  logic [2:0] la_sorted_layers;
+
+  always_ff @(posedge clk) begin
+    if (adv && step_q[STEP_SEL_1]) begin
+      la_pick_q <= {sel_pick[1], sel_pick[0]};
+    end
+  end
+
+  always_comb begin
+    la_sorted_layers = slot_layers[step_slot_q[STEP_SEL_2]];
+    la_sorted_order[0] = la_pick_q[0];
+    la_sorted_order[1] = la_pick_q[1];
+    la_sorted_order[2] = sel_pick[2];
+    la_sorted_order[3] = (la_sorted_layers == 3'(MAX_LAYERS)) ? la_pick_q[0] ^ la_pick_q[1]
+        ^ sel_pick[2] : '0;
+  end
+
+  // Order writes
+  // Each source writes at most once per 16 steps, and at most three meet
+  // in one cycle. The minimum-residual write goes at once, and the others
+  // wait in their own register for at most two cycles.
+  logic la_mr_now;
+  logic la_sorted_now;
+  logic la_natural_now;
+  logic la_sorted_pend_q;
+  logic la_natural_pend_q;
+  la_ord_t la_mr_ord;
+  la_ord_t la_sorted_ord_q;
+  la_ord_t la_natural_ord_q;
+
+  assign la_mr_now = adv && step_q[MR_CHAIN_STEP] && slot_la_mr[step_slot_q[MR_CHAIN_STEP]];
+  assign la_sorted_now = adv && step_q[STEP_SEL_2] && slot_la_sorted[step_slot_q[STEP_SEL_2]];
+  assign la_natural_now = qr_la_take && ingest_qr_group.order_mode != ORDER_SORTED
+      && ingest_qr_group.order_mode != ORDER_MIN_RESIDUAL;
+  assign la_mr_ord.rec = slot_rec[step_slot_q[MR_CHAIN_STEP]];
+  assign la_mr_ord.order = mr_best_order;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      la_sorted_pend_q  <= 1'b0;
+      la_natural_pend_q <= 1'b0;
+    end else begin
+      if (la_sorted_now) begin
+        la_sorted_pend_q <= 1'b1;
+      end else if (!la_mr_now) begin
+        la_sorted_pend_q <= 1'b0;
+      end
+      if (la_natural_now) begin
+        la_natural_pend_q <= 1'b1;
+      end else if (!la_mr_now && !la_sorted_pend_q) begin
+        la_natural_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (la_sorted_now) begin
+      la_sorted_ord_q.rec   <= slot_rec[step_slot_q[STEP_SEL_2]];
+      la_sorted_ord_q.order <= la_sorted_order;
+    end
+    if (la_natural_now) begin
+      la_natural_ord_q.rec <= la_rec_q;
+      for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
+        la_natural_ord_q.order[k] <= (3'(k) < ingest_qr_group.layers) ? 2'(k) : '0;
+      end
+    end
+  end
+
+  assign qr_la_ord_valid = la_mr_now || la_sorted_pend_q || la_natural_pend_q;
+  assign qr_la_ord = la_mr_now ? la_mr_ord : la_sorted_pend_q ? la_sorted_ord_q : la_natural_ord_q;
 
 endmodule

@@ -39,6 +39,7 @@ module hsd_qr_row
     output logic    [MAX_LAYERS-1:0]              next_chosen,
     output logic    [           2:0]              next_layers,
     output logic    [           1:0]              next_mode,
+    output logic    [           1:0]              sel_pick,     // from the step after the selection
     // Results of the group at the output slot
     input  logic    [     CTX_W-1:0]              out_slot,
     output r_cplx_t [MAX_LAYERS-1:0]              ctx_row,
@@ -339,6 +340,8 @@ module hsd_qr_row
       end
     end
   end
+
+  assign sel_pick = pick_q;
 
   // DIAGONAL ROOT AND RECIPROCAL
   logic [SHIFT_W-1:0] shift_q;

@@ -11,12 +11,12 @@ module hsd_qr_select
     input  logic                                 rst_n,
     input  logic                                 adv,
     input  logic     [     STEPS-1:0]            step_q,
-    input  logic     [     STEPS-1:0][CTX_W-1:0] step_slot_q,  // slot of the group at each step
+    input  logic     [     STEPS-1:0][CTX_W-1:0] step_slot_q,    // slot of the group at each step
     input  logic     [       CTX-1:0][      2:0] meta_layers,
     input  logic     [       CTX-1:0][      3:0] meta_qm,
     input  logic     [       CTX-1:0][      3:0] meta_sh,
     input  logic     [       CTX-1:0]            meta_mr,
-    input  ant_vec_t [MAX_LAYERS-1:0]            in_h,         // until step 15
+    input  ant_vec_t [MAX_LAYERS-1:0]            in_h,           // until step 15
     // Rows as the tree's nodes finish them
     input  mr_row_t                              root_row,
     input  r_cplx_t  [           2:0]            root_row_r,
@@ -26,6 +26,7 @@ module hsd_qr_select
     input  r_cplx_t  [           1:0]            l2_row_r,
     input  mr_row_t  [           1:0]            l3_row,
     input  thr_t     [           1:0]            l3_thr,
+    output order_t                               mr_best_order,  // final from MR_CHAIN_STEP
     output order_t                               mr_order,
     output logic     [MAX_LAYERS-1:0]            mr_zdiag,
     output r_mat_t                               mr_r,
@@ -287,6 +288,8 @@ module hsd_qr_select
       best_rec_q   <= cand_rec[pick_sib];
     end
   end
+
+  assign mr_best_order = best_rec_q.order;
 
   // W ROWS OF THE BEST ORDER
   logic [CTX_W-1:0] chain_slot;

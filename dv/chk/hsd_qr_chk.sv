@@ -20,7 +20,14 @@ module hsd_qr_chk
     input logic                adv,
     input logic                out_due,
     input logic                mr_start,
-    input logic                mr_best_valid
+    input logic                mr_best_valid,
+    input logic                la_qr_free,
+    input logic                qr_la_take,
+    input logic                la_sorted_now,
+    input logic                la_natural_now,
+    input logic                la_mr_now,
+    input logic                la_sorted_pend,
+    input logic                la_natural_pend
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -123,10 +130,30 @@ module hsd_qr_chk
   assert property (@(posedge clk) disable iff (1'b0) !rst_n ##1 !rst_n |-> !qr_ingest_ready
                    && !qr_rstore_valid && !qr_rotate_valid);
 
+  // LOOK-AHEAD RECORDS
+  take_on_accept :
+  assert property (qr_la_take |-> in_fire && la_qr_free && ingest_qr_group.soft_en
+                   && ingest_qr_group.layers >= 3'd2);
+
+  soft_group_waits_for_record :
+  assert property (ingest_qr_valid && ingest_qr_group.soft_en && ingest_qr_group.layers >= 3'd2
+                   && !la_qr_free |-> !qr_ingest_ready);
+
+  // An order write that waits is sent before its source writes again.
+  sorted_order_not_lost :
+  assert property (la_sorted_now && la_sorted_pend |-> !la_mr_now);
+
+  natural_order_not_lost :
+  assert property (la_natural_now && la_natural_pend |-> !la_mr_now && !la_sorted_pend);
+
   // COVER
   // A layer whose Schur diagonal fell below the threshold leaves with its flag.
   zero_diagonal_cover :
   cover property (rstore_fire && qr_rstore_entry.zdiag != '0);
+
+  // All three order writes due in one cycle
+  orders_meet_cover :
+  cover property (la_mr_now && la_sorted_pend && la_natural_pend);
 
 endmodule
 
@@ -149,5 +176,12 @@ bind hsd_qr hsd_qr_chk #(
     .adv            (adv),
     .out_due        (out_due_q),
     .mr_start       (u_select.u_wchain.start),
-    .mr_best_valid  (u_select.best_valid_q)
+    .mr_best_valid  (u_select.best_valid_q),
+    .la_qr_free     (la_qr_free),
+    .qr_la_take     (qr_la_take),
+    .la_sorted_now  (la_sorted_now),
+    .la_natural_now (la_natural_now),
+    .la_mr_now      (la_mr_now),
+    .la_sorted_pend (la_sorted_pend_q),
+    .la_natural_pend(la_natural_pend_q)
 );

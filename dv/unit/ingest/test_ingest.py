@@ -106,7 +106,7 @@ class Model:
             self.groups.append(dict(grp=self.grp, layers=desc["layers"], qm=desc["qm"],
                                     order_mode=desc["order_mode"],
                                     h=[hsd_pack.unpack("ant_vec_t", col) for col in state["h"]],
-                                    pilot=pilot))
+                                    pilot=pilot, soft_en=desc["soft_en"]))
         self.res.append(record)
         self.erased += int(erased)
         self.pending += 1

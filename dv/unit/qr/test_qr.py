@@ -164,7 +164,7 @@ def columns_of(case):
     return [[case.H[a][l] for l in range(case.layers)] for a in range(NUM_ANT)]
 
 
-def make_case(rng, grp, kind=None, layers=None, mode=None, qm=None, pilot=None, H=None):
+def make_case(rng, grp, kind=None, layers=None, mode=None, qm=None, pilot=None, H=None, soft=0):
     kind = kind or rng.choice(KINDS)
     layers = layers or rng.randint(1, MAX_LAYERS)
     mode = rng.randint(0, 1) if mode is None else mode
@@ -179,6 +179,7 @@ def make_case(rng, grp, kind=None, layers=None, mode=None, qm=None, pilot=None, 
         "order_mode": mode,
         "h": [[{"re": H[a][l][0], "im": H[a][l][1]} for a in range(NUM_ANT)] for l in range(MAX_LAYERS)],
         "pilot": [{"re": re, "im": im} for re, im in pilot],
+        "soft_en": soft,
     }
     case = Case(grp, layers, mode, H, qm, pilot, hp.pack("qr_in_t", group))
     if mode == model.ORDER_MIN_RESIDUAL:
@@ -656,3 +657,291 @@ async def test_mr_backpressure(dut):
     cases = [make_case(bench.rng, i % GRP_ENTRIES, mode=i % 3) for i in range(120)]
     await bench.run(cases, limit=120 * 200)
     bench.check()
+
+
+# LOOK-AHEAD RECORDS
+
+
+LA_RECORDS = hp.param("LA_RECORDS")
+PILOT_TO_CHANNEL = 8  # channel write, cycles from the pilot beat without output stalls
+PILOT_TO_ORDER = {model.ORDER_NATURAL: 2, model.ORDER_SORTED: 36, model.ORDER_MIN_RESIDUAL: 85}
+ORDER_WAIT_MAX = 2  # a natural or sorted order write can wait behind the others
+
+
+def record_of(case):
+    """Channel part and order of a soft group's record from the model's QR."""
+    qr = model.qr_group(columns_of(case), case.layers, case.mode, qm=case.qm, pilot=case.pilot)
+    grp = hp.zero("la_grp_t")
+    grp["sh"] = qr.sh
+    for l in range(case.layers):
+        for a in range(NUM_ANT):
+            grp["h"][l][a] = {"re": case.H[a][l][0], "im": case.H[a][l][1]}
+    hn = [[(case.H[a][l][0] << qr.sh, case.H[a][l][1] << qr.sh) for l in range(case.layers)]
+          for a in range(NUM_ANT)]
+    for i in range(case.layers):
+        for j in range(i, case.layers):
+            re = sum(model.cmul_conj(hn[a][i], hn[a][j])[0] for a in range(NUM_ANT))
+            im = sum(model.cmul_conj(hn[a][i], hn[a][j])[1] for a in range(NUM_ANT))
+            grp["g"][i][j] = {"re": re, "im": im}
+    order = list(qr.order) + [0] * (MAX_LAYERS - case.layers)
+    return grp, order
+
+
+class RecordBench(Bench):
+    """Bench that also drives la_qr_free as the look-ahead unit would and watches the record writes."""
+
+    def __init__(self, dut, seed):
+        super().__init__(dut, seed)
+        self.held = 0  # records taken and not yet freed
+        self.hold_free = False  # la_qr_free forced low
+        self.free_delay = (0, 0)  # cycles from a record's order write to its free
+        self.frees = []  # cycles at which a record is freed
+        self.takes = []  # (cycle, accepted case)
+        self.grp_writes = []  # (cycle, la_grp_t)
+        self.ord_writes = []  # (cycle, la_ord_t)
+        self.free_low_cycles = 0
+        self.waited = 0  # cycles a soft group was offered with la_qr_free low
+
+    async def start(self):
+        self.dut.la_qr_free.value = 1
+        await super().start()
+        cocotb.start_soon(self.records())
+
+    async def records(self):
+        dut = self.dut
+        taken_before = 0
+        written = {}
+        while True:
+            await FallingEdge(dut.clk)
+            self.held -= sum(1 for cycle in self.frees if cycle == self.cycle)
+            self.frees = [cycle for cycle in self.frees if cycle > self.cycle]
+            # Registered, counting a take of the cycle before
+            free = int(not self.hold_free and self.held + taken_before < LA_RECORDS)
+            self.held += taken_before
+            assert self.held <= LA_RECORDS, f"{self.held} records held"
+            dut.la_qr_free.value = free
+            await ReadOnly()
+            self.free_low_cycles += not free
+            taken_before = int(dut.qr_la_take.value)
+            if int(dut.ingest_qr_valid.value) and not free and not int(dut.qr_ingest_ready.value):
+                group = hp.unpack("qr_in_t", dut.ingest_qr_group.value)
+                self.waited += group["soft_en"] and group["layers"] >= 2
+            if taken_before:
+                assert int(dut.ingest_qr_valid.value) and int(dut.qr_ingest_ready.value), "take without acceptance"
+                self.takes.append(self.cycle)
+            for kind, valid, data, log in (("grp", dut.qr_la_grp_valid, dut.qr_la_grp, self.grp_writes),
+                                           ("ord", dut.qr_la_ord_valid, dut.qr_la_ord, self.ord_writes)):
+                if int(valid.value):
+                    value = hp.unpack(f"la_{kind}_t", data.value)
+                    log.append((self.cycle, value))
+                    written.setdefault(value["rec"], set()).add(kind)
+                    if len(written[value["rec"]]) == 2:
+                        del written[value["rec"]]
+                        low, high = self.free_delay
+                        self.frees.append(self.cycle + 1 + self.rng.randint(low, high))
+
+    def check_records(self, exact_timing):
+        """Every soft group of two or more layers takes the next record and writes it once, as the model gives."""
+        soft = [case for case in self.sent if case.soft and case.layers >= 2]
+        assert len(self.takes) == len(soft), f"{len(self.takes)} takes for {len(soft)} soft groups"
+        grp_by_rec = {}
+        ord_by_rec = {}
+        bad = []
+        timing = {"channel": set(), model.ORDER_NATURAL: set(), model.ORDER_SORTED: set(),
+                  model.ORDER_MIN_RESIDUAL: set()}
+        writes = sorted([(c, "grp", v) for c, v in self.grp_writes] + [(c, "ord", v) for c, v in self.ord_writes],
+                        key=lambda item: item[0])
+        pending = {}
+        for number, (case, take) in enumerate(zip(soft, self.takes)):
+            assert take == case.accepted, f"soft group {number}: take in cycle {take}, accepted in {case.accepted}"
+            pending[take] = (number % LA_RECORDS, case)
+        # Match each write to the latest take of its record before it
+        owner = {}
+        events = sorted([(c, 0, "take", pending[c]) for c in pending] + [(c, 1, kind, v) for c, kind, v in writes],
+                        key=lambda item: (item[0], item[1]))
+        for cycle, _, kind, value in events:
+            if kind == "take":
+                rec, case = value
+                if rec in owner and not (owner[rec][1] and owner[rec][2]):
+                    bad.append(f"record {rec} taken again in cycle {cycle} before its writes")
+                owner[rec] = [case, False, False]
+                continue
+            rec = value["rec"]
+            if rec not in owner:
+                bad.append(f"cycle {cycle}: {kind} write of record {rec}, never taken")
+                continue
+            entry = owner[rec]
+            case = entry[0]
+            grp, order = record_of(case)
+            pilot = case.accepted - PILOT_TO_ACCEPT
+            if kind == "grp":
+                if entry[1]:
+                    bad.append(f"record {rec}: channel written twice")
+                entry[1] = True
+                got = dict(value)
+                got["rec"] = 0
+                if got != grp:
+                    bad.append(f"record {rec} group {case.grp} layers {case.layers}: channel "
+                               f"{self.diff_grp(grp, got)}")
+                timing["channel"].add(cycle - pilot)
+                grp_by_rec[rec] = cycle
+            else:
+                if entry[2]:
+                    bad.append(f"record {rec}: order written twice")
+                entry[2] = True
+                if value["order"] != order:
+                    bad.append(f"record {rec} mode {case.mode} layers {case.layers}: order {value['order']}, "
+                               f"model {order}")
+                timing[case.mode].add(cycle - pilot)
+                ord_by_rec[rec] = cycle
+        for rec, (case, channel, order) in owner.items():
+            if not (channel and order):
+                bad.append(f"record {rec} group {case.grp}: channel written {channel}, order written {order}")
+        self.dut._log.info("record writes, cycles from the pilot beat: " +
+                           ", ".join(f"{name} {sorted(values)}" for name, values in timing.items() if values))
+        assert not bad, f"{len(bad)} record faults: " + " | ".join(bad[:6])
+        if exact_timing:
+            assert timing["channel"] <= {PILOT_TO_CHANNEL}, timing["channel"]
+            assert timing[model.ORDER_MIN_RESIDUAL] <= {PILOT_TO_ORDER[model.ORDER_MIN_RESIDUAL]}, timing
+            for mode in (model.ORDER_NATURAL, model.ORDER_SORTED):
+                low = PILOT_TO_ORDER[mode]
+                assert all(low <= value <= low + ORDER_WAIT_MAX for value in timing[mode]), timing
+        return timing
+
+    @staticmethod
+    def diff_grp(expected, got):
+        if expected["sh"] != got["sh"]:
+            return f"sh {got['sh']}, model {expected['sh']}"
+        for l in range(MAX_LAYERS):
+            if expected["h"][l] != got["h"][l]:
+                return f"h[{l}] {got['h'][l]}, model {expected['h'][l]}"
+        for i in range(MAX_LAYERS):
+            for j in range(MAX_LAYERS):
+                if expected["g"][i][j] != got["g"][i][j]:
+                    return f"G[{i}][{j}] {got['g'][i][j]}, model {expected['g'][i][j]}"
+        return "differs"
+
+
+def soft_case(rng, grp, soft, layers=None, mode=None, kind=None):
+    case = make_case(rng, grp, kind, layers, rng.randint(0, 2) if mode is None else mode, soft=soft)
+    case.soft = soft
+    return case
+
+
+@cocotb.test()
+async def test_records(dut):
+    """Soft and hard groups of every mode and layer count: record takes, channel and order writes against the model."""
+    bench = RecordBench(dut, seed_of("records"))
+    await bench.start()
+    cases = []
+    grp = 0
+    for mode in MODES:
+        for layers in range(1, MAX_LAYERS + 1):
+            for kind in KINDS:
+                cases.append(soft_case(bench.rng, grp % GRP_ENTRIES, 1, layers, mode, kind))
+                grp += 1
+    cases += [soft_case(bench.rng, i % GRP_ENTRIES, bench.rng.randint(0, 1)) for i in range(120)]
+    await bench.run(cases)
+    bench.check()
+    timing = bench.check_records(exact_timing=True)
+    for mode in MODES:
+        assert timing[mode], f"no order write seen in mode {mode}"
+
+
+@cocotb.test()
+async def test_records_rate(dut):
+    """Soft four-layer groups of all three modes at the sustained rate, so that order writes meet."""
+    bench = RecordBench(dut, seed_of("records_rate"))
+    await bench.start()
+    cases = [soft_case(bench.rng, i % GRP_ENTRIES, 1, MAX_LAYERS, bench.rng.randint(0, 2), "random")
+             for i in range(160)]
+    await bench.run(cases)
+    gaps = [b - a for a, b in zip(bench.accept_cycles, bench.accept_cycles[1:])]
+    assert max(gaps) <= SPACING, f"accept gaps {sorted(set(gaps))}"
+    bench.check()
+    timing = bench.check_records(exact_timing=True)
+    dut._log.info(f"order write delays seen {timing}")
+
+
+@cocotb.test()
+async def test_records_backpressure(dut):
+    """Records freed late, so that QR waits for one, with input gaps and both outputs stalling."""
+    bench = RecordBench(dut, seed_of("records_backpressure"))
+    bench.in_gap = 0.2
+    bench.rstore_ready_p = 0.4
+    bench.rotate_ready_p = 0.6
+    bench.free_delay = (0, 400)
+    await bench.start()
+    cases = [soft_case(bench.rng, i % GRP_ENTRIES, int(bench.rng.random() < 0.8)) for i in range(150)]
+    await bench.run(cases, limit=150 * 300)
+    bench.check()
+    bench.check_records(exact_timing=False)
+    dut._log.info(f"la_qr_free low in {bench.free_low_cycles} cycles, a soft group waited {bench.waited}")
+    assert bench.waited > 0, "no soft group ever waited for a record"
+
+
+@cocotb.test()
+async def test_records_free_held_low(dut):
+    """With la_qr_free low a soft group waits at the input while the groups ahead run on and leave."""
+    bench = RecordBench(dut, seed_of("records_free_low"))
+    await bench.start()
+    rng = bench.rng
+    ahead = [soft_case(rng, 0, 0, MAX_LAYERS, model.ORDER_MIN_RESIDUAL, "random"),
+             soft_case(rng, 1, 1, 1, model.ORDER_SORTED, "random"),
+             soft_case(rng, 2, 1, 2, model.ORDER_NATURAL, "random")]
+    blocked = soft_case(rng, 3, 1, 3, model.ORDER_SORTED, "random")
+    behind = soft_case(rng, 4, 0, 2, model.ORDER_NATURAL, "random")
+    await ClockCycles(dut.clk, 2)
+    for case in ahead:
+        bench.todo.append(case)
+    while len(bench.sent) < 3:
+        await RisingEdge(dut.clk)
+    bench.hold_free = True
+    await ClockCycles(dut.clk, 2)
+    bench.todo.append(blocked)
+    bench.todo.append(behind)
+    hold_cycles = 200
+    for _ in range(hold_cycles):
+        await RisingEdge(dut.clk)
+        assert blocked.accepted < 0, f"soft group accepted in cycle {blocked.accepted} with la_qr_free low"
+    # The groups ahead left while the soft group waited
+    assert len(bench.rstore_seen) == 3 and len(bench.rotate_seen) == 3, "QR's pipeline stopped"
+    assert bench.waited >= hold_cycles - 2, f"soft group offered in only {bench.waited} cycles"
+    release = bench.cycle
+    bench.hold_free = False
+    while behind.accepted < 0:
+        await RisingEdge(dut.clk)
+    await bench.run([])
+    assert release < blocked.accepted <= release + 3, f"released in {release}, accepted in {blocked.accepted}"
+    assert behind.accepted >= blocked.accepted + SPACING
+    bench.check()
+    bench.check_records(exact_timing=True)
+
+
+@cocotb.test()
+async def test_records_orders_meet(dut):
+    """Minimum-residual, sorted and natural order writes due in one cycle go out in that order on three cycles."""
+    bench = RecordBench(dut, seed_of("records_meet"))
+    await bench.start()
+    rng = bench.rng
+    first = PILOT_TO_ORDER[model.ORDER_MIN_RESIDUAL]
+    plan = [(model.ORDER_MIN_RESIDUAL, 0),
+            (model.ORDER_SORTED, first - PILOT_TO_ORDER[model.ORDER_SORTED]),
+            (model.ORDER_NATURAL, first - PILOT_TO_ORDER[model.ORDER_NATURAL])]
+    cases = [soft_case(rng, grp, 1, MAX_LAYERS, mode, "random") for grp, (mode, _) in enumerate(plan)]
+    await ClockCycles(dut.clk, 2)
+    bench.todo.append(cases[0])
+    while cases[0].accepted < 0:
+        await RisingEdge(dut.clk)
+    for case, (_, offset) in zip(cases[1:], plan[1:]):
+        while bench.cycle < cases[0].accepted + offset - 1:
+            await RisingEdge(dut.clk)
+        bench.todo.append(case)
+        while case.accepted < 0:
+            await RisingEdge(dut.clk)
+        assert case.accepted == cases[0].accepted + offset, (case.accepted - cases[0].accepted, offset)
+    await bench.run([])
+    bench.check()
+    bench.check_records(exact_timing=True)
+    seen = [(cycle - cases[0].accepted + PILOT_TO_ACCEPT, value["rec"]) for cycle, value in bench.ord_writes]
+    assert seen == [(first, 0), (first + 1, 1), (first + 2, 2)], seen
