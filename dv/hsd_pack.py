@@ -49,8 +49,8 @@ def _parse_decl(decl):
     return name, _build(base, bool(signed), _dims(dims))
 
 
-def _load():
-    with open(_PKG) as handle:
+def _load(path=_PKG):
+    with open(path) as handle:
         text = handle.read()
     text = re.sub(r"//[^\n]*", "", text)
     for name, expr in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
@@ -142,6 +142,11 @@ def unpack(type_name, bits):
 
 def param(name):
     return _params[name]
+
+
+def load(package_file):
+    """Adds the parameters and records of another package in rtl/, which may use those of hsd_pkg."""
+    _load(os.path.join(os.path.dirname(_PKG), package_file))
 
 
 _load()

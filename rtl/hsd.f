@@ -23,6 +23,15 @@ hsd_rotate_recip.sv
 hsd_rotate_cost.sv
 hsd_rotate_leaf.sv
 hsd_rotate.sv
+hsd_lookahead_pkg.sv
+hsd_lookahead_moment_rom.sv
+hsd_lookahead_recip_rom.sv
+hsd_lookahead_recip.sv
+hsd_lookahead_delay.sv
+hsd_lookahead_dim.sv
+hsd_lookahead_weight.sv
+hsd_lookahead_match.sv
+hsd_lookahead_pre.sv
 hsd_rstore.sv
 hsd_dispatch.sv
 hsd_engine_pkg.sv

@@ -7,12 +7,34 @@ package hsd_lookahead_pkg;
   localparam int unsigned LA_PRE_LATENCY = 14;  // RE and record in, bundle out
   localparam int unsigned LA_CHAIN_LATENCY = 24;  // bundle, G and order in, path out
 
+  localparam int unsigned LA_DIM_LATENCY = 6;  // one dimension's moments
+
   // WIDTHS
+  localparam int unsigned LA_DIM_BITS = 4;  // bits of one dimension at 256-QAM
+  localparam int unsigned LA_MOMENT_FRAC = 16;
+  localparam int unsigned LA_TAU_W = 18;  // signed
+  localparam int unsigned LA_RHO_W = 17;
+  localparam int unsigned LA_MU_W = 20;
+  localparam int unsigned LA_SQ_W = 24;
+  localparam int unsigned LA_MEAN_W = 21;  // signed
+  localparam int unsigned LA_VAR_W = 25;
+  localparam int unsigned LA_RECIP_INDEX_W = 8;  // table points
+  localparam int unsigned LA_RECIP_STEP_W = 8;  // interpolated between points
+  localparam int unsigned LA_RECIP_FRAC = 18;
+  localparam int unsigned LA_RECIP_W = LA_RECIP_FRAC + 1;
   localparam int unsigned LA_Z_W = 50;  // z_l 2^sh, full scale 2^48
-  localparam int unsigned LA_PRIOR_W = 45;  // g_l m_l
+  localparam int unsigned LA_PRIOR_W = 46;  // g_l m_l
   localparam int unsigned LA_DIAG_W = 41;  // G_ll + g_l
   localparam int unsigned LA_WEIGHT_W = 40;  // g_l
 
+  localparam logic [LA_WEIGHT_W-1:0] LA_WEIGHT_MAX = '1;
+  localparam int unsigned LA_VARIANCE_MIN = 64;  // 2^-10 squared lattice steps
+
+  typedef logic [LA_WEIGHT_W-1:0] la_weight_t;
+  typedef logic signed [LA_TAU_W-1:0] la_tau_t;
+  typedef logic [LA_RHO_W-1:0] la_rho_t;
+  typedef logic signed [LA_MEAN_W-1:0] la_mean_t;
+  typedef logic [LA_VAR_W-1:0] la_var_t;
   typedef logic signed [LA_Z_W-1:0] la_z_part_t;
   typedef logic signed [LA_PRIOR_W-1:0] la_prior_part_t;
 
