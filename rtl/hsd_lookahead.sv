@@ -116,11 +116,12 @@ module hsd_lookahead
   end
 
   // RECORD STORE
+  // The records stay in flops, because a register file tile of 64 entries
+  // with eight of them used takes more area.
+  channel_t chan_q[LA_RECORDS];
+  gram_t gram_q[LA_RECORDS];
   channel_t chan_wdata;
-  channel_t chan_rdata;
   gram_t gram_wdata;
-  gram_t gram_rdata;
-  logic [LA_REC_W-1:0] gram_raddr;
 
   always_comb begin
     chan_wdata.sh = qr_la_grp.sh;
@@ -134,40 +135,19 @@ module hsd_lookahead
     end
   end
 
-  // The intake reads its current record in every cycle, so the data of an
-  // RE taken in cycle c is the read of cycle c - 1.
-  hsd_ram_1r1w #(
-      .WIDTH($bits(channel_t)),
-      .DEPTH(LA_RECORDS)
-  ) u_channel (
-      .clk  (clk),
-      .we   (qr_la_grp_valid),
-      .waddr(qr_la_grp.rec),
-      .wdata(chan_wdata),
-      .re   (1'b1),
-      .raddr(intake_rec_q),
-      .rdata(chan_rdata)
-  );
-
-  hsd_ram_1r1w #(
-      .WIDTH($bits(gram_t)),
-      .DEPTH(LA_RECORDS)
-  ) u_gram (
-      .clk  (clk),
-      .we   (qr_la_grp_valid),
-      .waddr(qr_la_grp.rec),
-      .wdata(gram_wdata),
-      .re   (1'b1),
-      .raddr(gram_raddr),
-      .rdata(gram_rdata)
-  );
+  always_ff @(posedge clk) begin
+    if (qr_la_grp_valid) begin
+      chan_q[qr_la_grp.rec] <= chan_wdata;
+      gram_q[qr_la_grp.rec] <= gram_wdata;
+    end
+  end
 
   // INTAKE
   // An RE that is searched, or erased and last in its group, takes the
-  // current record once its channel has been readable for a cycle. Any
-  // other erased RE passes as a token.
+  // current record once its channel is written. Any other erased RE passes
+  // as a token.
   logic in_needs_rec;
-  logic chan_ready_q;
+  channel_t chan_rdata;
   logic in_take;
   logic took_q;
   logic [ENTRY_W:0] unit_count_q;  // REs from the intake to the path FIFO's output
@@ -175,19 +155,18 @@ module hsd_lookahead
 
   assign in_needs_rec = !ingest_la_re.tag.erased || ingest_la_re.tag.last_in_group;
   assign la_ingest_ready = run_q && !took_q && unit_count_q < (ENTRY_W + 1)'(ENTRIES)
-      && !(ingest_la_valid && in_needs_rec && !chan_ready_q);
+      && !(ingest_la_valid && in_needs_rec && !chan_ok_q[intake_rec_q]);
   assign in_take = ingest_la_valid && la_ingest_ready;
+  assign chan_rdata = chan_q[intake_rec_q];
   assign rec_close = in_take && ingest_la_re.tag.last_in_group;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       took_q       <= 1'b0;
-      chan_ready_q <= 1'b0;
       intake_rec_q <= '0;
       unit_count_q <= '0;
     end else begin
-      took_q       <= in_take;
-      chan_ready_q <= chan_ok_q[intake_rec_q] && !rec_close;
+      took_q <= in_take;
       if (rec_close) begin
         intake_rec_q <= (intake_rec_q == LA_REC_W'(LA_RECORDS - 1)) ? '0 : intake_rec_q + 1'b1;
       end
@@ -220,11 +199,16 @@ module hsd_lookahead
   logic [LA_PRE_LATENCY-1:0] due_q;
   logic pre_due;
   pre_ctl_t pre_ctl_q[PRE_QUEUE];
+  pre_ctl_t pre_in;
   pre_ctl_t pre_head;
   logic [PRE_W-1:0] pre_wr_q;
   logic [PRE_W-1:0] pre_rd_q;
 
-  assign pre_due  = due_q[LA_PRE_LATENCY-1];
+  assign pre_in.ticket.rec = intake_rec_q;
+  assign pre_in.ticket.token = ingest_la_re.tag.erased;
+  assign pre_in.ticket.last = ingest_la_re.tag.last_in_group;
+  assign pre_in.seq = ingest_la_re.tag.seq;
+  assign pre_due = due_q[LA_PRE_LATENCY-1];
   assign pre_head = pre_ctl_q[pre_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,10 +229,7 @@ module hsd_lookahead
 
   always_ff @(posedge clk) begin
     if (in_take) begin
-      pre_ctl_q[pre_wr_q].ticket.rec   <= intake_rec_q;
-      pre_ctl_q[pre_wr_q].ticket.token <= ingest_la_re.tag.erased;
-      pre_ctl_q[pre_wr_q].ticket.last  <= ingest_la_re.tag.last_in_group;
-      pre_ctl_q[pre_wr_q].seq          <= ingest_la_re.tag.seq;
+      pre_ctl_q[pre_wr_q] <= pre_in;
     end
   end
 
@@ -259,7 +240,6 @@ module hsd_lookahead
   la_bundle_t buf_rdata;
   ticket_t ticket_q[ENTRIES];
   ticket_t head;
-  logic [LA_REC_W-1:0] head_next_rec;
   logic [ENTRY_W-1:0] buf_wr_q;
   logic [ENTRY_W-1:0] buf_rd_q;
   logic [ENTRY_W-1:0] buf_rd_next;
@@ -297,13 +277,11 @@ module hsd_lookahead
     end
   end
 
-  // Both RAMs read the entry that heads the buffer in the next cycle, so
-  // the chain takes the head's bundle and Gram matrix straight from them.
+  // The RAM reads the entry that heads the buffer in the next cycle, so the
+  // chain takes the head's bundle straight from it.
   assign head = ticket_q[buf_rd_q];
   assign buf_rd_next = buf_rd_q + 1'b1;
-  assign head_next_rec = ticket_q[buf_rd_next].rec;
   assign buf_raddr = issue ? buf_rd_next : buf_rd_q;
-  assign gram_raddr = issue ? head_next_rec : head.rec;
 
   hsd_ram_1r1w #(
       .WIDTH($bits(la_bundle_t)),
@@ -350,7 +328,7 @@ module hsd_lookahead
   end
 
   always_comb begin
-    head_gram = gram_rdata;
+    head_gram = gram_q[head.rec];
     chain_g   = '0;
     for (int unsigned i = 0; i < MAX_LAYERS; i++) begin
       chain_g[i][i].re = head_gram.diag[i];
@@ -377,23 +355,33 @@ module hsd_lookahead
 
   // PATH FIFO
   // The head waits in an output register. A path that finds the FIFO empty
-  // goes straight there, and any other is read back from the register file
-  // a cycle before the output register frees.
+  // is offered to rotation in the cycle it leaves the chain and goes to the
+  // output register if rotation does not take it. Any other path is read
+  // back from the register file a cycle before the output register frees.
   la_path_t path_rdata;
   la_path_t out_q;
   logic out_valid_q;
+  logic out_pop;
   logic out_free;
+  logic path_through;
+  logic path_through_pop;
   logic path_bypass;
+  logic path_store;
   logic path_read;
   logic read_pend_q;
   logic [ENTRY_W-1:0] path_wr_q;
   logic [ENTRY_W-1:0] path_rd_q;
   logic [ENTRY_W:0] path_count_q;  // entries in the register file
 
-  assign path_pop = out_valid_q && rotate_la_ready;
-  assign out_free = !out_valid_q || path_pop;
+  assign path_through = chain_valid && path_count_q == '0 && !read_pend_q && !out_valid_q;
+  assign path_through_pop = path_through && rotate_la_ready;
+  assign out_pop = out_valid_q && rotate_la_ready;
+  assign path_pop = out_pop || path_through_pop;
+  assign out_free = !out_valid_q || out_pop;
   assign path_read = path_count_q != '0 && !read_pend_q && out_free;
-  assign path_bypass = chain_valid && path_count_q == '0 && !read_pend_q && out_free;
+  assign path_bypass = chain_valid && path_count_q == '0 && !read_pend_q && out_free
+      && !path_through_pop;
+  assign path_store = chain_valid && !path_bypass && !path_through_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,14 +393,13 @@ module hsd_lookahead
     end else begin
       out_valid_q <= read_pend_q || path_bypass || !out_free;
       read_pend_q <= path_read;
-      if (chain_valid && !path_bypass) begin
+      if (path_store) begin
         path_wr_q <= path_wr_q + 1'b1;
       end
       if (path_read) begin
         path_rd_q <= path_rd_q + 1'b1;
       end
-      path_count_q <= path_count_q + (ENTRY_W + 1)'(chain_valid && !path_bypass)
-          - (ENTRY_W + 1)'(path_read);
+      path_count_q <= path_count_q + (ENTRY_W + 1)'(path_store) - (ENTRY_W + 1)'(path_read);
     end
   end
 
@@ -429,7 +416,7 @@ module hsd_lookahead
       .DEPTH(ENTRIES)
   ) u_path (
       .clk  (clk),
-      .we   (chain_valid && !path_bypass),
+      .we   (path_store),
       .waddr(path_wr_q),
       .wdata(chain_path),
       .re   (path_read),
@@ -437,7 +424,7 @@ module hsd_lookahead
       .rdata(path_rdata)
   );
 
-  assign la_rotate_valid = out_valid_q;
-  assign la_rotate_path  = out_q;
+  assign la_rotate_valid = out_valid_q || path_through;
+  assign la_rotate_path  = out_valid_q ? out_q : chain_path;
 
 endmodule
