@@ -33,11 +33,10 @@ module hsd_lookahead
     return i * (2 * MAX_LAYERS - i - 1) / 2 + j - i - 1;
   endfunction
 
-  // Record parts as stored, the intake's and the chain's apart
+  // Record parts as stored, the diagonal of G read by both pipelines
   typedef struct packed {
     logic [3:0] sh;
     ant_vec_t [MAX_LAYERS-1:0] h;
-    g_part_t [MAX_LAYERS-1:0] gdiag;
   } channel_t;
 
   typedef struct packed {
@@ -127,8 +126,7 @@ module hsd_lookahead
     chan_wdata.sh = qr_la_grp.sh;
     chan_wdata.h  = qr_la_grp.h;
     for (int unsigned i = 0; i < MAX_LAYERS; i++) begin
-      chan_wdata.gdiag[i] = qr_la_grp.g[i][i].re;
-      gram_wdata.diag[i]  = qr_la_grp.g[i][i].re;
+      gram_wdata.diag[i] = qr_la_grp.g[i][i].re;
       for (int unsigned j = i + 1; j < MAX_LAYERS; j++) begin
         gram_wdata.upper[pair_id(i, j)] = qr_la_grp.g[i][j];
       end
@@ -189,7 +187,7 @@ module hsd_lookahead
       .frame_pre_re    (ingest_la_re),
       .frame_pre_sh    (chan_rdata.sh),
       .frame_pre_h     (chan_rdata.h),
-      .frame_pre_gdiag (chan_rdata.gdiag),
+      .frame_pre_gdiag (gram_q[intake_rec_q].diag),
       .pre_frame_valid (pre_valid),
       .pre_frame_bundle(pre_bundle)
   );
