@@ -32,6 +32,10 @@ hsd_lookahead_dim.sv
 hsd_lookahead_weight.sv
 hsd_lookahead_match.sv
 hsd_lookahead_pre.sv
+hsd_lookahead_conj.sv
+hsd_lookahead_row.sv
+hsd_lookahead_choose.sv
+hsd_lookahead_chain.sv
 hsd_rstore.sv
 hsd_dispatch.sv
 hsd_engine_pkg.sv

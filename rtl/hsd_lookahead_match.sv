@@ -1,4 +1,4 @@
-// Matched filter z_l 2^sh of one RE, two antennas a cycle.
+// Matched filter z_l 2^sh of one RE in chain units, two antennas a cycle.
 module hsd_lookahead_match
   import hsd_pkg::*;
   import hsd_lookahead_pkg::*;
@@ -16,8 +16,13 @@ module hsd_lookahead_match
   localparam int unsigned HALF_ANT = NUM_ANT / 2;
   localparam int unsigned PROD_W = 2 * IN_W + 1;
   localparam int unsigned PAIR_W = PROD_W + 1;
+  // Z = rnd(zr, 12 - 2 sh) is taken as rnd(zr 2^18, 30 - 2 sh), whose
+  // shift is never negative.
+  localparam int unsigned RAISE = 2 * 15 - LA_CHAIN_SHIFT;
+  localparam int unsigned RAISED_W = LA_MATCH_W + RAISE + 1;
 
   typedef logic signed [PAIR_W-1:0] pair_part_t;
+  typedef logic signed [RAISED_W-1:0] raised_t;
 
   logic second_q;
   logic sum_q;
@@ -74,15 +79,26 @@ module hsd_lookahead_match
   end
 
   // SUM AND EXPONENT
-  // H comes normalized, so |H| < 2^(16 - sh) and the shifted sum stays
-  // within 2^48 although the shift alone could reach 2^64.
+  // H comes normalized, so |H| < 2^(16 - sh) and Z stays within 2^36
+  // although the shift alone could take it far past.
   always_ff @(posedge clk) begin
     if (sum_q) begin
       for (int unsigned l = 0; l < MAX_LAYERS; l++) begin
-        out_z[l].re <= (la_z_part_t'(first_q[l][0]) + la_z_part_t'(second_pair_q[l][0])) <<< {sh_q, 1'b0};
-        out_z[l].im <= (la_z_part_t'(first_q[l][1]) + la_z_part_t'(second_pair_q[l][1])) <<< {sh_q, 1'b0};
+        out_z[l].re <= chain_units(raised_t'(first_q[l][0]) + raised_t'(second_pair_q[l][0]), sh_q);
+        out_z[l].im <= chain_units(raised_t'(first_q[l][1]) + raised_t'(second_pair_q[l][1]), sh_q);
       end
     end
   end
+
+  function automatic la_z_part_t chain_units(input raised_t matched, input logic [3:0] sh);
+    logic [4:0] shift;
+    raised_t raised;
+    shift  = 5'(RAISE + LA_CHAIN_SHIFT) - {sh, 1'b0};
+    raised = matched <<< RAISE;
+    if (shift == '0) begin
+      return la_z_part_t'(raised);
+    end
+    return la_z_part_t'((raised + (raised_t'(1) <<< (shift - 1'b1))) >>> shift);
+  endfunction
 
 endmodule

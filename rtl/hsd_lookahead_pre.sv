@@ -23,6 +23,8 @@ module hsd_lookahead_pre
   localparam int unsigned ST_LAST = LA_PRE_LATENCY - 1;
   localparam int unsigned COST_UNITS = MAX_BITS / LEVEL_BITS;
   localparam int unsigned PRIOR_PROD_W = LA_WEIGHT_W + LA_MEAN_W + 1;
+  localparam int unsigned PRIOR_SHIFT = LA_MOMENT_FRAC + LA_CHAIN_SHIFT;
+  localparam int unsigned DIAG_SUM_W = LA_WEIGHT_W + 2;
   localparam int unsigned BYTE_W = $clog2(MAX_BITS);
   localparam int unsigned MAG_W = LLR_W - 1;
 
@@ -194,7 +196,8 @@ module hsd_lookahead_pre
       if (valid_q[ST_LAST]) begin
         prior_q[l].re <= prior_part(weight[l], mean_q[ST_LAST][l].re);
         prior_q[l].im <= prior_part(weight[l], mean_q[ST_LAST][l].im);
-        diag_q[l] <= LA_DIAG_W'(gdiag_late_q[l]) + LA_DIAG_W'(weight[l]);
+        diag_q[l] <= LA_DIAG_W'((DIAG_SUM_W'(gdiag_late_q[l]) + DIAG_SUM_W'(weight[l])
+            + DIAG_SUM_W'(1 << (LA_CHAIN_SHIFT - 1))) >> LA_CHAIN_SHIFT);
         z_q[l] <= late_z[l];
       end
     end
@@ -307,12 +310,12 @@ module hsd_lookahead_pre
 
   assign pre_frame_valid = valid_q[LA_PRE_LATENCY];
 
-  // (g m + 2^15) >> 16, floor
+  // rnd(g m, 28), g m in chain units
   function automatic la_prior_part_t prior_part(input la_weight_t weight_value,
                                                 input la_mean_t mean);
     logic signed [PRIOR_PROD_W-1:0] product;
     product = PRIOR_PROD_W'($signed({1'b0, weight_value})) * PRIOR_PROD_W'(mean);
-    return la_prior_part_t'((product + PRIOR_PROD_W'(1 << 15)) >>> 16);
+    return la_prior_part_t'((product + (PRIOR_PROD_W'(1) <<< (PRIOR_SHIFT - 1))) >>> PRIOR_SHIFT);
   endfunction
 
 endmodule

@@ -50,3 +50,12 @@ bind hsd_lookahead_pre hsd_lookahead_pipe_chk #(
     .in_valid (frame_pre_valid),
     .out_valid(pre_frame_valid)
 );
+
+bind hsd_lookahead_chain hsd_lookahead_pipe_chk #(
+    .LATENCY(hsd_lookahead_pkg::LA_CHAIN_LATENCY)
+) u_pipe_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (frame_chain_valid),
+    .out_valid(chain_frame_valid)
+);

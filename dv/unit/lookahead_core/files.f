@@ -11,5 +11,9 @@ rtl/hsd_lookahead_dim.sv
 rtl/hsd_lookahead_weight.sv
 rtl/hsd_lookahead_match.sv
 rtl/hsd_lookahead_pre.sv
+rtl/hsd_lookahead_conj.sv
+rtl/hsd_lookahead_row.sv
+rtl/hsd_lookahead_choose.sv
+rtl/hsd_lookahead_chain.sv
 dv/unit/lookahead_core/hsd_lookahead_core.sv
 dv/chk/hsd_lookahead_pipe_chk.sv
