@@ -36,6 +36,7 @@ hsd_lookahead_conj.sv
 hsd_lookahead_row.sv
 hsd_lookahead_choose.sv
 hsd_lookahead_chain.sv
+hsd_lookahead.sv
 hsd_rstore.sv
 hsd_dispatch.sv
 hsd_engine_pkg.sv
