@@ -39,10 +39,25 @@ module hsd_lookahead
     ant_vec_t [MAX_LAYERS-1:0] h;
   } channel_t;
 
+  typedef logic signed [LA_GC_W-1:0] gc_part_t;
+
+  typedef struct packed {
+    gc_part_t im;
+    gc_part_t re;
+  } gc_cplx_t;
+
+  // The chain rounds G to chain units first, so the entries above the
+  // diagonal are kept rounded and shifted back on the way out, which the
+  // chain's own rounding maps to the same value. The intake needs the
+  // diagonal at full width.
   typedef struct packed {
     g_part_t [MAX_LAYERS-1:0] diag;
-    g_cplx_t [PAIRS-1:0] upper;
+    gc_cplx_t [PAIRS-1:0] upper;
   } gram_t;
+
+  function automatic gc_part_t chain_units(g_part_t part);
+    return LA_GC_W'((part + g_part_t'(1 << (LA_CHAIN_SHIFT - 1))) >>> LA_CHAIN_SHIFT);
+  endfunction
 
   // Order of an RE in the unit
   typedef struct packed {
@@ -128,7 +143,8 @@ module hsd_lookahead
     for (int unsigned i = 0; i < MAX_LAYERS; i++) begin
       gram_wdata.diag[i] = qr_la_grp.g[i][i].re;
       for (int unsigned j = i + 1; j < MAX_LAYERS; j++) begin
-        gram_wdata.upper[pair_id(i, j)] = qr_la_grp.g[i][j];
+        gram_wdata.upper[pair_id(i, j)].re = chain_units(qr_la_grp.g[i][j].re);
+        gram_wdata.upper[pair_id(i, j)].im = chain_units(qr_la_grp.g[i][j].im);
       end
     end
   end
@@ -331,7 +347,8 @@ module hsd_lookahead
     for (int unsigned i = 0; i < MAX_LAYERS; i++) begin
       chain_g[i][i].re = head_gram.diag[i];
       for (int unsigned j = i + 1; j < MAX_LAYERS; j++) begin
-        chain_g[i][j] = head_gram.upper[pair_id(i, j)];
+        chain_g[i][j].re = g_part_t'(head_gram.upper[pair_id(i, j)].re) <<< LA_CHAIN_SHIFT;
+        chain_g[i][j].im = g_part_t'(head_gram.upper[pair_id(i, j)].im) <<< LA_CHAIN_SHIFT;
       end
     end
   end
