@@ -186,9 +186,11 @@ module hsd_lookahead_chk
   order_written_once :
   assert property (qr_la_ord_valid |-> taken_q[qr_la_ord.rec] && !ord_done_q[qr_la_ord.rec]);
 
+  // The order can be written in the cycle that the last RE takes it.
   free_after_both_writes :
   assert property (rec_free |-> taken_q[rec_free_id] && grp_done_q[rec_free_id]
-                   && ord_done_q[rec_free_id] && paired_q[rec_free_id]);
+                   && (ord_done_q[rec_free_id] || qr_la_ord_valid && qr_la_ord.rec == rec_free_id)
+                   && paired_q[rec_free_id]);
 
   // PAIRING
   pair_with_written_channel :
