@@ -33,12 +33,7 @@ module hsd_lookahead
     return i * (2 * MAX_LAYERS - i - 1) / 2 + j - i - 1;
   endfunction
 
-  // Record parts as stored, the diagonal of G read by both pipelines
-  typedef struct packed {
-    logic [3:0] sh;
-    ant_vec_t [MAX_LAYERS-1:0] h;
-  } channel_t;
-
+  // G in chain units
   typedef logic signed [LA_GC_W-1:0] gc_part_t;
 
   typedef struct packed {
@@ -132,14 +127,12 @@ module hsd_lookahead
   // RECORD STORE
   // The records stay in flops, because a register file tile of 64 entries
   // with eight of them used takes more area.
-  channel_t chan_q[LA_RECORDS];
+  logic [3:0] sh_q[LA_RECORDS];
+  ant_vec_t [MAX_LAYERS-1:0] h_q[LA_RECORDS];
   gram_t gram_q[LA_RECORDS];
-  channel_t chan_wdata;
   gram_t gram_wdata;
 
   always_comb begin
-    chan_wdata.sh = qr_la_grp.sh;
-    chan_wdata.h  = qr_la_grp.h;
     for (int unsigned i = 0; i < MAX_LAYERS; i++) begin
       gram_wdata.diag[i] = qr_la_grp.g[i][i].re;
       for (int unsigned j = i + 1; j < MAX_LAYERS; j++) begin
@@ -151,7 +144,8 @@ module hsd_lookahead
 
   always_ff @(posedge clk) begin
     if (qr_la_grp_valid) begin
-      chan_q[qr_la_grp.rec] <= chan_wdata;
+      sh_q[qr_la_grp.rec] <= qr_la_grp.sh;
+      h_q[qr_la_grp.rec] <= qr_la_grp.h;
       gram_q[qr_la_grp.rec] <= gram_wdata;
     end
   end
@@ -161,7 +155,6 @@ module hsd_lookahead
   // current record once its channel is written. Any other erased RE passes
   // as a token.
   logic in_needs_rec;
-  channel_t chan_rdata;
   logic in_take;
   logic took_q;
   logic [ENTRY_W:0] unit_count_q;  // REs from the intake to the path FIFO's output
@@ -171,7 +164,6 @@ module hsd_lookahead
   assign la_ingest_ready = run_q && !took_q && unit_count_q < (ENTRY_W + 1)'(ENTRIES)
       && !(ingest_la_valid && in_needs_rec && !chan_ok_q[intake_rec_q]);
   assign in_take = ingest_la_valid && la_ingest_ready;
-  assign chan_rdata = chan_q[intake_rec_q];
   assign rec_close = in_take && ingest_la_re.tag.last_in_group;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,8 +193,8 @@ module hsd_lookahead
       .rst_n           (rst_n),
       .frame_pre_valid (in_take && !ingest_la_re.tag.erased),
       .frame_pre_re    (ingest_la_re),
-      .frame_pre_sh    (chan_rdata.sh),
-      .frame_pre_h     (chan_rdata.h),
+      .frame_pre_sh    (sh_q[intake_rec_q]),
+      .frame_pre_h     (h_q[intake_rec_q]),
       .frame_pre_gdiag (gram_q[intake_rec_q].diag),
       .pre_frame_valid (pre_valid),
       .pre_frame_bundle(pre_bundle)
