@@ -2,7 +2,13 @@
 module hsd_lookahead
   import hsd_pkg::*;
   import hsd_lookahead_pkg::*;
-(
+#(
+    parameter int unsigned RECORDS = LA_RECORDS,    // records in use, smaller only for proofs
+    // Ingest stages at most LA_PATH_DEPTH REs, and the unit takes no more, so
+    // one slot per RE serves the bundle buffer and the path FIFO alike. A
+    // power of two.
+    parameter int unsigned ENTRIES = LA_PATH_DEPTH
+) (
     input  logic     clk,
     input  logic     rst_n,
     input  logic     ingest_la_valid,
@@ -20,14 +26,11 @@ module hsd_lookahead
 );
 
   // SIZES
-  // Ingest stages at most LA_PATH_DEPTH REs, and the unit takes no more, so
-  // one slot per RE serves the bundle buffer and the path FIFO alike.
-  localparam int unsigned ENTRIES = LA_PATH_DEPTH;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned PRE_QUEUE = 2 ** $clog2(LA_PRE_LATENCY / 2 + 1);
   localparam int unsigned PRE_W = $clog2(PRE_QUEUE);
   localparam int unsigned PAIRS = MAX_LAYERS * (MAX_LAYERS - 1) / 2;
-  localparam int unsigned HELD_W = $clog2(LA_RECORDS + 1);
+  localparam int unsigned HELD_W = $clog2(RECORDS + 1);
 
   function automatic int unsigned pair_id(int unsigned i, int unsigned j);
     return i * (2 * MAX_LAYERS - i - 1) / 2 + j - i - 1;
@@ -80,9 +83,9 @@ module hsd_lookahead
   // A record's channel is open to the intake from its write until the
   // group's last RE passes the intake, and its order is open to the chain
   // from its write until the last RE leaves for the chain, which frees it.
-  logic [LA_RECORDS-1:0] chan_ok_q;
-  logic [LA_RECORDS-1:0] ord_ok_q;
-  order_t ord_q[LA_RECORDS];
+  logic [RECORDS-1:0] chan_ok_q;
+  logic [RECORDS-1:0] ord_ok_q;
+  order_t ord_q[RECORDS];
   logic [HELD_W-1:0] held_q;
   logic [HELD_W-1:0] held_next;
   logic free_q;
@@ -102,8 +105,8 @@ module hsd_lookahead
       ord_ok_q  <= '0;
     end else begin
       held_q <= held_next;
-      free_q <= held_next < HELD_W'(LA_RECORDS);
-      for (int unsigned r = 0; r < LA_RECORDS; r++) begin
+      free_q <= held_next < HELD_W'(RECORDS);
+      for (int unsigned r = 0; r < RECORDS; r++) begin
         if (rec_close && intake_rec_q == LA_REC_W'(r)) begin
           chan_ok_q[r] <= 1'b0;
         end else if (qr_la_grp_valid && qr_la_grp.rec == LA_REC_W'(r)) begin
@@ -127,9 +130,9 @@ module hsd_lookahead
   // RECORD STORE
   // The records stay in flops, because a register file tile of 64 entries
   // with eight of them used takes more area.
-  logic [3:0] sh_q[LA_RECORDS];
-  ant_vec_t [MAX_LAYERS-1:0] h_q[LA_RECORDS];
-  gram_t gram_q[LA_RECORDS];
+  logic [3:0] sh_q[RECORDS];
+  ant_vec_t [MAX_LAYERS-1:0] h_q[RECORDS];
+  gram_t gram_q[RECORDS];
   gram_t gram_wdata;
 
   always_comb begin
@@ -174,7 +177,7 @@ module hsd_lookahead
     end else begin
       took_q <= in_take;
       if (rec_close) begin
-        intake_rec_q <= (intake_rec_q == LA_REC_W'(LA_RECORDS - 1)) ? '0 : intake_rec_q + 1'b1;
+        intake_rec_q <= (intake_rec_q == LA_REC_W'(RECORDS - 1)) ? '0 : intake_rec_q + 1'b1;
       end
       unit_count_q <= unit_count_q + (ENTRY_W + 1)'(in_take) - (ENTRY_W + 1)'(path_pop);
     end

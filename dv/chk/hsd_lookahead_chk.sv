@@ -2,7 +2,8 @@
 module hsd_lookahead_chk
   import hsd_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = 64,
+    parameter  int unsigned RECORDS = LA_RECORDS,
+    parameter  int unsigned ENTRIES = LA_PATH_DEPTH,
     localparam int unsigned ENTRY_W = $clog2(ENTRIES)
 ) (
     input logic                    clk,
@@ -43,16 +44,16 @@ module hsd_lookahead_chk
   // Takes go round the records in order, and each record is written once
   // per take and freed once, after both writes.
   logic [LA_REC_W-1:0] take_rec_q;
-  logic [LA_RECORDS-1:0] taken_q;
-  logic [LA_RECORDS-1:0] grp_done_q;
-  logic [LA_RECORDS-1:0] ord_done_q;
-  logic [LA_RECORDS-1:0] paired_q;  // an RE has taken the record at the intake
-  logic [GRP_W-1:0] paired_grp_q[LA_RECORDS];
-  logic [$clog2(LA_RECORDS+1)-1:0] held;
+  logic [RECORDS-1:0] taken_q;
+  logic [RECORDS-1:0] grp_done_q;
+  logic [RECORDS-1:0] ord_done_q;
+  logic [RECORDS-1:0] paired_q;  // an RE has taken the record at the intake
+  logic [GRP_W-1:0] paired_grp_q[RECORDS];
+  logic [$clog2(RECORDS+1)-1:0] held;
 
   always_comb begin
     held = '0;
-    for (int unsigned r = 0; r < LA_RECORDS; r++) begin
+    for (int unsigned r = 0; r < RECORDS; r++) begin
       held += taken_q[r];
     end
   end
@@ -66,9 +67,9 @@ module hsd_lookahead_chk
       paired_q   <= '0;
     end else begin
       if (qr_la_take) begin
-        take_rec_q <= (take_rec_q == LA_REC_W'(LA_RECORDS - 1)) ? '0 : take_rec_q + 1'b1;
+        take_rec_q <= (take_rec_q == LA_REC_W'(RECORDS - 1)) ? '0 : take_rec_q + 1'b1;
       end
-      for (int unsigned r = 0; r < LA_RECORDS; r++) begin
+      for (int unsigned r = 0; r < RECORDS; r++) begin
         if (qr_la_take && take_rec_q == LA_REC_W'(r)) begin
           taken_q[r] <= 1'b1;
         end else if (rec_free && rec_free_id == LA_REC_W'(r)) begin
@@ -175,7 +176,7 @@ module hsd_lookahead_chk
   assert property (qr_la_take |-> la_qr_free);
 
   records_full_means_wait :
-  assert property (held == $bits(held)'(LA_RECORDS) |-> !la_qr_free);
+  assert property (held == $bits(held)'(RECORDS) |-> !la_qr_free);
 
   take_of_free_record :
   assert property (qr_la_take |-> !taken_q[take_rec_q]);
@@ -222,7 +223,7 @@ module hsd_lookahead_chk
 
   // COVER
   qr_waits_cover :
-  cover property (held == $bits(held)'(LA_RECORDS) && !la_qr_free);
+  cover property (held == $bits(held)'(RECORDS) && !la_qr_free);
 
   erased_last_cover :
   cover property (in_fire && ingest_la_re.tag.erased && ingest_la_re.tag.last_in_group);
@@ -233,6 +234,7 @@ module hsd_lookahead_chk
 endmodule
 
 bind hsd_lookahead hsd_lookahead_chk #(
+    .RECORDS(RECORDS),
     .ENTRIES(ENTRIES)
 ) u_hsd_lookahead_chk (
     .clk            (clk),
