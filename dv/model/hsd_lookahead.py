@@ -1,19 +1,25 @@
 import math
 from dataclasses import dataclass, field
-from math import isqrt
+from fractions import Fraction
+from types import SimpleNamespace
 
-from hsd_model import BIT_POSITIONS, DMAX, amplitudes, cmul, cmul_conj, dist1, fits, sat, zigzag
+from hsd_model import (DMAX, NUM_ANT, ZERO_DIAG_MIN, _center, _leaf_choice, amplitudes, apriori_cost, cmul,
+                       cmul_conj, cost_tables, dist1, fits, preferred_bit, read_apriori, sat)
 
 # CONSTANTS
 MOMENT_FRAC = 16  # fraction bits of tau, rho, the means and the variances
-INDEX_MAX = 127  # table index, in eighths of a natural LLR unit
+INDEX_MAX = 127  # moment table index, in eighths of a natural LLR unit
 VARIANCE_MIN = 64  # 2^-10 squared lattice steps
 WEIGHT_MAX = (1 << 40) - 1
-DELTA_MIN = 1 << 20  # the zero-diagonal threshold of QR
-RTILDE_WIDTH = 20
-YTILDE_WIDTH = 28
+CHAIN_SHIFT = 12  # the chain works in units of 2^12 G units
+PIVOT_MIN = ZERO_DIAG_MIN >> CHAIN_SHIFT
+RECIP_INDEX_BITS = 8
+RECIP_STEP_BITS = 8  # bits between table points, interpolated
+RECIP_FRAC = 18  # a reciprocal value stands for 1 / (1 + f) as 2^18 / (1 + f)
+FACTOR_FRAC = 16  # fraction bits of the LDL^H factor U
+FACTOR_WIDTH = 27
 
-# Widths of the exact quantities, two's complement unless listed in UNSIGNED
+# Widths, two's complement unless listed in UNSIGNED
 WIDTHS = {
     "tau": 18,
     "rho": 17,
@@ -22,33 +28,43 @@ WIDTHS = {
     "mean": 21,
     "variance": 25,
     "weight": 40,
-    "gram": 37,
+    "matched": 35,
+    "rhs": 38,
+    "prior": 33,
+    "loaded": 29,
+    "cost": 24,
+    "gram": 25,
     "gram_diag": 36,
-    "matched": 46,
-    "prior": 45,
-    "delta": 41,
-    "root": 21,
-    "numerator": 38,
-    "alpha": 36,
-    "rhs": 47,
-    "beta": 47,
-    "choice": 52,
+    "numerator": 26,
+    "schur": 26,
+    "pivot": 29,
+    "factor": FACTOR_WIDTH,
+    "alpha": 24,
+    "reduced": 39,
+    "beta": 40,
+    "choice": 44,
     "center": 30,
 }
-UNSIGNED = {"rho", "mu", "square", "variance", "weight", "gram_diag", "delta", "root", "alpha"}
+UNSIGNED = {"rho", "mu", "square", "variance", "weight", "loaded", "cost", "gram_diag", "pivot", "alpha"}
 
 # TABLES
 
 
+def _round_half_up(value):
+    return math.floor(value + Fraction(1, 2))
+
+
 def generate_tables():
-    # Generator of the committed tables below, the only place with floating point
+    # Moment tables, the only place with floating point, and the reciprocal table, exact
     tanh = []
     sech2 = []
     for index in range(INDEX_MAX + 1):
         x = index / 16.0
         tanh.append(int(math.floor(math.tanh(x) * (1 << MOMENT_FRAC) + 0.5)))
         sech2.append(int(math.floor((1 << MOMENT_FRAC) / math.cosh(x) ** 2 + 0.5)))
-    return tanh, sech2
+    steps = 1 << RECIP_INDEX_BITS
+    recip = [_round_half_up(Fraction(1 << (RECIP_FRAC + RECIP_INDEX_BITS), steps + index)) for index in range(steps + 1)]
+    return tanh, sech2, recip
 
 
 # round(2^16 tanh(x / 16)) and round(2^16 / cosh(x / 16)^2) for x = 0 to 127
@@ -70,6 +86,7 @@ SECH2_TABLE = [
     15, 13, 12, 11, 9, 8, 7, 6, 6, 5, 4, 4, 3, 3, 3, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0,
     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
 ]
+RECIP_TABLE = generate_tables()[2]
 
 
 # WIDTH RECORD
@@ -91,7 +108,7 @@ class WidthRecord:
         return value
 
     def note(self, name, value):
-        # A value before a saturation that should never act, recorded but not checked
+        # A value before a saturation, recorded but not checked
         if abs(value) > self.peak.get(name, -1):
             self.peak[name] = abs(value)
 
@@ -135,7 +152,7 @@ def dimension_moments(taus, rhos, record=_NO_RECORD):
 
 
 def level_moments(la_bits, frac_a, qm, record=_NO_RECORD):
-    # Complex mean and floored complex variance of one level's symbol from its Qm a priori bytes
+    # Complex mean and floored variance of one symbol from its Qm a priori bytes
     moments = [bit_moments(la, frac_a) for la in la_bits]
     for tau, rho in moments:
         record.check("tau", tau)
@@ -148,196 +165,264 @@ def level_moments(la_bits, frac_a, qm, record=_NO_RECORD):
     return (mean_i, mean_q), variance
 
 
+# RECIPROCAL
+
+
 def recip(value):
-    # Normalized reciprocal as QR forms M_k: 2^(b + 17) // value, a value in (2^17, 2^18]
+    # Normalized reciprocal r and bit length b of a positive value x, with 1/x close to r 2^-(18 + b - 1): the
+    # table at the top 8 bits below the leading one, interpolated on the next 8
     bits = value.bit_length()
-    return (1 << (bits + 17)) // value, bits
+    lead = RECIP_INDEX_BITS + RECIP_STEP_BITS
+    top = ((value << lead) >> (bits - 1)) - (1 << lead)
+    index = top >> RECIP_STEP_BITS
+    step = top & ((1 << RECIP_STEP_BITS) - 1)
+    slope = RECIP_TABLE[index] - RECIP_TABLE[index + 1]
+    return RECIP_TABLE[index] - ((slope * step + (1 << (RECIP_STEP_BITS - 1))) >> RECIP_STEP_BITS), bits
+
+
+def _shift_round(value, shift):
+    # value 2^-shift, rounded half up, for a shift of either sign
+    if shift <= 0:
+        return value << -shift
+    return (value + (1 << (shift - 1))) >> shift
 
 
 def prior_weight(variance, nv_m, nv_e, sh, record=_NO_RECORD):
-    # g = sigma^2 2^(2 sh) / v in squared yh units per squared lattice step
+    # g = sigma^2 2^(2 sh) / v in squared Hn units per squared lattice step, the units of G
     mult, bits = recip(variance)
     product = max(1, nv_m) * mult
-    shift = nv_e + 2 * sh - bits - 1
-    if shift >= 0:
-        weight = product << shift
-    else:
-        weight = (product + (1 << (-shift - 1))) >> -shift
+    weight = _shift_round(product, RECIP_FRAC - 16 + bits - 1 - nv_e - 2 * sh)
     return record.check("weight", min(WEIGHT_MAX, weight))
 
 
-# COST TABLES
-
-
-def cost_tables(costs, prefer, qm, layers):
-    # cI_k and cQ_k per level, indexed like amplitudes()
-    side = 1 << (qm // 2)
-    in_phase = []
-    quadrature = []
-    for k in range(layers):
-        tables = ([0] * side, [0] * side)
-        for q in range(qm):
-            b = k * qm + q
-            for position in BIT_POSITIONS[qm][q][1 - prefer[b]]:
-                tables[q % 2][position] += costs[b]
-        in_phase.append(tables[0])
-        quadrature.append(tables[1])
-    return in_phase, quadrature
-
-
-# LOOK-AHEAD DESCENT
+# GROUP RECORD
 
 
 @dataclass
-class Lookahead:
-    path: list  # (t, u) by level, the leaf at level 0
-    centers: list  # Euclidean center e_k along the path
-    peds: list  # partial distance with costs, PED_0 to PED_(L-1)
+class GroupRecord:
+    sh: int
+    h: list  # h[a][l], the channel before the exponent, layer order
+    gram: list  # G[i][j] of Hn, layer order, every entry
+
+
+def group_record(H, layers):
+    # What QR hands over at the start of a soft group: the exponent, the raw columns and G of Hn, as QR forms them
+    peak = max(abs(H[a][l][p]) for a in range(NUM_ANT) for l in range(layers) for p in (0, 1))
+    sh = 16 - peak.bit_length() if 0 < peak < (1 << 15) else 0
+    h = [[tuple(H[a][l]) for l in range(layers)] for a in range(NUM_ANT)]
+
+    def inner(i, j):
+        parts = [cmul_conj(h[a][i], h[a][j]) for a in range(NUM_ANT)]
+        return sum(p[0] for p in parts) << (2 * sh), sum(p[1] for p in parts) << (2 * sh)
+
+    return GroupRecord(sh, h, [[inner(i, j) for j in range(layers)] for i in range(layers)])
+
+
+# INTAKE
+
+
+@dataclass
+class Bundle:
+    # Per layer, in layer order: what waits for the order
+    rhs: list  # z_l 2^sh, chain units
+    prior: list  # g_l m_l, chain units
+    loaded: list  # G_ll + g_l, chain units
+    costs: list  # a_b per bit, layer order
+    prefer: list  # p_b per bit, layer order
     means: list
     variances: list
     weights: list
-    alpha: list  # curvature of each level, None at level 0
-    beta: list  # linear term of each level along the path, None at level 0
 
 
-def group_products(qr, record=_NO_RECORD):
-    # P = R^H R, upper triangle, from R alone
-    size = qr.layers
-    gram = [[None] * size for _ in range(size)]
-    for k in range(size):
-        for j in range(k, size):
-            re = im = 0
-            for i in range(k + 1):
-                p = cmul_conj(qr.R[i][k], qr.R[i][j])
-                re += p[0]
-                im += p[1]
-            if j == k:
-                assert im == 0
-                record.check("gram_diag", re)
-            record.check_pair("gram", (re, im))
-            gram[k][j] = (re, im)
-    return gram
+def noise_fields(nv):
+    nv_m = nv & 0xFFF
+    return max(1, nv_m), (nv >> 12) & 0xF
+
+
+def intake(grp, y, nv, la_bytes, frac_a, qm, record=_NO_RECORD):
+    # One soft RE in layer order; la_bytes in output order, all zeros with ZAPR
+    layers = len(grp.gram)
+    nv_m, nv_e = noise_fields(nv)
+    la_bits = [read_apriori(v) for v in la_bytes]
+    scale = SimpleNamespace(sh=grp.sh, nv_m=nv_m, nv_e=nv_e)
+    costs = [record.check("cost", apriori_cost(v, scale, scale, frac_a)) for v in la_bits]
+    prefer = [preferred_bit(v) for v in la_bits]
+
+    bundle = Bundle([], [], [], costs, prefer, [], [], [])
+    for l in range(layers):
+        mean, variance = level_moments(la_bits[l * qm:(l + 1) * qm], frac_a, qm, record)
+        weight = prior_weight(variance, nv_m, nv_e, grp.sh, record)
+
+        # Matched filter on the raw channel, exact, then both exponents at once
+        re = im = 0
+        for a in range(NUM_ANT):
+            p = cmul_conj(grp.h[a][l], y[a])
+            re += p[0]
+            im += p[1]
+        record.check_pair("matched", (re, im))
+        rhs = record.check_pair("rhs", tuple(_shift_round(part, CHAIN_SHIFT - 2 * grp.sh) for part in (re, im)))
+        prior = record.check_pair("prior", tuple(_shift_round(weight * part, MOMENT_FRAC + CHAIN_SHIFT)
+                                                 for part in mean))
+        diagonal = record.check("gram_diag", grp.gram[l][l][0])
+        loaded = record.check("loaded", _shift_round(diagonal + weight, CHAIN_SHIFT))
+
+        bundle.rhs.append(rhs)
+        bundle.prior.append(prior)
+        bundle.loaded.append(loaded)
+        bundle.means.append(mean)
+        bundle.variances.append(variance)
+        bundle.weights.append(weight)
+    return bundle
+
+
+# CHAIN
+
+
+@dataclass
+class Chain:
+    path: list  # (t, u) by level, None at level 0
+    alpha: list  # by level, None at level 0
+    beta: list
+    pivots: list  # d_k for the levels below the root
+    factors: list  # U[k][j]
+    reduced: list  # V_k, the right-hand side without the level's own prior
+
+
+def _factor_product(u, value):
+    # conj(U) value, U with FACTOR_FRAC fraction bits, rounded half up to an integer per part
+    p = cmul_conj(u, value)
+    rnd = 1 << (FACTOR_FRAC - 1)
+    return (p[0] + rnd) >> FACTOR_FRAC, (p[1] + rnd) >> FACTOR_FRAC
 
 
 def _choose(alpha, beta, costs, amps, record):
-    # Amplitude of smallest alpha t^2 - 2 beta t + 2^16 c(t), ties to the smaller amplitude
+    # Amplitude of smallest alpha t^2 - 2 beta t + 2^4 c(t), ties to the smaller amplitude
     best = None
     pick = None
     for n, t in enumerate(amps):
-        value = record.check("choice", alpha * t * t - 2 * beta * t + (costs[n] << 16))
+        value = record.check("choice", alpha * t * t - 2 * beta * t + (costs[n] << (16 - CHAIN_SHIFT)))
         if best is None or value < best:
             best, pick = value, t
     return pick
 
 
-def _leaf(e, r, amps, cost_i, cost_q):
-    # The leaf processor's choice: smallest A + cI and B + cQ, ties to the earlier amplitude in zigzag order
-    side = len(amps)
-    pick = []
-    for x, costs in ((e[0], cost_i), (e[1], cost_q)):
-        order = zigzag(x, r, side)
-        full = [dist1(x, r, a) + costs[amps.index(a)] for a in order]
-        pick.append(order[full.index(min(full))])
-    return tuple(pick)
-
-
-def lookahead(qr, rot, qm, la_levels, frac_a, costs, prefer, record=_NO_RECORD):
-    # la_levels, costs and prefer are per bit, indexed by level as in the search
-    size = qr.layers
+def chain(bundle, gram, order, qm, record=_NO_RECORD):
+    # Levels L-1 to 1 of the look-ahead descent once the order is known
+    size = len(order)
     amps = amplitudes(qm)
+
+    # Selection into level order, from the upper triangle in chain units
+    def ap(i, j):
+        a, b = order[i], order[j]
+        if a <= b:
+            return tuple(_shift_round(part, CHAIN_SHIFT) for part in gram[a][b])
+        re, im = (_shift_round(part, CHAIN_SHIFT) for part in gram[b][a])
+        return re, -im
+
+    costs = [bundle.costs[order[k] * qm + q] for k in range(size) for q in range(qm)]
+    prefer = [bundle.prefer[order[k] * qm + q] for k in range(size) for q in range(qm)]
     cost_i, cost_q = cost_tables(costs, prefer, qm, size)
-
-    # Priors of every level
-    means = []
-    variances = []
-    weights = []
     for k in range(size):
-        mean, variance = level_moments(la_levels[k * qm:(k + 1) * qm], frac_a, qm, record)
-        means.append(mean)
-        variances.append(variance)
-        weights.append(prior_weight(variance, rot.nv_m, rot.nv_e, qr.sh, record))
+        for j in range(k, size):
+            record.check_pair("gram", ap(k, j))
 
-    # Group products and matched filter
-    gram = group_products(qr, record)
-    matched = []
-    for k in range(size):
-        re = im = 0
-        for i in range(k + 1):
-            p = cmul_conj(qr.R[i][k], rot.yh[i])
-            re += p[0]
-            im += p[1]
-        matched.append(record.check_pair("matched", (re, im)))
-
-    # Augmented rows for the levels below the root, look-ahead terms for the levels above the leaf
-    rt = [[(0, 0)] * size for _ in range(size)]
-    yt = [(0, 0)] * size
-    alpha = [None] * size
+    # LDL^H rows from level 0 up, and the look-ahead terms of every level above the leaf
     numer = [[None] * size for _ in range(size)]
-    omega = [None] * size
+    factor = [[None] * size for _ in range(size)]
+    solved = [None] * size
+    reduced = [None] * size
+    alpha = [None] * size
+    pivots = []
     for k in range(size):
-        taken = sum(rt[i][k][0] ** 2 + rt[i][k][1] ** 2 for i in range(k))
+        taken = 0
+        for i in range(k):
+            taken += _factor_product(factor[i][k], numer[i][k])[0]
         for j in range(k + 1, size):
-            re, im = gram[k][j]
+            re, im = ap(k, j)
             for i in range(k):
-                p = cmul_conj(rt[i][k], rt[i][j])
+                p = _factor_product(factor[i][k], numer[i][j])
                 re -= p[0]
                 im -= p[1]
             numer[k][j] = record.check_pair("numerator", (re, im))
-        re, im = matched[k]
+        re, im = bundle.rhs[order[k]]
         for i in range(k):
-            p = cmul_conj(rt[i][k], yt[i])
+            p = _factor_product(factor[i][k], solved[i])
             re -= p[0]
             im -= p[1]
-        omega[k] = record.check_pair("rhs", (re, im))
+        reduced[k] = record.check_pair("reduced", (re, im))
+        record.check("schur", taken)
         if k >= 1:
-            alpha[k] = record.check("alpha", max(0, gram[k][k][0] - taken))
+            alpha[k] = record.check("alpha", max(0, ap(k, k)[0] - taken))
         if k == size - 1:
             break
 
-        delta = record.check("delta", max(DELTA_MIN, gram[k][k][0] + weights[k] - taken))
-        root = record.check("root", isqrt(delta))
-        mult, bits = recip(root)
-        half = 1 << (bits + 16)
+        pivot = record.check("pivot", max(PIVOT_MIN, bundle.loaded[order[k]] - taken))
+        pivots.append(pivot)
+        mult, bits = recip(pivot)
+        shift = RECIP_FRAC + bits - 1 - FACTOR_FRAC
         for j in range(k + 1, size):
-            raw = [(part * mult + half) >> (bits + 17) for part in numer[k][j]]
-            record.note("rtilde", max(map(abs, raw)))
-            rt[k][j] = tuple(sat(part, RTILDE_WIDTH) for part in raw)
-        prior = record.check_pair("prior", tuple((weights[k] * part + (1 << 15)) >> 16 for part in means[k]))
-        total = record.check_pair("rhs", (omega[k][0] + prior[0], omega[k][1] + prior[1]))
-        raw = [(part * mult + half) >> (bits + 17) for part in total]
-        record.note("ytilde", max(map(abs, raw)))
-        yt[k] = tuple(sat(part, YTILDE_WIDTH) for part in raw)
+            raw = [_shift_round(part * mult, shift) for part in numer[k][j]]
+            record.note("factor_raw", max(map(abs, raw)))
+            factor[k][j] = record.check_pair("factor", tuple(sat(part, FACTOR_WIDTH) for part in raw))
+        prior = bundle.prior[order[k]]
+        solved[k] = record.check_pair("reduced", (reduced[k][0] + prior[0], reduced[k][1] + prior[1]))
 
     # Descent from the root, one choice per dimension
     path = [None] * size
     beta = [None] * size
     for k in range(size - 1, 0, -1):
-        re, im = omega[k]
+        re, im = reduced[k]
         for j in range(k + 1, size):
             p = cmul(numer[k][j], path[j])
             re -= p[0]
             im -= p[1]
         beta[k] = record.check_pair("beta", (re, im))
         path[k] = (_choose(alpha[k], re, cost_i[k], amps, record), _choose(alpha[k], im, cost_q[k], amps, record))
+    return Chain(path, alpha, beta, pivots, factor, reduced)
 
-    # Leaf, centers and partial distances along the path
+
+def lookahead(H, y, nv, layers, qm, order, la_bytes, frac_a, erased=False, record=_NO_RECORD):
+    # The whole unit for one RE: its path by level, None at level 0, and zeros for an erased RE
+    if erased:
+        return [(0, 0)] * layers
+    grp = group_record(H, layers)
+    bundle = intake(grp, y, nv, la_bytes, frac_a, qm, record)
+    return chain(bundle, grp.gram, order, qm, record).path
+
+
+# ALONG THE PATH
+
+
+@dataclass
+class Descent:
+    path: list  # (t, u) by level, the soft leaf at level 0
+    centers: list  # e_k along the path
+    peds: list  # PED_0 to PED_(L-1), with costs
+
+
+def along_path(qr, rot, qm, path, costs, prefer, record=_NO_RECORD):
+    # Rotation's part: centers and partial distances with costs along the given levels L-1 to 1, then the
+    # soft leaf. costs and prefer are per bit by level, as the search takes them.
+    size = qr.layers
+    amps = amplitudes(qm)
+    cost_i, cost_q = cost_tables(costs, prefer, qm, size)
+    full = list(path[:size])
     centers = [None] * size
     peds = [0] * (size + 1)
     for k in range(size - 1, -1, -1):
-        e_re, e_im = rot.yh[k]
-        for j in range(k + 1, size):
-            p = cmul(qr.R[k][j], path[j])
-            e_re -= p[0]
-            e_im -= p[1]
-        centers[k] = record.check_pair("center", (e_re, e_im))
+        centers[k] = record.check_pair("center", _center(qr, rot.yh, full, k))
         r = qr.R[k][k][0]
         if k == 0:
-            path[0] = _leaf(centers[0], r, amps, cost_i[0], cost_q[0])
-        t, u = path[k]
+            full[0] = _leaf_choice(centers[0], r, amps, cost_i[0], cost_q[0]).sym
+        t, u = full[k]
         cost = cost_i[k][amps.index(t)] + cost_q[k][amps.index(u)]
-        peds[k] = min(DMAX, peds[k + 1] + dist1(e_re, r, t) + dist1(e_im, r, u) + cost)
-    return Lookahead(path, centers, peds[:size], means, variances, weights, alpha, beta)
+        peds[k] = min(DMAX, peds[k + 1] + dist1(centers[k][0], r, t) + dist1(centers[k][1], r, u) + cost)
+    return Descent(full, centers, peds[:size])
 
 
-def lookahead_path(qr, rot, qm, la_levels, frac_a, costs, prefer):
-    return lookahead(qr, rot, qm, la_levels, frac_a, costs, prefer).path
+def first_path(H, y, nv, qr, rot, qm, la_bytes, frac_a, costs, prefer):
+    # First descent of a soft RE: the look-ahead path above the leaf (none at L = 1) and the soft leaf
+    above = [None] * qr.layers
+    if qr.layers >= 2:
+        above = lookahead(H, y, nv, qr.layers, qm, qr.order, la_bytes, frac_a)
+    return along_path(qr, rot, qm, above, costs, prefer).path

@@ -132,6 +132,46 @@ def lookahead_path(qr, rot, qm, la_level, frac_a, tables, estimator="variance"):
     return syms
 
 
+def lookahead_path_gram(H, y, nv, qm, order, la_level, frac_a, tables):
+    # The same estimator on the exact inputs of the look-ahead unit, Hn and y, in place of R and yh: per level
+    # above the leaf the Schur complement of the levels below with their priors, without the level's own prior.
+    # Returns the path by level with None at level 0.
+    size = len(order)
+    peak = max(abs(H[a][l][p]) for a in range(m.NUM_ANT) for l in range(size) for p in (0, 1))
+    sh = 0
+    if 0 < peak < (1 << 15):
+        sh = 15 - peak.bit_length() + 1
+    hn = np.array([[complex(*H[a][l]) for l in order] for a in range(m.NUM_ANT)]) * 2.0 ** sh
+    yv = np.array([complex(*v) for v in y]) * 2.0 ** sh
+    nv_m = max(1, nv & 0xFFF)
+    sigma2 = nv_m * 2.0 ** ((nv >> 12) + 2 * sh)
+    amps = np.array(amplitudes(qm), dtype=float)
+    means = np.zeros(size, dtype=complex)
+    weight = np.zeros(size)
+    for k in range(size):
+        means[k], variance = apriori_moments(la_level[k * qm:(k + 1) * qm], frac_a, qm)
+        weight[k] = sigma2 / max(VARIANCE_FLOOR, variance)
+    gram = hn.conj().T @ hn
+    loaded = gram + np.diag(weight)
+    rhs = hn.conj().T @ yv + weight * means
+
+    syms = [None] * size
+    for k in range(size - 1, 0, -1):
+        below = list(range(k))
+        gain = np.linalg.solve(loaded[np.ix_(below, below)], loaded[below, :])
+        schur = gram[k, :] - loaded[k, below] @ gain
+        beta = (rhs[k] - weight[k] * means[k]) - loaded[k, below] @ np.linalg.solve(loaded[np.ix_(below, below)],
+                                                                                     rhs[below])
+        beta -= sum(schur[j] * complex(*syms[j]) for j in range(k + 1, size))
+        alpha = schur[k].real
+        pick = []
+        for part, cost in ((beta.real, tables[0][k]), (beta.imag, tables[1][k])):
+            metric = alpha * amps * amps - 2 * part * amps + np.asarray(cost) * 65536.0
+            pick.append(int(amps[int(np.argmin(metric))]))
+        syms[k] = tuple(pick)
+    return syms
+
+
 def full_metric_path(qr, rot, qm, la_level, frac_a, costs, prefer):
     # First descent that chooses every level above the leaf on the full metric, then the soft leaf: per dimension
     # the amplitude of smallest r^2 t^2 - 2 r e t + 2^16 c(t), exact, ties to the earlier one in zigzag order.
@@ -182,3 +222,34 @@ def maxlog_apriori_float(H, y, sigma2, qm, layers, la_nat):
 def soft_search(qr, rot, qm, radius_mode, costs, prefer, node_limit=None, avg=None, **options):
     # The model's one search with a priori, in the argument order of the study
     return m.search(qr, rot, qm, radius_mode, node_limit, avg, costs=costs, prefer=prefer, **options)
+
+
+# LOOK-AHEAD FIRST DESCENT
+
+
+def detect_lookahead(H, y, nv, cfg, node_limit=None, qr=None, la=None):
+    # hsd_model.detect with the look-ahead path as the first descent of a soft RE, as the look-ahead unit and
+    # rotation form it; a hard RE and a soft RE at L = 1 are detected exactly as hsd_model.detect does
+    import hsd_lookahead
+
+    if not m._cfg(cfg, "soft") or m._cfg(cfg, "layers") == 1:
+        return m.detect(H, y, nv, cfg, node_limit=node_limit, qr=qr, la=la)
+    if la is None:
+        raise ValueError("a soft RE needs its a priori bytes, all zeros with ZAPR")
+    qm = m._cfg(cfg, "qm")
+    frac = m._cfg(cfg, "frac")
+    clip = m._cfg(cfg, "clip")
+    radius_mode = m._cfg(cfg, "radius_mode")
+    frac_a = m._cfg(cfg, "apr_frac")
+    extrinsic = not m._cfg(cfg, "post")
+    if qr is None:
+        qr = m.qr_group(H, m._cfg(cfg, "layers"), m._cfg(cfg, "order_mode"))
+    rot = m.rotate(qr, y, nv, qm, frac, clip)
+    la_level, costs, prefer = m.apriori_inputs(qr, rot, la, qm, frac_a)
+    path = hsd_lookahead.first_path(H, y, nv, qr, rot, qm, list(la), frac_a, costs, prefer)
+    res = m.search(qr, rot, qm, radius_mode, node_limit, m._cfg(cfg, "avg"), costs=costs, prefer=prefer,
+                   first_path=path, extrinsic=extrinsic)
+    out, posterior = m.soft_llr_levels(qr, rot, res, qm, clip, radius_mode, la_level, frac, frac_a, costs, prefer,
+                                       extrinsic)
+    return m.Detection(m.from_levels(qr, out, qm), res, qr, rot, m.output_bits(qr, res.ml_bits, qm),
+                       m.from_levels(qr, posterior, qm), path)

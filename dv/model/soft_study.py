@@ -13,17 +13,18 @@ from budget_study import AVG, CAP, CLIP, FRAC, RADIUS, draw, prepare, run_schedu
 MI_A = 0.5
 FRAC_A = FRAC
 LAYERS = 4
+AGREEMENT = "integer equals floating point"
 
 # Look-ahead use: estimator variances (None without an estimator), seed or first descent, and the bound that
-# clears columns and rows. "descent" is the withdrawn first descent on the full metric, and "none" slices the
-# levels above the leaf inside the search.
+# clears columns and rows. "descent" is the withdrawn first descent on the full metric, "none" slices the levels
+# above the leaf inside the search, and "lookahead" is the look-ahead unit's integer path with rotation's soft leaf.
 VARIANTS = {
     "seed-var": dict(estimator="variance", use="seed", tight=True),
     "seed-mean": dict(estimator="mean", use="seed", tight=True),
     "none": dict(estimator=None, use=None, tight=True),
     "descent": dict(estimator=None, use="descent", tight=True),
     "path": dict(estimator="variance", use="path", tight=True),
-    "path-int": dict(estimator="integer", use="path", tight=True),
+    "lookahead": dict(estimator="integer", use="path", tight=True),
     "path-mean": dict(estimator="mean", use="path", tight=True),
     "path-greedy": dict(estimator="greedy", use="path", tight=True),
     "seed-greedy": dict(estimator="greedy", use="seed", tight=True),
@@ -45,14 +46,17 @@ def setup(H, y, nv, pilot, qm, la):
     return qr, rot, la_level, costs, prefer
 
 
-def options(variant, qr, rot, qm, la_level, costs, prefer):
+def integer_path(H, y, nv, qr, rot, qm, la, costs, prefer):
+    return hsd_lookahead.first_path(H, y, nv, qr, rot, qm, [int(v) for v in la], FRAC_A, costs, prefer)
+
+
+def options(variant, H, y, nv, la, qr, rot, qm, la_level, costs, prefer):
     design = VARIANTS[variant]
     out = dict(tight=design["tight"])
     if design["use"] == "descent":
         out["first_path"] = s.full_metric_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
     elif design["estimator"] == "integer":
-        path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
-        out["seed" if design["use"] == "seed" else "first_path"] = path
+        out["first_path"] = integer_path(H, y, nv, qr, rot, qm, la, costs, prefer)
     elif design["estimator"] is not None:
         tables = s.cost_tables(costs, prefer, qm, LAYERS)
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, design["estimator"])
@@ -66,7 +70,7 @@ def first_pass(args):
     qr, rot, la_level, costs, prefer = setup(H, y, nv, pilot, qm, la)
     done = {}
     for variant in variants:
-        opts = options(variant, qr, rot, qm, la_level, costs, prefer)
+        opts = options(variant, H, y, nv, la, qr, rot, qm, la_level, costs, prefer)
         res = search(qr, rot, qm, RADIUS, CAP, AVG, costs=costs, prefer=prefer, **opts)
         done[variant] = res.nodes if res.ending == "done" else None
     unlimited = None
@@ -74,8 +78,8 @@ def first_pass(args):
         res = search(qr, rot, qm, RADIUS, costs=costs, prefer=prefer)
         assert res.ending == "done"
         llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
-        unlimited = (res.nodes, s.from_levels(qr, res.ml_bits, qm), llr, starts(qr, rot, qm, la_level, costs, prefer,
-                                                                              res.d_ml))
+        unlimited = (res.nodes, s.from_levels(qr, res.ml_bits, qm), llr,
+                     starts(H, y, nv, la, qr, rot, qm, la_level, costs, prefer, res.d_ml))
         if check:
             # The reference must not depend on where the search starts
             path = s.full_metric_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
@@ -87,7 +91,7 @@ def first_pass(args):
     return done, unlimited
 
 
-def starts(qr, rot, qm, la_level, costs, prefer, d_ml):
+def starts(H, y, nv, la, qr, rot, qm, la_level, costs, prefer, d_ml):
     # Whether the first-descent leaf and each look-ahead leaf are the a posteriori point
     tables = s.cost_tables(costs, prefer, qm, LAYERS)
     babai = list(rot.babai)
@@ -99,15 +103,17 @@ def starts(qr, rot, qm, la_level, costs, prefer, d_ml):
                             ("greedy with costs", "greedy")):
         path = s.lookahead_path(qr, rot, qm, la_level, FRAC_A, tables, estimator)
         hits[name] = s.path_metric(qr, rot, path, tables, qm) == d_ml
-    path = hsd_lookahead.lookahead_path(qr, rot, qm, la_level, FRAC_A, costs, prefer)
+    path = integer_path(H, y, nv, qr, rot, qm, la, costs, prefer)
     hits["look-ahead, integer"] = s.path_metric(qr, rot, path, tables, qm) == d_ml
+    hits[AGREEMENT] = path[1:] == [tuple(v) for v in s.lookahead_path(
+        qr, rot, qm, la_level, FRAC_A, tables, "variance")[1:]]
     return hits
 
 
 def replay(args):
     H, y, nv, pilot, qm, la, variant, nodes = args
     qr, rot, la_level, costs, prefer = setup(H, y, nv, pilot, qm, la)
-    opts = options(variant, qr, rot, qm, la_level, costs, prefer)
+    opts = options(variant, H, y, nv, la, qr, rot, qm, la_level, costs, prefer)
     res = search(qr, rot, qm, RADIUS, nodes, AVG, costs=costs, prefer=prefer, **opts)
     llr = s.soft_llrs(qr, rot, res, qm, CLIP, RADIUS, la, FRAC, FRAC_A, costs, prefer)
     return s.from_levels(qr, res.ml_bits, qm), llr
@@ -135,7 +141,11 @@ def accuracy(workers, variants, seed, nprb, mi, check=False):
           f"p99 {np.percentile(unl_nodes, 99):5.0f}  extrinsic MI {unl_mi[0]:.4f} (histogram {unl_mi[1]:.4f})",
           flush=True)
     for name in first[0][1][3]:
-        print(f"{name} leaf is the a posteriori point on {np.mean([f[1][3][name] for f in first]):.3f} of REs")
+        if name == AGREEMENT:
+            count = sum(f[1][3][name] for f in first)
+            print(f"look-ahead integer path above the leaf equals the floating-point one on {count} of {len(res)} REs")
+        else:
+            print(f"{name} leaf is the a posteriori point on {np.mean([f[1][3][name] for f in first]):.3f} of REs")
     if check:
         point = sum(f[1][4][0] for f in first)
         same = sum(f[1][4][1] for f in first)

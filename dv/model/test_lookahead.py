@@ -2,6 +2,7 @@ import math
 import os
 import sys
 from fractions import Fraction
+from multiprocessing import Pool
 
 import numpy as np
 import pytest
@@ -15,34 +16,51 @@ from hsd_channel import random_channel, random_re  # noqa: E402
 
 FRAC = 3
 AGREEMENT_MIN = 0.99
+DRAW_AGREEMENT_MIN = 2010  # of the 2,016 REs of one study draw
 
 
-def _prepare(H, y, nv, layers, qm, la_bytes, frac_a=FRAC, order_mode=m.ORDER_NATURAL):
-    qr = m.qr_group(H, layers, order_mode)
-    rot = m.rotate(qr, y, nv, qm, FRAC, 127)
-    levels = s.to_levels(qr, list(la_bytes), qm)
-    costs = [s.apriori_cost(v, qr, rot, frac_a) for v in levels]
-    prefer = [s.preferred_bit(v) for v in levels]
-    return qr, rot, levels, costs, prefer
+class Case:
+    def __init__(self, H, y, nv, layers, qm, la_bytes, frac_a=FRAC, order_mode=m.ORDER_NATURAL, symbols=None):
+        self.H, self.y, self.nv, self.layers, self.qm, self.frac_a = H, y, nv, layers, qm, frac_a
+        self.la_bytes = list(la_bytes)
+        self.symbols = symbols
+        self.qr = m.qr_group(H, layers, order_mode)
+        self.rot = m.rotate(self.qr, y, nv, qm, FRAC, 127)
+        self.levels, self.costs, self.prefer = m.apriori_inputs(self.qr, self.rot, self.la_bytes, qm, frac_a)
+        self.tables = s.cost_tables(self.costs, self.prefer, qm, layers)
 
+    def path(self, record=None):
+        extra = {} if record is None else {"record": record}
+        return la.lookahead(self.H, self.y, self.nv, self.layers, self.qm, self.qr.order, self.la_bytes,
+                            self.frac_a, **extra)
 
-def _float_path(qr, rot, qm, levels, frac_a, costs, prefer):
-    tables = s.cost_tables(costs, prefer, qm, qr.layers)
-    return [tuple(sym) for sym in s.lookahead_path(qr, rot, qm, levels, frac_a, tables, "variance")]
+    def float_path(self):
+        # The study's estimator on R and yh
+        return [tuple(v) for v in s.lookahead_path(self.qr, self.rot, self.qm, self.levels, self.frac_a,
+                                                   self.tables, "variance")]
+
+    def gram_path(self):
+        # The same estimator on Hn and y, the unit's own inputs
+        return s.lookahead_path_gram(self.H, self.y, self.nv, self.qm, self.qr.order, self.levels, self.frac_a,
+                                     self.tables)
 
 
 def _random_case(rng, layers, qm, snr, mi=0.5, order_mode=m.ORDER_NATURAL, H=None):
     H, symbols, y, nv, _ = random_re(rng, layers, qm, snr, H=H)
     bits = [b for t, u in symbols for b in m.symbol_bits(qm, t, u)]
-    la_bytes = s.apriori_llrs(rng, bits, mi, FRAC) if mi > 0 else [0] * len(bits)
-    return symbols, _prepare(H, y, nv, layers, qm, la_bytes, order_mode=order_mode)
+    la_bytes = [int(v) for v in s.apriori_llrs(rng, bits, mi, FRAC)] if mi > 0 else [0] * len(bits)
+    return Case(H, y, nv, layers, qm, la_bytes, order_mode=order_mode, symbols=symbols)
+
+
+def _above(path):
+    return [tuple(v) for v in path[1:]]
 
 
 # TABLES
 
 
-def test_tables_match_generator():
-    tanh, sech2 = la.generate_tables()
+def test_moment_tables_match_generator():
+    tanh, sech2, _ = la.generate_tables()
     assert la.TANH_TABLE == tanh
     assert la.SECH2_TABLE == sech2
     assert len(tanh) == len(sech2) == la.INDEX_MAX + 1
@@ -52,6 +70,34 @@ def test_tables_match_generator():
         x = index / 16.0
         for value in (math.tanh(x) * 65536, 65536 / math.cosh(x) ** 2):
             assert abs(value - math.floor(value) - 0.5) > 1e-6
+
+
+def test_reciprocal_table():
+    table = la.RECIP_TABLE
+    assert len(table) == 257
+    assert table[0] == 1 << 18 and table[256] == 1 << 17
+    for index, value in enumerate(table):
+        exact = Fraction(1 << 26, 256 + index)
+        assert abs(value - exact) <= Fraction(1, 2)
+        assert value < 1 << 19
+    assert max(table[i] - table[i + 1] for i in range(256)) < 1 << 10
+
+
+def test_reciprocal_accuracy():
+    # Every 17-bit mantissa, then values of every bit length up to the widest pivot
+    worst = Fraction(0)
+    values = list(range(1 << 16, 1 << 17))
+    rng = np.random.default_rng(5)
+    for bits in range(1, 42):
+        values += [1 << (bits - 1), (1 << bits) - 1]
+        values += [int(v) for v in rng.integers(1 << (bits - 1), 1 << bits, 40, dtype=np.uint64)]
+    for value in values:
+        r, bits = la.recip(value)
+        assert bits == value.bit_length()
+        assert (1 << 17) <= r <= (1 << 18)
+        error = abs(Fraction(r * value, 1 << (17 + bits)) - 1)
+        worst = max(worst, error)
+    assert worst < Fraction(1, 1 << 15), float(worst)
 
 
 def test_bit_moments_index_and_sign():
@@ -120,58 +166,118 @@ def test_moments_against_enumeration(qm):
     assert worst_var < 2 ** -7, worst_var
 
 
-def test_qpsk_moments_are_the_table_entries():
-    for value in (-128, -40, -1, 0, 3, 77, 127):
-        tau, rho = la.bit_moments(value, 2)
-        assert la.dimension_moments([tau], [rho]) == (tau, rho)
-
-
 def test_prior_weight_against_exact_division():
+    # The table's reciprocal against the exact quotient: within 2^-15 relative plus the rounding of the shift
     rng = np.random.default_rng(7)
-    for _ in range(3000):
-        variance = int(rng.integers(la.VARIANCE_MIN, 450 << 16))
+    ceiling = 0
+    for _ in range(4000):
+        variance = int(rng.integers(la.VARIANCE_MIN, 171 << 16))
         nv_m = int(rng.integers(0, 4096))
         nv_e = int(rng.integers(0, 16))
         sh = int(rng.integers(0, 16))
         weight = la.prior_weight(variance, nv_m, nv_e, sh)
         exact = Fraction(max(1, nv_m) << (nv_e + 2 * sh + 16), variance)
-        if exact >= la.WEIGHT_MAX:
+        if exact * (1 - Fraction(1, 1 << 15)) >= la.WEIGHT_MAX:
             assert weight == la.WEIGHT_MAX
-        else:
-            # The reciprocal is low by less than one part in 2^17, and the shift rounds by half a unit
-            assert exact * (1 - Fraction(1, 1 << 17)) - 1 <= weight <= exact + 1
+            ceiling += 1
+        elif exact <= la.WEIGHT_MAX:
+            assert abs(weight - exact) <= exact / (1 << 15) + 1, (weight, float(exact))
+    assert ceiling > 0
 
 
-# AGREEMENT WITH THE FLOATING-POINT DESCENT
+# INTAKE
 
 
-def test_agreement_on_the_study_draw():
-    # The first 500 REs of the accuracy measurement's draw, 4 layers, 64-QAM, 20 dB, a priori at 0.5 bits
+def test_intake_against_its_definition():
+    # Bundle against z 2^sh, g m and G_ll + g formed here in exact rationals from Hn and y
+    rng = np.random.default_rng(9)
+    for layers, qm in ((4, 8), (3, 4), (2, 2), (4, 6)):
+        for _ in range(40):
+            case = _random_case(rng, layers, qm, int(rng.integers(0, 35)), mi=0.7)
+            grp = la.group_record(case.H, layers)
+            assert grp.sh == case.qr.sh
+            bundle = la.intake(grp, case.y, case.nv, case.la_bytes, FRAC, qm)
+            unit = Fraction(1, 1 << la.CHAIN_SHIFT)
+            for l in range(layers):
+                z = sum(complex(*grp.h[a][l]).conjugate() * complex(*case.y[a]) for a in range(m.NUM_ANT))
+                z_scaled = (Fraction(int(z.real)) * (1 << (2 * grp.sh)) * unit,
+                            Fraction(int(z.imag)) * (1 << (2 * grp.sh)) * unit)
+                for part, exact in zip(bundle.rhs[l], z_scaled):
+                    assert math.floor(exact + Fraction(1, 2)) == part
+                g = bundle.weights[l]
+                for part, mean in zip(bundle.prior[l], bundle.means[l]):
+                    assert part == math.floor(Fraction(g * mean, 1 << 16) * unit + Fraction(1, 2))
+                diagonal = sum(abs(complex(*grp.h[a][l])) ** 2 for a in range(m.NUM_ANT)) * (1 << (2 * grp.sh))
+                assert bundle.loaded[l] == math.floor((Fraction(round(diagonal)) + g) * unit + Fraction(1, 2))
+            assert bundle.costs == [m.apriori_cost(v, case.qr, case.rot, FRAC) for v in map(m.read_apriori,
+                                                                                              case.la_bytes)]
+
+
+def test_chain_follows_every_order():
+    # One bundle, every order: the path equals the floating-point estimator on Hn and y in that order
+    rng = np.random.default_rng(13)
+    from itertools import permutations
+
+    agree = count = 0
+    for _ in range(20):
+        case = _random_case(rng, 4, 4, 12)
+        grp = la.group_record(case.H, 4)
+        bundle = la.intake(grp, case.y, case.nv, case.la_bytes, FRAC, 4)
+        for order in permutations(range(4)):
+            path = la.chain(bundle, grp.gram, list(order), 4).path
+            levels = m.to_levels(m.QrResult(4, 0, list(order), [], [], [], []), case.la_bytes, 4)
+            costs = [m.apriori_cost(v, case.qr, case.rot, FRAC) for v in levels]
+            prefer = [m.preferred_bit(v) for v in levels]
+            tables = s.cost_tables(costs, prefer, 4, 4)
+            ref = s.lookahead_path_gram(case.H, case.y, case.nv, 4, list(order), levels, FRAC, tables)
+            agree += path[1:] == ref[1:]
+            count += 1
+    assert agree / count >= AGREEMENT_MIN, (agree, count)
+
+
+# AGREEMENT WITH THE FLOATING-POINT ESTIMATOR
+
+
+def _draw_agreement(seed):
     import soft_study
     from budget_study import draw
 
-    res = draw(1, 4, 6, 20, 84)[:500]
-    prior = soft_study.apriori(1, res, soft_study.MI_A)
+    res = draw(seed, 4, 6, 20, 84)
+    prior = soft_study.apriori(seed, res, soft_study.MI_A)
     agree = 0
     for (H, y, nv, _, pilot), la_bytes in zip(res, prior):
         qr, rot, levels, costs, prefer = soft_study.setup(H, y, nv, pilot, 6, la_bytes)
-        path = la.lookahead_path(qr, rot, 6, levels, soft_study.FRAC_A, costs, prefer)
-        agree += path == _float_path(qr, rot, 6, levels, soft_study.FRAC_A, costs, prefer)
-    assert agree / len(res) >= AGREEMENT_MIN, agree
+        path = la.lookahead(H, y, nv, 4, 6, qr.order, [int(v) for v in la_bytes], soft_study.FRAC_A)
+        tables = s.cost_tables(costs, prefer, 6, 4)
+        ref = s.lookahead_path(qr, rot, 6, levels, soft_study.FRAC_A, tables, "variance")
+        agree += _above(path) == _above(ref)
+    return agree, len(res)
+
+
+def test_agreement_on_the_eight_study_draws():
+    # 64-QAM, 4 layers, 20 dB, a priori at 0.5 bits, minimum-residual order: the study's eight draws
+    with Pool(2) as workers:
+        counts = workers.map(_draw_agreement, range(1, 9))
+    print("agreement per draw", counts, "total", sum(c[0] for c in counts), "of", sum(c[1] for c in counts))
+    for agree, total in counts:
+        assert total == 2016
+        assert agree >= DRAW_AGREEMENT_MIN, counts
 
 
 @pytest.mark.parametrize("layers,qm,snr,order_mode", [
     (4, 2, 5, m.ORDER_NATURAL), (4, 4, 10, m.ORDER_SORTED), (4, 8, 25, m.ORDER_NATURAL),
-    (3, 6, 20, m.ORDER_SORTED), (2, 8, 30, m.ORDER_NATURAL), (1, 6, 15, m.ORDER_NATURAL)])
+    (3, 6, 20, m.ORDER_SORTED), (2, 8, 30, m.ORDER_NATURAL), (2, 4, 0, m.ORDER_SORTED), (3, 2, 8, m.ORDER_NATURAL)])
 def test_agreement_on_random_res(layers, qm, snr, order_mode):
     rng = np.random.default_rng(100 * layers + qm)
     count = 150
-    agree = 0
+    agree = agree_gram = 0
     for _ in range(count):
-        _, (qr, rot, levels, costs, prefer) = _random_case(rng, layers, qm, snr, order_mode=order_mode)
-        path = la.lookahead_path(qr, rot, qm, levels, FRAC, costs, prefer)
-        agree += path == _float_path(qr, rot, qm, levels, FRAC, costs, prefer)
+        case = _random_case(rng, layers, qm, snr, order_mode=order_mode)
+        path = _above(case.path())
+        agree += path == _above(case.float_path())
+        agree_gram += path == _above(case.gram_path())
     assert agree / count >= AGREEMENT_MIN, agree
+    assert agree_gram / count >= AGREEMENT_MIN, agree_gram
 
 
 # WIDTHS
@@ -194,10 +300,10 @@ def _extreme_channel(rng, layers, kind):
 @pytest.mark.parametrize("qm", [2, 4, 6, 8])
 def test_widths_on_extreme_inputs(qm):
     # Full-scale, tiny and rank-one channels, full-scale received vectors, the smallest and largest noise
-    # fields and saturated a priori bytes; every exact quantity is checked against its width as it is formed
+    # fields, saturated, zero and random a priori bytes, L = 2 to 4 and every order
     rng = np.random.default_rng(qm + 40)
     record = la.WidthRecord()
-    for layers in (1, 2, 3, 4):
+    for layers in (2, 3, 4):
         for trial in range(48):
             H = _extreme_channel(rng, layers, trial % 4)
             y = [(int(rng.choice([-32768, 32767, 0])), int(rng.choice([-32768, 32767, 0]))) for _ in range(m.NUM_ANT)]
@@ -209,15 +315,35 @@ def test_widths_on_extreme_inputs(qm):
                 la_bytes = [0] * nbits
             else:
                 la_bytes = [int(v) for v in rng.integers(-128, 128, nbits)]
+            order = [int(v) for v in rng.permutation(layers)]
             for frac_a in (0, 3):
-                qr, rot, levels, costs, prefer = _prepare(H, y, nv, layers, qm, la_bytes, frac_a)
-                la.lookahead(qr, rot, qm, levels, frac_a, costs, prefer, record)
+                la.lookahead(H, y, nv, layers, qm, order, la_bytes, frac_a, record=record)
 
-    # The saturations of Ra and ya never act, and the prior weight reaches its ceiling
-    assert record.peak["rtilde"] < 1 << (la.RTILDE_WIDTH - 1)
-    assert record.peak["ytilde"] < 1 << (la.YTILDE_WIDTH - 1)
+    # The factor never saturates, and the prior weight and pivot reach their ceilings
+    assert record.peak["factor_raw"] < 1 << (la.FACTOR_WIDTH - 1)
     assert record.peak["weight"] == la.WEIGHT_MAX
-    assert record.peak["delta"] >= 1 << 40
+    assert record.peak["pivot"] >= la.WEIGHT_MAX >> la.CHAIN_SHIFT
+    unused = {"center"} | ({"mu", "square"} if qm == 2 else set())
+    assert set(la.WIDTHS) - unused <= set(record.peak)
+
+
+@pytest.mark.parametrize("sign", [1, -1])
+@pytest.mark.parametrize("layers,qm", [(4, 6), (2, 8), (3, 2)])
+def test_full_scale_matched_filter(sign, layers, qm):
+    # Every H part at 1 LSB gives sh = 15, and full-scale y takes Z to 2^36 exactly; the path must still be the
+    # estimator's on Hn and y, with every a priori byte at zero and with random ones
+    rng = np.random.default_rng(layers * qm)
+    H = [[(sign, sign)] * layers for _ in range(m.NUM_ANT)]
+    H[0][layers - 1] = (sign, -sign)
+    y = [(-32768, -32768)] * m.NUM_ANT
+    for nv in (0x0001, 0x3400, 0xFFFF):
+        for la_bytes in ([0] * (layers * qm), [int(v) for v in rng.integers(-128, 128, layers * qm)]):
+            case = Case(H, y, nv, layers, qm, la_bytes, order_mode=m.ORDER_SORTED)
+            record = la.WidthRecord()
+            path = case.path(record)
+            assert case.qr.sh == 15
+            assert record.peak["rhs"] == 1 << 36
+            assert _above(path) == _above(case.gram_path())
 
 
 def test_widths_on_random_res():
@@ -226,64 +352,76 @@ def test_widths_on_random_res():
     for qm in (2, 4, 6, 8):
         for snr in (-5, 10, 40):
             for _ in range(20):
-                _, (qr, rot, levels, costs, prefer) = _random_case(rng, 4, qm, snr, mi=0.9)
-                out = la.lookahead(qr, rot, qm, levels, FRAC, costs, prefer, record)
-                values = [v for pair in out.means for v in pair] + out.variances + out.weights
-                values += [v for v in out.alpha if v is not None]
-                values += [v for pair in out.beta if pair is not None for v in pair]
-                assert all(type(v) is int for v in values)
-    assert set(la.WIDTHS) <= set(record.peak)
+                case = _random_case(rng, 4, qm, snr, mi=0.9)
+                case.path(record)
+    assert set(la.WIDTHS) - {"center"} <= set(record.peak)
 
 
-# OUTPUTS
+# ALONG THE PATH
 
 
 @pytest.mark.parametrize("layers,qm", [(4, 4), (2, 8), (1, 6), (3, 2)])
-def test_outputs_continue_the_engine_metric(layers, qm):
+def test_along_path_continues_the_engine_metric(layers, qm):
     # Leaf, centers and partial distances against the model's own leaf rule, centers and path metric
     rng = np.random.default_rng(layers * 10 + qm)
     amps = m.amplitudes(qm)
     for _ in range(60):
-        _, (qr, rot, levels, costs, prefer) = _random_case(rng, layers, qm, 15)
-        out = la.lookahead(qr, rot, qm, levels, FRAC, costs, prefer)
-        tables = s.cost_tables(costs, prefer, qm, layers)
+        case = _random_case(rng, layers, qm, 15)
+        above = case.path() if layers > 1 else [None]
+        out = la.along_path(case.qr, case.rot, qm, above, case.costs, case.prefer, la.WidthRecord())
+        assert out.path[1:] == above[1:]
+        tables = case.tables
         for k in range(layers):
-            assert out.centers[k] == m._center(qr, rot.yh, out.path, k)
-        leaf = s._leaf_choice(out.centers[0], qr.R[0][0][0], amps, tables[0][0], tables[1][0])[0]
+            assert out.centers[k] == m._center(case.qr, case.rot.yh, out.path, k)
+        leaf = s._leaf_choice(out.centers[0], case.qr.R[0][0][0], amps, tables[0][0], tables[1][0])[0]
         assert out.path[0] == leaf
-        assert out.peds[0] == s.path_metric(qr, rot, out.path, tables, qm)
+        assert out.peds[0] == s.path_metric(case.qr, case.rot, out.path, tables, qm)
         for k in range(1, layers):
-            above = out.peds[k + 1] if k + 1 < layers else 0
+            above_ped = out.peds[k + 1] if k + 1 < layers else 0
             t, u = out.path[k]
-            step = m.increment(out.centers[k], qr.R[k][k][0], t, u)
-            assert out.peds[k] == min(m.DMAX, above + step + tables[0][k][amps.index(t)] + tables[1][k][amps.index(u)])
+            step = m.increment(out.centers[k], case.qr.R[k][k][0], t, u)
+            assert out.peds[k] == min(m.DMAX, above_ped + step + tables[0][k][amps.index(t)] +
+                                      tables[1][k][amps.index(u)])
 
 
-def test_single_layer_is_the_leaf_on_yh():
+def test_single_layer_is_the_soft_leaf_on_yh():
     rng = np.random.default_rng(11)
     for qm in (2, 4, 6, 8):
         for _ in range(30):
-            _, (qr, rot, levels, costs, prefer) = _random_case(rng, 1, qm, 10)
-            tables = s.cost_tables(costs, prefer, qm, 1)
-            leaf = s._leaf_choice(rot.yh[0], qr.R[0][0][0], m.amplitudes(qm), tables[0][0], tables[1][0])[0]
-            assert la.lookahead_path(qr, rot, qm, levels, FRAC, costs, prefer) == [leaf]
+            case = _random_case(rng, 1, qm, 10)
+            leaf = s._leaf_choice(case.rot.yh[0], case.qr.R[0][0][0], m.amplitudes(qm), case.tables[0][0],
+                                  case.tables[1][0])[0]
+            path = la.first_path(case.H, case.y, case.nv, case.qr, case.rot, qm, case.la_bytes, FRAC, case.costs,
+                                 case.prefer)
+            assert path == [leaf]
+
+
+def test_erased_re_is_a_zero_token():
+    rng = np.random.default_rng(12)
+    case = _random_case(rng, 3, 4, 10)
+    assert la.lookahead(case.H, case.y, case.nv, 3, 4, case.qr.order, case.la_bytes, FRAC, erased=True) == \
+        [(0, 0)] * 3
 
 
 # SPECIAL CASES
 
 
-def test_zero_apriori_is_an_mmse_descent():
-    # The floating-point descent with zero a priori, which is not the first descent on every RE. The one RE of
-    # this draw that differs from the floating-point path has its center 0.0007 steps from a slice threshold.
-    rng = np.random.default_rng(21)
+@pytest.mark.parametrize("layers,qm", [(4, 6), (2, 8), (3, 4)])
+def test_zero_apriori_is_an_mmse_descent(layers, qm):
+    # ZAPR: zero means, the constellation energy as variance and zero costs; the path follows the estimator and is
+    # not the first descent on every RE
+    rng = np.random.default_rng(21 + layers)
     count = 200
     agree = differ = 0
     for _ in range(count):
-        _, (qr, rot, levels, costs, prefer) = _random_case(rng, 4, 6, 20, mi=0)
-        path = la.lookahead_path(qr, rot, 6, levels, FRAC, costs, prefer)
-        assert all(c == 0 for c in costs)
-        agree += path == _float_path(qr, rot, 6, levels, FRAC, costs, prefer)
-        differ += path != [tuple(sym) for sym in rot.babai]
+        case = _random_case(rng, layers, qm, 20, mi=0)
+        grp = la.group_record(case.H, layers)
+        bundle = la.intake(grp, case.y, case.nv, case.la_bytes, FRAC, qm)
+        assert all(c == 0 for c in bundle.costs) and all(p == (0, 0) for p in bundle.prior)
+        assert bundle.variances == [m.NORM[qm] << 16] * layers
+        path = case.path()
+        agree += _above(path) == _above(case.gram_path())
+        differ += _above(path) != [tuple(v) for v in case.rot.babai[1:]]
     assert agree / count >= AGREEMENT_MIN, agree
     assert differ > 0
 
@@ -291,19 +429,41 @@ def test_zero_apriori_is_an_mmse_descent():
 def test_zero_diagonal_levels():
     rng = np.random.default_rng(31)
     record = la.WidthRecord()
-    agree = 0
-    count = 0
+    agree = count = 0
     for layers, qm in ((4, 6), (3, 4), (2, 8), (4, 2)):
         for _ in range(50):
             H = random_channel(rng, layers, qm)
             for a in range(m.NUM_ANT):
                 H[a][layers - 1] = H[a][0]
-            _, (qr, rot, levels, costs, prefer) = _random_case(rng, layers, qm, 20, order_mode=m.ORDER_SORTED, H=H)
-            assert any(qr.zdiag)
-            out = la.lookahead(qr, rot, qm, levels, FRAC, costs, prefer, record)
-            agree += out.path == _float_path(qr, rot, qm, levels, FRAC, costs, prefer)
+            case = _random_case(rng, layers, qm, 20, order_mode=m.ORDER_SORTED, H=H)
+            assert any(case.qr.zdiag)
+            grp = la.group_record(H, layers)
+            bundle = la.intake(grp, case.y, case.nv, case.la_bytes, FRAC, qm, record)
+            out = la.chain(bundle, grp.gram, case.qr.order, qm, record)
+            agree += _above(out.path) == _above(case.gram_path())
             count += 1
     assert agree / count >= 0.95, agree
+
+
+def test_zero_channel_follows_the_prior():
+    # G = 0 and z = 0 with a small noise variance: every pivot sits at its floor, the factors are zero, and each
+    # level takes the amplitude of smallest cost, ties to the smaller one
+    rng = np.random.default_rng(33)
+    H = [[(0, 0)] * 4 for _ in range(m.NUM_ANT)]
+    y = [(int(v), int(w)) for v, w in rng.integers(-3000, 3000, (4, 2))]
+    for _ in range(20):
+        la_bytes = [int(v) for v in rng.integers(-128, 128, 16)]
+        case = Case(H, y, 0x2100, 4, 4, la_bytes)
+        grp = la.group_record(H, 4)
+        bundle = la.intake(grp, y, case.nv, la_bytes, FRAC, 4)
+        out = la.chain(bundle, grp.gram, [0, 1, 2, 3], 4)
+        assert all(a == 0 for a in out.alpha[1:])
+        assert out.pivots == [la.PIVOT_MIN] * 3
+        for k in range(1, 4):
+            for dim, table in ((0, case.tables[0][k]), (1, case.tables[1][k])):
+                best = min(table)
+                assert table[m.amplitudes(4).index(out.path[k][dim])] == best
+                assert out.path[k][dim] == min(t for n, t in enumerate(m.amplitudes(4)) if table[n] == best)
 
 
 def test_certain_symbols_follow_their_prior():
@@ -315,18 +475,47 @@ def test_certain_symbols_follow_their_prior():
             H, symbols, y, nv, _ = random_re(rng, layers, qm, 20)
             bits = [b for t, u in symbols for b in m.symbol_bits(qm, t, u)]
             la_bytes = [-127 if b else 127 for b in bits]
-            qr, rot, levels, costs, prefer = _prepare(H, y, nv, layers, qm, la_bytes, frac_a=0)
-            out = la.lookahead(qr, rot, qm, levels, 0, costs, prefer)
-            assert out.variances == [la.VARIANCE_MIN] * layers
-            sent = [tuple(symbols[layer]) for layer in qr.order]
-            assert out.path == sent
+            case = Case(H, y, nv, layers, qm, la_bytes, frac_a=0)
+            grp = la.group_record(H, layers)
+            bundle = la.intake(grp, y, nv, la_bytes, 0, qm)
+            assert bundle.variances == [la.VARIANCE_MIN] * layers
+            sent = [tuple(symbols[layer]) for layer in case.qr.order]
+            assert _above(case.path()) == sent[1:]
 
 
 def test_first_path_keeps_the_unlimited_answer():
     rng = np.random.default_rng(51)
     for _ in range(25):
-        _, (qr, rot, levels, costs, prefer) = _random_case(rng, 4, 4, 12)
-        path = la.lookahead_path(qr, rot, 4, levels, FRAC, costs, prefer)
-        plain = s.soft_search(qr, rot, 4, m.RADIUS_NONE, costs, prefer)
-        ahead = s.soft_search(qr, rot, 4, m.RADIUS_NONE, costs, prefer, first_path=path)
+        case = _random_case(rng, 4, 4, 12)
+        path = la.first_path(case.H, case.y, case.nv, case.qr, case.rot, 4, case.la_bytes, FRAC, case.costs,
+                             case.prefer)
+        plain = s.soft_search(case.qr, case.rot, 4, m.RADIUS_NONE, case.costs, case.prefer)
+        ahead = s.soft_search(case.qr, case.rot, 4, m.RADIUS_NONE, case.costs, case.prefer, first_path=path)
         assert (ahead.d_ml, ahead.ml_bits, ahead.lam) == (plain.d_ml, plain.ml_bits, plain.lam)
+
+
+def test_detect_lookahead_runs_the_path():
+    # The top-level entry point: the look-ahead path as the first descent, and hsd_model.detect for the rest
+    rng = np.random.default_rng(61)
+    for layers, qm in ((4, 6), (2, 4), (1, 8)):
+        cfg = m.Config(layers, qm, m.ORDER_SORTED, 4, FRAC, 127, 32, soft=True, apr_frac=FRAC)
+        differ = 0
+        for _ in range(30):
+            case = _random_case(rng, layers, qm, 15, order_mode=m.ORDER_SORTED)
+            det = s.detect_lookahead(case.H, case.y, case.nv, cfg, node_limit=32, qr=case.qr, la=case.la_bytes)
+            path = la.first_path(case.H, case.y, case.nv, case.qr, case.rot, qm, case.la_bytes, FRAC, case.costs,
+                                 case.prefer)
+            assert det.first_path == path
+            res = m.search(case.qr, case.rot, qm, 4, 32, 32, costs=case.costs, prefer=case.prefer, first_path=path)
+            assert (det.res.nodes, det.res.ml_bits, det.res.lam) == (res.nodes, res.ml_bits, res.lam)
+            plain = m.detect(case.H, case.y, case.nv, cfg, node_limit=32, qr=case.qr, la=case.la_bytes)
+            differ += plain.first_path != det.first_path
+        if layers == 1:
+            assert differ == 0
+        elif layers == 4:
+            assert differ > 0
+    hard = m.Config(4, 4, m.ORDER_NATURAL, 4, FRAC, 127, 32)
+    case = _random_case(rng, 4, 4, 15)
+    ours = s.detect_lookahead(case.H, case.y, case.nv, hard, node_limit=32)
+    theirs = m.detect(case.H, case.y, case.nv, hard, node_limit=32)
+    assert (ours.llr, ours.hard) == (theirs.llr, theirs.hard)
