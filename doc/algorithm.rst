@@ -537,13 +537,16 @@ Leaf
    leaf update is otherwise unchanged.
 
 First descent
-   Rotation's first descent of a soft RE slices every level above the leaf
-   as for a hard RE, adds the symbol costs to its partial distances and
-   ends in the soft leaf above. At each of those levels the engine takes
-   the descent's own symbol out at the start: every ``c_i`` starts at 0, a
-   column whose first row not given out is that symbol passes over it, and
-   a row leaves it out of its columns. For the slice this is the hard rule.
-   Levels that the search starts itself take out the slice.
+   A soft RE at L >= 2 takes the symbols of levels L-1 to 1 from its
+   look-ahead path (section Look-ahead below) in place of the slices.
+   Rotation forms the centres ``e_k`` and the partial distances along that
+   path as for a hard RE, adds the symbol costs to the partial distances
+   and ends in the soft leaf above at level 0. A soft RE at L = 1 has no
+   path and takes the soft leaf on ``e_0 = yh[0]``. At each level above the
+   leaf the engine takes the path's own symbol out at the start: every
+   ``c_i`` starts at 0, a column whose first row not given out is that
+   symbol passes over it, and a row leaves it out of its columns. Levels
+   that the search starts itself take out the slice, as in the hard search.
 
 Radius in extrinsic mode
    With POST at 0 the clip acts on the extrinsic LLR. A bit whose ML bit
@@ -571,6 +574,122 @@ LLRs of a soft RE
 
    Because ``|LA_F| <= 1024``, the saturation of ``L_D`` at 2,047 never
    changes an extrinsic LLR.
+
+Look-ahead
+----------
+
+The look-ahead unit gives every searched soft RE at L >= 2 the symbols of
+levels L-1 to 1 of its first descent. Each level, from the root down,
+takes per dimension the amplitude of smallest look-ahead metric: the
+distance of the system ``Ap + diag(g)`` with right-hand side
+``z 2^sh + g m`` at that level, with the levels below left to their linear
+MMSE estimate given their a priori means and variances, the level's own
+Gaussian prior taken out and its exact a priori cost put in. Ties go to
+the smaller amplitude.
+
+The arithmetic is split in two. The intake runs per RE in layer order as
+soon as the RE and its group's channel part are in, and does not need the
+order. The chain runs once the group's order is known, from the intake's
+results (the bundle), the group's G and the order. We chose this split
+because the bundle is about 1.5 kbits per RE at L = 4 and 256-QAM, while
+precomputing the inverse for every layer subset, or the first rows for
+every order prefix, needs 2.5 to 5.5 kbits per RE, and about 20 REs wait
+for a minimum-residual order at line rate.
+
+Here ``rnd(x, s) = (x + 2^(s-1)) >> s`` for s >= 1 and ``x 2^-s`` for
+s <= 0, applied to each part of a complex value. G units are the units of
+G. The chain works in units of 2^12 G units, and a cost of c metric units
+is ``16 c`` there.
+
+Reciprocal
+   One table of 257 entries, 19 bits unsigned, serves the prior weight and
+   every pivot: ``RT[i] = floor(2^26 / (256 + i) + 1/2)`` for i = 0 to 256,
+   so ``RT[0] = 2^18`` and ``RT[256] = 2^17``. A constant script generates
+   it. For x >= 1 of bit length b, ``top = floor(x 2^(17-b)) - 2^16``,
+   ``i = top >> 8``, ``f = top & 255`` and
+
+   ``recip(x) = RT[i] - (((RT[i] - RT[i+1]) f + 128) >> 8)``,
+
+   which lies in [2^17, 2^18]. ``1/x`` is then ``recip(x) 2^-(17+b)`` within
+   a relative error of 2^-15.
+
+Intake, per RE and layer l
+   The RE's bytes are in output order, and a ZAPR RE takes every byte as 0.
+
+   * Costs ``a_b`` and preferred bits ``p_b`` as in the section on soft
+     input.
+   * Bit moments ``tau_b`` (18-bit signed) and ``rho_b`` (17-bit unsigned)
+     from the tables ``TANH[x] = round(2^16 tanh(x/16))`` and
+     ``SECH2[x] = round(2^16 / cosh^2(x/16))``, x = 0 to 127, both rounded
+     half up, with ``x = min(127, |L_A| 2^(3 - FA))``, -128 read as -127,
+     ``tau_b = TANH[x]`` for ``L_A >= 0`` and ``-TANH[x]`` otherwise, and
+     ``rho_b = SECH2[x]``.
+   * Dimension moments, 16 fraction bits. A dimension has ``h = Qm/2``
+     bits (b0, b2, ... in-phase, b1, b3, ... quadrature), with tau and rho
+     of its i-th bit written ``tau_i``, ``rho_i``. ``mu_h = 2^16``,
+     ``mu_i = 2^(h-i+16) - rnd(tau_i mu_(i+1), 16)`` for i = h-1 down to 1
+     (20-bit unsigned), ``mean = rnd(tau_0 mu_1, 16)`` (21-bit signed),
+     ``sq_j = rnd(mu_j^2, 16)`` for j = 1 to h-1 and ``sq_h = 2^16``
+     (24-bit unsigned), and ``var = rnd(rho_0 sq_1 + ... + rho_(h-1) sq_h, 16)``
+     (25-bit unsigned). These are the mean and variance of the Gray-labelled
+     amplitude with independent bits.
+   * ``m_l = (mean_I, mean_Q)`` and ``v_l = max(64, var_I + var_Q)``.
+   * Prior weight ``g_l = min(2^40 - 1, rnd(nv_m recip(v_l), b + 1 - nv_e - 2 sh))``,
+     b the bit length of ``v_l`` and ``nv_m = 0`` read as 1. It stands for
+     ``nv_m 2^(nv_e + 2 sh) / v_l`` in G units per squared lattice step.
+   * ``zr_l = sum over a of conj(h[a][l]) y[a]`` on the channel before the
+     exponent (35-bit signed, exact) and ``Z_l = rnd(zr_l, 12 - 2 sh)``
+     (38-bit signed), which is ``z_l 2^sh`` in chain units.
+   * ``Pm_l = rnd(g_l m_l, 28)`` (33-bit signed parts).
+   * ``Dg_l = rnd(G[l][l] + g_l, 12)`` (29-bit unsigned).
+
+   The bundle is ``Z_l``, ``Pm_l`` and ``Dg_l`` of every layer and ``a_b``,
+   ``p_b`` of every bit.
+
+Chain
+   Selection: ``Gc[a][b] = rnd(G[a][b], 12)`` for a <= b (25-bit signed
+   parts), and ``Ap[i][j] = Gc[pi[i]][pi[j]]`` when ``pi[i] <= pi[j]``, else
+   ``conj(Gc[pi[j]][pi[i]])``. ``Z``, ``Pm``, ``Dg`` and the costs are taken
+   by level through ``pi``, and the cost tables ``cI_k``, ``cQ_k`` are
+   formed from ``a_b`` and ``p_b`` as in the section on soft input.
+
+   Rows, for k = 0 to L-1 in order, with ``P(u, x) = rnd(conj(u) x, 16)``:
+
+   * ``T_k = sum_{i<k} re P(U[i][k], N[i][k])`` (26-bit signed);
+   * ``N[k][j] = Ap[k][j] - sum_{i<k} P(U[i][k], N[i][j])`` for j > k
+     (26-bit signed parts);
+   * ``V_k = Z_k - sum_{i<k} P(U[i][k], W_i)`` (39-bit signed parts);
+   * for k >= 1, ``alpha_k = max(0, Ap[k][k].re - T_k)`` (24-bit unsigned);
+   * for k <= L-2, the pivot ``d_k = max(2^8, Dg_k - T_k)`` (29-bit
+     unsigned), ``U[k][j] = sat_27(rnd(N[k][j] recip(d_k), b_k + 1))`` for
+     j > k with ``b_k`` the bit length of ``d_k`` (16 fraction bits), and
+     ``W_k = V_k + Pm_k`` (39-bit signed parts).
+
+   This is a square-root-free LDL^H of ``Ap + diag(g)`` over the levels
+   below the root. ``alpha_k`` and ``V_k`` are the Schur complement and
+   right-hand side of level k with the levels below eliminated and
+   without ``g_k`` and ``g_k m_k``. The pivot floor is QR's zero-diagonal
+   threshold of 2^20 G units.
+
+   Descent, for k = L-1 down to 1:
+   ``beta_k = V_k - sum_{j>k} N[k][j] s_j`` (40-bit signed parts, exact).
+   The in-phase amplitude ``t_k`` minimizes
+   ``alpha_k t^2 - 2 beta_k.re t + 16 cI_k(t)`` (44-bit signed, exact), ties
+   to the smaller amplitude, and ``u_k`` minimizes the same with
+   ``beta_k.im`` and ``cQ_k``.
+
+Special cases
+   * An erased RE gets no work and leaves a zero path.
+   * With ZAPR the means and costs are 0 and ``v_l`` is the constellation
+     energy (2, 10, 42 or 170 times 2^16). The path is then an MMSE
+     decision-feedback descent, which is not the Babai point.
+   * A near-certain symbol has ``v_l = 64``, so its weight is 1,024 times
+     ``sigma^2 2^(2 sh)`` or the ceiling, and the levels above see it close
+     to its mean.
+   * ``alpha_k`` can be 0 on a zero-diagonal level, and the choice is then
+     set by the linear term and the cost.
+   * With every H part at 1 LSB (sh = 15) and full-scale y, ``|Z|`` reaches
+     2^36. The widths above hold this case and nothing saturates.
 
 Budget pool
 -----------
