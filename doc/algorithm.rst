@@ -653,7 +653,7 @@ Chain
    by level through ``pi``, and the cost tables ``cI_k``, ``cQ_k`` are
    formed from ``a_b`` and ``p_b`` as in the section on soft input.
 
-   Rows, for k = 0 to L-1 in order, with ``P(u, x) = rnd(conj(u) x, 16)``:
+   Rows, for k = 0 to L-1 in order, with ``P(u, x) = rnd(conj(u) x, 18)``:
 
    * ``T_k = sum_{i<k} re P(U[i][k], N[i][k])`` (26-bit signed);
    * ``N[k][j] = Ap[k][j] - sum_{i<k} P(U[i][k], N[i][j])`` for j > k
@@ -661,8 +661,8 @@ Chain
    * ``V_k = Z_k - sum_{i<k} P(U[i][k], W_i)`` (39-bit signed parts);
    * for k >= 1, ``alpha_k = max(0, Ap[k][k].re - T_k)`` (24-bit unsigned);
    * for k <= L-2, the pivot ``d_k = max(2^8, Dg_k - T_k)`` (29-bit
-     unsigned), ``U[k][j] = sat_27(rnd(N[k][j] recip(d_k), b_k + 1))`` for
-     j > k with ``b_k`` the bit length of ``d_k`` (16 fraction bits), and
+     unsigned), ``U[k][j] = sat_29(rnd(N[k][j] recip(d_k), b_k - 1))`` for
+     j > k with ``b_k`` the bit length of ``d_k`` (18 fraction bits), and
      ``W_k = V_k + Pm_k`` (39-bit signed parts).
 
    This is a square-root-free LDL^H of ``Ap + diag(g)`` over the levels

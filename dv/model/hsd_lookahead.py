@@ -16,8 +16,8 @@ PIVOT_MIN = ZERO_DIAG_MIN >> CHAIN_SHIFT
 RECIP_INDEX_BITS = 8
 RECIP_STEP_BITS = 8  # bits between table points, interpolated
 RECIP_FRAC = 18  # a reciprocal value stands for 1 / (1 + f) as 2^18 / (1 + f)
-FACTOR_FRAC = 16  # fraction bits of the LDL^H factor U
-FACTOR_WIDTH = 27
+FACTOR_FRAC = 18  # fraction bits of the LDL^H factor U
+FACTOR_WIDTH = 29
 
 # Widths, two's complement unless listed in UNSIGNED
 WIDTHS = {
