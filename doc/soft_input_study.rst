@@ -7,10 +7,11 @@ distance. The bit-true model in ``dv/model`` has this mode beside the hard
 one, and we used it to choose how the look-ahead metric of the second
 reference document (Digital Communication Receiver Algorithms and
 Architectures for Reduced Complexity and High Throughput) should enter the
-search. The block now has soft input with the slice descent of a hard RE
-and the soft leaf (detection algorithm note, Soft input), and neither the
-look-ahead nor the full-metric descent below is in it.
-Nothing in this note is part of the block's specification.
+search. The block has soft input with the slice descent of a hard RE and
+the soft leaf, and the detection algorithm note now specifies the
+look-ahead path of the section "Look-ahead on the Gram matrix" below as
+the first descent of a soft RE (its sections Soft input and Look-ahead).
+Nothing else in this note is part of the block's specification.
 
 Soft search in the model
 ------------------------
@@ -489,12 +490,11 @@ Hardware
    before the moments are known, and the rows follow one after the other
    because row k needs the rounded rows above it.
 
-The integer path ``hsd_lookahead.lookahead_path`` agrees with the
-floating-point one on 16,127 of the 16,128 REs of draws 1 to 8, the miss
-being a near tie at a slicing threshold. ``soft_study.py`` runs it as the
-variant ``path-int``, which gives the same BER ratios, node counts, extrinsic
-MI and turns as ``path`` on all eight draws. ``test_lookahead.py`` checks the
-widths on extreme inputs and the agreement.
+This integer path agreed with the floating-point one on 16,127 of the
+16,128 REs of draws 1 to 8, the miss being a near tie at a slicing
+threshold, and gave the same BER ratios, node counts, extrinsic MI and
+turns as ``path`` on all eight draws. The model has since been rebuilt on
+the Gram matrix (below), and this version is no longer in it.
 
 Why the block does not have it yet
 ----------------------------------
@@ -519,6 +519,69 @@ estimator, whose filter depends on the group alone and can be formed in QR
 once per group, or a latency for soft REs that does not hold up the hard
 REs behind them, with its own design review. Until then soft REs take the
 slice descent, the variant "no seed" above.
+
+Look-ahead on the Gram matrix
+-----------------------------
+
+The architecture now gives the look-ahead a unit of its own beside QR and
+rotation, fed with the group's G, its channel columns and its exponent at
+the start of the group and with the order once QR has fixed it. The unit
+needs no R and no yh, so we rebuilt the arithmetic on G, and the detection
+algorithm note (Look-ahead) fixes it bit for bit. The metric is the same as
+above, with per-RE variances, the level's own prior taken out and its
+exact cost put in, and ties to the smaller amplitude. What changed:
+
+* The matrix is ``Ap + diag(g)`` with ``Ap`` taken from G by the order, in
+  place of ``R^H R + diag(g)``, and the right-hand side is
+  ``z 2^sh + g m`` with z formed from the RE's own y, in place of
+  ``R^H yh + g m``. Both are exact before the chain rounds them to units of
+  2^12 G units.
+* The rows are a square-root-free LDL^H with one reciprocal per pivot, so
+  there is no square root. The prior weight and the pivots take their
+  reciprocals from one table of 257 entries with linear interpolation,
+  within 2^-15, in place of divisions.
+* Everything that does not need the order (moments, prior weights, z, the
+  loaded diagonals and the costs) is formed per RE at intake and waits as
+  a bundle of about 1.5 kbits at L = 4 and 256-QAM. Only the rows and the
+  descent follow the order.
+* ``z 2^sh`` reaches 2^48 G units with every H part at 1 LSB and full-scale
+  y (design review, LA5). The widths are set for it and nothing saturates.
+
+On the eight draws the integer path of levels 3 to 1 equals the
+floating-point estimator on R and yh (``soft_model.lookahead_path``) on
+16,124 of 16,128 REs, and the same estimator on Hn and y
+(``soft_model.lookahead_path_gram``) on all 16,128. The four misses are
+REs where the two floating-point estimators differ, near ties that the
+rounding of R and yh moves. With 16 fraction bits in the factor U in place
+of 18 the count against R and yh was 16,122, and one RE of draw 4 that
+took another path raised that draw's ratio to 1.57.
+
+``soft_study.py`` runs the unit's path with rotation's soft leaf as the
+variant ``lookahead``. It gives exactly the figures of "path, variance" on
+every draw, and the floating-point variant rerun beside it gave them too:
+
+================ ======================================== ====== ====== ===== ===== =========
+variant          BER ratio, seeds 1 to 8                  pooled REs    nodes nodes extrinsic
+                                                                 differ mean  p99   MI
+================ ======================================== ====== ====== ===== ===== =========
+unlimited        1 on every draw                          1      0      109.8 680   0.9892
+lookahead        1.00 1.00 1.00 1.40 1.00 1.00 1.00 1.12  1.073  5      54.7  146   0.9899
+================ ======================================== ====== ====== ===== ===== =========
+
+The look-ahead has 395 bit errors in the eight draws against 368 for
+unlimited search. It meets the 15% target pooled and on seven draws, and
+misses it on draw 4 (1.40), as the floating-point path did. At 4 layers
+and 256-QAM (``--seed 1``) it takes 65.8, 65.8 and 31.0 engine turns per
+RE at 10, 20 and 30 dB, and no RE was cut.
+
+Commands, from ``dv/model``:
+
+* ``python soft_study.py --seed 1 --variants lookahead path`` (accuracy and
+  turns, 53 s with two workers);
+* ``python soft_study.py --seed N --skip-throughput --variants lookahead
+  path`` for N = 2 to 8 (about 25 s each);
+* ``python -m pytest -q test_lookahead.py`` (52 tests, about 50 s), which
+  also counts the agreement on the eight draws.
 
 Full-metric descent
 -------------------

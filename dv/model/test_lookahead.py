@@ -17,6 +17,7 @@ from hsd_channel import random_channel, random_re  # noqa: E402
 FRAC = 3
 AGREEMENT_MIN = 0.99
 DRAW_AGREEMENT_MIN = 2010  # of the 2,016 REs of one study draw
+DRAW_AGREEMENT_GRAM_MIN = 2014
 
 
 class Case:
@@ -239,29 +240,31 @@ def test_chain_follows_every_order():
 
 
 def _draw_agreement(seed):
+    # Paths above the leaf equal to the estimator on R and yh, and to the estimator on Hn and y
     import soft_study
     from budget_study import draw
 
     res = draw(seed, 4, 6, 20, 84)
     prior = soft_study.apriori(seed, res, soft_study.MI_A)
-    agree = 0
+    agree = agree_gram = 0
     for (H, y, nv, _, pilot), la_bytes in zip(res, prior):
         qr, rot, levels, costs, prefer = soft_study.setup(H, y, nv, pilot, 6, la_bytes)
-        path = la.lookahead(H, y, nv, 4, 6, qr.order, [int(v) for v in la_bytes], soft_study.FRAC_A)
+        path = _above(la.lookahead(H, y, nv, 4, 6, qr.order, [int(v) for v in la_bytes], soft_study.FRAC_A))
         tables = s.cost_tables(costs, prefer, 6, 4)
-        ref = s.lookahead_path(qr, rot, 6, levels, soft_study.FRAC_A, tables, "variance")
-        agree += _above(path) == _above(ref)
-    return agree, len(res)
+        agree += path == _above(s.lookahead_path(qr, rot, 6, levels, soft_study.FRAC_A, tables, "variance"))
+        agree_gram += path == _above(s.lookahead_path_gram(H, y, nv, 6, qr.order, levels, soft_study.FRAC_A, tables))
+    return agree, agree_gram, len(res)
 
 
 def test_agreement_on_the_eight_study_draws():
     # 64-QAM, 4 layers, 20 dB, a priori at 0.5 bits, minimum-residual order: the study's eight draws
     with Pool(2) as workers:
         counts = workers.map(_draw_agreement, range(1, 9))
-    print("agreement per draw", counts, "total", sum(c[0] for c in counts), "of", sum(c[1] for c in counts))
-    for agree, total in counts:
+    print("agreement per draw (R and yh, Hn and y, REs)", counts)
+    for agree, agree_gram, total in counts:
         assert total == 2016
         assert agree >= DRAW_AGREEMENT_MIN, counts
+        assert agree_gram >= DRAW_AGREEMENT_GRAM_MIN, counts
 
 
 @pytest.mark.parametrize("layers,qm,snr,order_mode", [
