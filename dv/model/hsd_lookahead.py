@@ -381,10 +381,13 @@ def chain(bundle, gram, order, qm, record=_NO_RECORD):
     return Chain(path, alpha, beta, pivots, factor, reduced)
 
 
-def lookahead(H, y, nv, layers, qm, order, la_bytes, frac_a, erased=False, record=_NO_RECORD):
-    # The whole unit for one RE: its path by level, None at level 0, and zeros for an erased RE
+def lookahead(H, y, nv, layers, qm, order, la_bytes, frac_a, erased=False, zapr=False, record=_NO_RECORD):
+    # The whole unit for one RE: its path by level, None at level 0, and zeros for an erased RE. A ZAPR RE runs
+    # with every byte at zero, whatever la_bytes holds.
     if erased:
         return [(0, 0)] * layers
+    if zapr:
+        la_bytes = [0] * (layers * qm)
     grp = group_record(H, layers)
     bundle = intake(grp, y, nv, la_bytes, frac_a, qm, record)
     return chain(bundle, grp.gram, order, qm, record).path

@@ -336,17 +336,19 @@ def test_full_scale_matched_filter(sign, layers, qm):
     # Every H part at 1 LSB gives sh = 15, and full-scale y takes Z to 2^36 exactly; the path must still be the
     # estimator's on Hn and y, with every a priori byte at zero and with random ones
     rng = np.random.default_rng(layers * qm)
-    H = [[(sign, sign)] * layers for _ in range(m.NUM_ANT)]
-    H[0][layers - 1] = (sign, -sign)
+    same = [[(sign, sign)] * layers for _ in range(m.NUM_ANT)]
+    mixed = [[(sign, sign)] * layers for _ in range(m.NUM_ANT)]
+    mixed[0][layers - 1] = (sign, -sign)
     y = [(-32768, -32768)] * m.NUM_ANT
-    for nv in (0x0001, 0x3400, 0xFFFF):
-        for la_bytes in ([0] * (layers * qm), [int(v) for v in rng.integers(-128, 128, layers * qm)]):
-            case = Case(H, y, nv, layers, qm, la_bytes, order_mode=m.ORDER_SORTED)
-            record = la.WidthRecord()
-            path = case.path(record)
-            assert case.qr.sh == 15
-            assert record.peak["rhs"] == 1 << 36
-            assert _above(path) == _above(case.gram_path())
+    for H in (same, mixed):
+        for nv in (0x0001, 0x3400, 0xFFFF):
+            for la_bytes in ([0] * (layers * qm), [int(v) for v in rng.integers(-128, 128, layers * qm)]):
+                case = Case(H, y, nv, layers, qm, la_bytes, order_mode=m.ORDER_SORTED)
+                record = la.WidthRecord()
+                path = case.path(record)
+                assert case.qr.sh == 15
+                assert record.peak["rhs"] == 1 << 36
+                assert _above(path) == _above(case.gram_path())
 
 
 def test_widths_on_random_res():
@@ -425,6 +427,10 @@ def test_zero_apriori_is_an_mmse_descent(layers, qm):
         path = case.path()
         agree += _above(path) == _above(case.gram_path())
         differ += _above(path) != [tuple(v) for v in case.rot.babai[1:]]
+
+        # The ZAPR flag overrides whatever bytes the RE holds
+        junk = [int(v) for v in rng.integers(-128, 128, layers * qm)]
+        assert la.lookahead(case.H, case.y, case.nv, layers, qm, case.qr.order, junk, FRAC, zapr=True) == path
     assert agree / count >= AGREEMENT_MIN, agree
     assert differ > 0
 
