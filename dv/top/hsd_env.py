@@ -137,14 +137,24 @@ class Desc:
         return index - index % self.group
 
 
-def detect(desc, used, pilot, node_limit=None, la=None):
+def detect(desc, used, pilot, node_limit=None, la=None, descent="slice"):
     """Model detection of one RE, with QR of its group under the descriptor's order. A soft RE takes its a priori
-    bytes in output order, all zero for ZAPR."""
+    bytes in output order, all zero for ZAPR, and its first descent above the leaf is the slice descent or, with
+    descent "lookahead", the path of the look-ahead unit."""
     H, y, nv = used
     qr = model.qr_group(H, desc.layers, desc.order, qm=desc.qm, pilot=pilot)
+    if desc.soft and descent == "lookahead":
+        return lookahead_detect()(H, y, nv, desc.config(), node_limit=node_limit, qr=qr, la=list(la))
     if desc.soft:
         return model.detect(H, y, nv, desc.config(), node_limit=node_limit, qr=qr, la=list(la))
     return model.detect(H, y, nv, desc.config(), node_limit=node_limit, qr=qr)
+
+
+def lookahead_detect():
+    import soft_model
+    function = getattr(soft_model, "detect_lookahead", None)
+    assert function is not None, "the model has no look-ahead descent (soft_model.detect_lookahead)"
+    return function
 
 
 # STIMULUS
@@ -910,6 +920,7 @@ class Scoreboard:
         self.epoch = 0  # resets seen
         self.epoch_start = 0  # first allocation pushed since the last reset
         self.apr_ahead = 0
+        self.descent = "slice"  # first descent of a soft RE in the model, "slice" or "lookahead"
 
     def expect(self, alloc):
         alloc.epoch = self.epoch
@@ -1011,9 +1022,9 @@ class Scoreboard:
             pilot = ZERO_PILOT
         soft = (desc.post, desc.apr_frac, tuple(la)) if desc.soft else None
         key = (used, pilot, desc.layers, desc.qm, desc.order, desc.radius, desc.frac, desc.clip,
-               None if desc.unlimited else desc.avg, node_limit, soft)
+               None if desc.unlimited else desc.avg, node_limit, soft, self.descent)
         if key not in self.cache:
-            self.cache[key] = detect(desc, used, pilot, node_limit, la)
+            self.cache[key] = detect(desc, used, pilot, node_limit, la, self.descent)
         return self.cache[key]
 
     def check_alloc(self, alloc):
@@ -1247,7 +1258,7 @@ def decode_status(word):
 class Env:
     live = None  # the environment of the running test, whose coroutines drive the ports
 
-    def __init__(self, dut, seed=None):
+    def __init__(self, dut, seed=None, descent="slice"):
         previous = Env.live
         if previous is not None:
             previous.close()
@@ -1275,6 +1286,7 @@ class Env:
         self.llr = Sink(dut, self, "m_axis_llr", self.seed + 3, True)
         self.stat = Sink(dut, self, "m_axis_stat", self.seed + 4, False)
         self.sb = Scoreboard(self)
+        self.sb.descent = descent
         self.llr.listeners.append(self.sb.on_llr)
         self.stat.listeners.append(self.sb.on_stat)
         self.spawn(self.llr.run())
