@@ -10,7 +10,7 @@ KNOWN := dv/known_failures.txt
 
 # Longest first in each list, because make -j starts the runs in this order
 UNIT_TESTS := engine qr llr dispatch ingest egress alloc_ctrl rotate rstore rob rob_apr
-TOP_TESTS := targets latency latency_soft soak review soft soft_review soft_gap control counters flow modes budget reset regs mixed smoke
+TOP_TESTS := targets latency latency_soft soft_lookahead soak review soft soft_review soft_gap control counters flow modes budget reset regs mixed smoke
 
 # The soak module runs in make test on fixed seeds of its own, whatever SEED
 # is. The first seed runs the whole module, the others its random tests.
