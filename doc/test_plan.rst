@@ -119,6 +119,13 @@ On a design with soft input the scoreboard also checks:
 * no soft RE leaves before the a priori beat that completed its bytes;
 * ZAPR_COUNT equals the ZAPR REs that were searched.
 
+The scoreboard replays a soft RE with the slice descent above the soft
+leaf, as the block without the look-ahead unit does. An environment built
+with ``descent="lookahead"`` replays it with the look-ahead path of the
+model as its first descent instead. The look-ahead tests below select it,
+and ``HSD_DESCENT=slice`` runs them with the slice descent on a block
+without the unit.
+
 The pool register is read at quiet points and every 7 to 300 cycles in
 the tests that stress it, and P + B must never exceed POOL_MAX. The
 counter registers, TAIL_COUNT among them, are compared with the sums
@@ -924,6 +931,97 @@ needs beyond the two modules above, checked the same way.
        HARD.
      - SI5: sign rule on L_D in extrinsic mode
 
+Look-ahead
+~~~~~~~~~~
+
+``test_latency_soft.py`` holds the directed soft cases at the smallest
+cap, one test for each L of 2, 3 and 4, group of 4, 6 and 12 and order
+mode, named ``test_soft_capL_groupG_ORDER`` with ORDER ``natural``,
+``sorted`` or ``residual``. Each case is set up as
+``latency.test_latency_cap2_burst_soft``. 72 cap-512 REs hold every
+context until the flagged beat of a soft QPSK allocation of 36 REs with
+AVG = CAP = L cuts them, 400 cycles after the first cap-512 received
+vector, and the burst's a priori bytes are offered from its push on. We
+require:
+
+* at least 64 cap-512 REs end CUT with 8 or more nodes left;
+* every a priori byte of the burst is taken before its RE's received
+  vector;
+* the first 32 burst REs arrive within the span that one beat a cycle and
+  one QR group every 16 cycles allow, that is
+  ``(31 div G) max(16, G + L) + 31 mod G`` cycles;
+* every burst RE gets GRANT L, no output stalls, and every RE is timed
+  and within ``4 C + 200`` cycles of the later of its last beats on the two
+  streams.
+
+Each case logs its worst burst latency with its margin and appends it to
+``latency_soft.csv`` in its build folder.
+
+``test_soft_lookahead.py`` holds the other top-level tests of the
+look-ahead unit. Every RE is checked against the model and timed as
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - what it does and covers
+     - requirement or review finding
+   * - ``soft_lookahead.test_lookahead_late_apr_natural``, ``_sorted``,
+       ``_residual``
+     - two groups of 4-layer QPSK soft REs at group 12 with cap 4. The a
+       priori beat that carries REs 10 and 11 is held until 300 cycles
+       after the group's pilot beat, more than the 111 cycles in which a
+       group leaves QR while its outputs are ready. Both REs must have
+       their received vectors in before that beat, and the scoreboard must
+       time them from the a priori beat, within ``4 C + 200``. No output
+       may stall.
+     - a soft RE whose a priori bytes arrive after its group has left QR
+   * - ``soft_lookahead.test_lookahead_hard_unchanged``
+     - seven allocations, hard and soft in turn, of every rank and order
+       mode, sent at line rate on both streams, then sent again after a
+       reset with every soft a priori byte negated. The soft allocations
+       have AVG = CAP = L, so their node use does not depend on the a
+       priori bytes, and run at 5 dB with F = 0, so their LLRs do. Both
+       runs must take every beat on both streams in the same cycle from
+       the first beat. Every hard RE must leave with the same LLRs, the
+       same status beat and its LLR bytes in the same cycles, every soft
+       allocation must change its LLRs, and every RE keeps its bound.
+     - hard REs see no change from the look-ahead unit (reading below)
+   * - ``soft_lookahead.test_lookahead_short_group``
+     - a soft allocation of nine symbols of two groups of 12 (4-layer QPSK,
+       minimum-residual order), each symbol ending with ``tlast`` after RE 5
+       of its first group. RE 11, the last RE of a group that QR took, is
+       erased, and the second group never reaches QR. Two soft allocations
+       at group 4 and 6 follow. The ingest view must give nine SHORT
+       events, ERR must read SHORT alone and ERR_COUNT 9, RE 11 of every
+       symbol must leave with ERAS, and every searched RE must match the
+       model. Nine cut groups are more than the unit's eight records, so a
+       record that is not freed by its erased last RE hangs the test.
+     - LA4
+   * - ``soft_lookahead.test_lookahead_records_full``
+     - a soft allocation of 60 REs, 4-layer 16-QAM at group 4 in
+       minimum-residual order, whose a priori beat of RE 3 is held until
+       the input has taken no beat for 200 cycles. REs 0 to 2 must have
+       left by then, so the REs waiting from RE 3 on cover nine groups.
+       ``qr_la_take`` must have risen exactly ``LA_RECORDS`` times and
+       ``la_qr_free`` must be low through the 200 cycles, and never may a
+       take come in a cycle with ``la_qr_free`` low. After the release
+       every RE leaves and matches the model, with 15 takes in all. The
+       two signals are those of the records handshake of the architecture
+       note, and the test fails on a design without them.
+     - LA3, QR's acceptance held by a full record store
+   * - ``soft_lookahead.test_lookahead_line_rate_group4``
+     - four back-to-back soft allocations of 12 PRBs and two symbols,
+       4-layer 256-QAM at group 4 with the recommended settings, both
+       input streams always valid and the sinks always ready. The
+       sustained rate between the first beats of the second and fourth
+       copies must be at most 4.19 cycles per RE, every RE must be timed
+       and match the model, and no take may come without a free record.
+       The cycles without a free record are logged.
+     - LA3 at line rate, no deadlock
+
 Measurements
 ------------
 
@@ -1429,6 +1527,20 @@ below.
   priori stream still counts as the first received vector of its group
   for the minimum-residual order. The tests that erase REs on the a
   priori stream use natural order, so they do not depend on this.
+
+* Hard REs see no change from the look-ahead unit when a hard RE's LLRs,
+  status beat and the cycles of its LLR bytes do not depend on the a
+  priori bytes of the soft allocations around it, with every input beat
+  taken in the same cycle. A soft RE still takes an engine context, a
+  reorder slot and a place in rotation, and its cap is broadcast to the
+  REs ahead, so the hard REs are compared with the same soft allocations
+  carrying other a priori bytes, not with a run without them. The soft
+  allocations of that test end at their first leaf, so their own timing
+  cannot depend on their a priori bytes.
+* A group has left QR 111 cycles after its pilot beat while QR's outputs
+  are ready (architecture note, Rate and latency budget). No port shows
+  it, so an a priori beat taken later than that counts as arriving after
+  the group left QR.
 
 Not covered
 -----------
