@@ -108,7 +108,7 @@ async def late_apr_case(dut, order):
     await env.start()
     samples = {}
     env.spawn(watch_ports(env, samples))
-    alloc = soft(env, 1, layers=4, qm=2, group=12, order=order, nprb=2)
+    alloc = soft(env, 1, layers=4, qm=2, group=12, order=order, nprb=2, snr_db=10)
     late = (10, 11)
     held = min(position for position, beat in enumerate(alloc.apr_beats) if set(beat.carries) & set(late))
 
@@ -245,9 +245,10 @@ async def test_lookahead_short_group(dut):
     async def body():
         env = Env(dut, descent=DESCENT)
         await env.start()
-        broken = soft(env, 1, layers=4, qm=2, group=12, order=2, nprb=2, nsym=9, avg=16, cap=32)
-        after = [soft(env, 2, layers=2, qm=4, group=4, order=0, nprb=2, avg=16, cap=32),
-                 soft(env, 3, layers=3, qm=2, group=6, order=1, nsym=2, avg=16, cap=32)]
+        settings = dict(avg=16, cap=32, snr_db=8)
+        broken = soft(env, 1, layers=4, qm=2, group=12, order=2, nprb=2, nsym=9, **settings)
+        after = [soft(env, 2, layers=2, qm=4, group=4, order=0, nprb=2, **settings),
+                 soft(env, 3, layers=3, qm=2, group=6, order=1, nsym=2, **settings)]
         cut_symbols(broken, 6)
         allocs = [broken] + after
         view = apply_view(allocs, [beat for alloc in allocs for beat in alloc.beats])
