@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 import hsd_pack
-from hsd_env import (ERR_SHORT, RECOMMENDED, Desc, Env, apply_view, apr_stream_beats, bounded, has_port, now)
+from hsd_env import ERR_SHORT, RECOMMENDED, Desc, Env, apply_view, apr_stream_beats, bounded, has_port, now
 from hsd_measure import CYCLES_PER_RE_TARGET
 from test_latency import bound, check_timed, searched, watch_ports
 
