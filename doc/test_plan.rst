@@ -1004,10 +1004,10 @@ above.
      - a soft allocation of 60 REs, 4-layer 16-QAM at group 4 in
        minimum-residual order, whose a priori beat of RE 3 is held until
        the input has taken no beat for 200 cycles. REs 0 to 2 must have
-       left by then, so the REs waiting from RE 3 on cover nine groups.
-       ``qr_la_take`` must have risen exactly ``LA_RECORDS`` times and
-       ``la_qr_free`` must be low through the 200 cycles, and never may a
-       take come in a cycle with ``la_qr_free`` low. After the release
+       left by then, so the REs waiting from RE 3 on cover at least nine
+       groups. ``qr_la_take`` must have risen exactly ``LA_RECORDS`` times
+       and ``la_qr_free`` must be low through the 200 cycles, and no take
+       may come in a cycle with ``la_qr_free`` low. After the release
        every RE leaves and matches the model, with 15 takes in all. The
        two signals are those of the records handshake of the architecture
        note, and the test fails on a design without them.
