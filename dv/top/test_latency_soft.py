@@ -11,7 +11,10 @@ DESCENT = os.environ.get("HSD_DESCENT", "lookahead")
 
 ORDERS = {0: "natural", 1: "sorted", 2: "residual"}
 BROADCAST_OFFSET = 400  # cycles from the first cap-512 received vector to the burst's flagged beat
-RESULTS_FILE = "latency_soft.csv"
+RESULTS_FILE = "latency_soft.csv"  # in the run folder, written anew by every run
+
+with open(RESULTS_FILE, "w") as results:
+    results.write("layers,group,order,worst,bound\n")
 
 
 def paced_span(layers, group, count=WAITING + 1):
@@ -32,7 +35,7 @@ def record_worst(env, alloc, name):
     env.log.info(f"{name}: worst latency {worst.latency} cycles at RE {worst.index}, bound {bound(desc)}, margin "
                  f"{bound(desc) - worst.latency}; {late} of {len(records)} REs past the bound")
     with open(RESULTS_FILE, "a") as handle:
-        handle.write(f"{name},{desc.layers},{desc.group},{ORDERS[desc.order]},{worst.latency},{bound(desc)}\n")
+        handle.write(f"{desc.layers},{desc.group},{ORDERS[desc.order]},{worst.latency},{bound(desc)}\n")
 
 
 async def smallest_cap_burst(dut, layers, group, order):
