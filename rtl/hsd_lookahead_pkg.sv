@@ -31,8 +31,8 @@ package hsd_lookahead_pkg;
   localparam int unsigned LA_GC_W = 25;  // G in chain units, signed parts
   localparam int unsigned LA_NUM_W = 26;  // N[k][j] and T_k, signed
   localparam int unsigned LA_RED_W = 39;  // V_k and W_k, signed parts
-  localparam int unsigned LA_FACTOR_W = 27;  // U[k][j], signed parts
-  localparam int unsigned LA_FACTOR_FRAC = 16;
+  localparam int unsigned LA_FACTOR_W = 29;  // U[k][j], signed parts
+  localparam int unsigned LA_FACTOR_FRAC = 18;
   localparam int unsigned LA_ALPHA_W = 24;
   localparam int unsigned LA_BETA_W = 40;  // signed parts
   localparam int unsigned LA_CHOICE_W = 44;  // alpha t^2 - 2 beta t + 16 c(t), signed

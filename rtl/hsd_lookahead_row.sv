@@ -94,7 +94,7 @@ module hsd_lookahead_row
   end
 
   // FACTOR
-  // U[k][j] = sat_28((N[k][j] r + 2^b) >> (b + 1)) with b the pivot's bit length
+  // U[k][j] = sat_29(rnd(N[k][j] r, b - 1)) with b the pivot's bit length
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int unsigned j = ROW + 1; j < MAX_LAYERS; j++) begin
@@ -203,7 +203,9 @@ module hsd_lookahead_row
   function automatic logic signed [LA_FACTOR_W-1:0] factor_part(
       input scaled_t scaled, input logic [BITS_W-1:0] shift_bits);
     scaled_t rounded;
-    rounded = (scaled + (scaled_t'(1) <<< shift_bits)) >>> (shift_bits + 1'b1);
+    logic [BITS_W-1:0] shift;
+    shift   = shift_bits + BITS_W'(LA_RECIP_FRAC - 1) - BITS_W'(LA_FACTOR_FRAC);
+    rounded = (scaled + (scaled_t'(1) <<< (shift - 1'b1))) >>> shift;
     if (rounded > scaled_t'((1 << (LA_FACTOR_W - 1)) - 1)) begin
       return LA_FACTOR_W'((1 << (LA_FACTOR_W - 1)) - 1);
     end else if (rounded < -scaled_t'(1 << (LA_FACTOR_W - 1))) begin

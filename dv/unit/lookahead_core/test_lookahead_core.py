@@ -1,6 +1,4 @@
-import os
 import random
-import sys
 from collections import deque
 from dataclasses import dataclass
 
@@ -10,10 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
-if os.environ.get("LA_MODEL_DIR"):
-    sys.path.insert(0, os.environ["LA_MODEL_DIR"])
-
-import hsd_lookahead as la  # noqa: E402
+import hsd_lookahead as la
 import hsd_model as model
 import hsd_pack as hp
 from hsd_channel import noise_variance, random_channel, random_symbols, received
@@ -30,6 +25,9 @@ CHAIN_LATENCY = hp.param("LA_CHAIN_LATENCY")
 Z_W = hp.param("LA_Z_W")
 PRIOR_W = hp.param("LA_PRIOR_W")
 DIAG_W = hp.param("LA_DIAG_W")
+BETA_W = hp.param("LA_BETA_W")
+ROW_CYCLES = 6  # the chain's schedule, for the look at its descent terms
+LEVEL_CYCLES = 4
 QMS = (2, 4, 6, 8)
 IN_MIN = -(1 << 15)
 IN_MAX = (1 << 15) - 1
@@ -123,6 +121,16 @@ def pack_channel(grp, layers):
     return h, gdiag
 
 
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def level_cycle(k):
+    # Cycle after the chain's input in which level k forms its linear term
+    return 1 + (MAX_LAYERS - 1) * ROW_CYCLES + (MAX_LAYERS - 1 - k) * LEVEL_CYCLES
+
+
 def rand_signed(rng, width):
     return rng.randint(-(1 << (width - 1)), (1 << (width - 1)) - 1)
 
@@ -172,8 +180,9 @@ def pack_order(rng, order):
 class Expected:
     seq: int
     stim: Stimulus
-    bundle: object
+    bundle: object  # the bundle, or the path by level for the chain
     cycle: int
+    terms: object = None  # the model's chain, whose alpha and beta the descent must show
 
 
 class Bench:
@@ -273,6 +282,7 @@ class Bench:
             grp = la.group_record(stim.H, stim.layers)
             bundle = la.intake(grp, stim.y, stim.nv, stim.model_bytes(), stim.frac_a, stim.qm)
             path = [(0, 0)] * MAX_LAYERS
+            result = None
             if not token:
                 result = la.chain(bundle, grp.gram, order, stim.qm)
                 for k in range(1, stim.layers):
@@ -282,7 +292,9 @@ class Bench:
             self.dut.frame_chain_bundle.value = pack_bundle(rng, bundle, seq, stim.layers, stim.qm)
             self.dut.frame_chain_g.value = pack_gram(rng, grp.gram, stim.layers)
             self.dut.frame_chain_order.value = pack_order(rng, order)
-            self.chain_queue.append(Expected(seq & 0xFFFF, stim, path, self.cycle))
+            self.chain_queue.append(Expected(seq & 0xFFFF, stim, path, self.cycle, result))
+            if result is not None:
+                cocotb.start_soon(self._check_terms(self.chain_queue[-1]))
             await RisingEdge(self.dut.clk)
             self.dut.frame_chain_valid.value = 0
             await ClockCycles(self.dut.clk, 1 + rng.randint(0, gap_max))
@@ -312,6 +324,21 @@ class Bench:
             if problems:
                 self.errors.append(f"RE {expected.seq} (L {stim.layers}, Qm {stim.qm}): " + "; ".join(problems))
             self.chain_checked += 1
+
+    async def _check_terms(self, expected):
+        # alpha_k and beta_k of every level below L, each in the cycle after its linear term is formed
+        start = expected.cycle
+        for k in range(MAX_LAYERS - 1, 0, -1):
+            await ClockCycles(self.dut.clk, start + level_cycle(k) + 1 - self.cycle)
+            await ReadOnly()
+            if k >= expected.stim.layers:
+                continue
+            level = self.dut.u_chain.g_level[k]
+            beta = level.beta_q.value.to_unsigned()
+            got = (level.alpha_q.value.to_unsigned(), to_signed(beta, BETA_W), to_signed(beta >> BETA_W, BETA_W))
+            want = (expected.terms.alpha[k], *expected.terms.beta[k])
+            if got != want:
+                self.errors.append(f"RE {expected.seq} level {k}: alpha and beta {got}, expected {want}")
 
     async def finish_chain(self, total):
         for _ in range(CHAIN_LATENCY + 8):
@@ -469,3 +496,83 @@ async def chain_tokens(dut):
     await bench.start()
     await bench.drive_chain(cases, rng, gap_max=1)
     await bench.finish_chain(len(cases))
+
+
+# BOTH TOGETHER
+
+
+@cocotb.test()
+async def pre_into_chain(dut):
+    """Bundles go from the intake straight into the chain, as the framing passes them, and give the model's path."""
+    rng, nrng = generators(31)
+    bench = Bench(dut)
+    await bench.start()
+    cases = []
+    for _ in range(80):
+        layers = rng.randint(2, MAX_LAYERS)
+        stim = make_stimulus(rng, nrng, layers, rng.choice(QMS), zapr=rng.random() < 0.1)
+        cases.append((stim, random_order(rng, layers)))
+
+    async def forward():
+        # A bundle enters the chain in the cycle after it leaves the intake, with its group's G and order
+        waiting = deque(enumerate(cases))
+        captured = None
+        while waiting or captured is not None:
+            await RisingEdge(dut.clk)
+            dut.frame_chain_valid.value = 0
+            if captured is not None:
+                seq, (stim, order) = waiting.popleft()
+                grp = la.group_record(stim.H, stim.layers)
+                bundle = la.intake(grp, stim.y, stim.nv, stim.model_bytes(), stim.frac_a, stim.qm)
+                path = la.chain(bundle, grp.gram, order, stim.qm).path
+                want = [(0, 0)] + [tuple(path[k]) if k < stim.layers else (0, 0) for k in range(1, MAX_LAYERS)]
+                dut.frame_chain_valid.value = 1
+                dut.frame_chain_bundle.value = captured
+                dut.frame_chain_g.value = pack_gram(rng, grp.gram, stim.layers)
+                dut.frame_chain_order.value = pack_order(rng, order)
+                bench.chain_queue.append(Expected(seq, stim, want, bench.cycle))
+                captured = None
+            await ReadOnly()
+            if dut.pre_frame_valid.value:
+                captured = dut.pre_frame_bundle.value.to_unsigned()
+        await RisingEdge(dut.clk)
+        dut.frame_chain_valid.value = 0
+
+    passing = cocotb.start_soon(forward())
+    await bench.drive_pre([stim for stim, _ in cases], rng, gap_max=1)
+    await passing
+    await bench.finish_pre(len(cases))
+    await bench.finish_chain(len(cases))
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with REs in both pipelines drops them; REs from the first cycle after it come out right."""
+    rng, nrng = generators(32)
+    bench = Bench(dut)
+    await bench.start()
+    first = [make_stimulus(rng, nrng, rng.randint(2, MAX_LAYERS), rng.choice(QMS)) for _ in range(12)]
+    chain_first = [(stim, random_order(rng, stim.layers), False) for stim in first]
+    pre_task = cocotb.start_soon(bench.drive_pre(first, rng, gap_max=0))
+    chain_task = cocotb.start_soon(bench.drive_chain(chain_first, rng, gap_max=0))
+    await ClockCycles(dut.clk, 9)
+    pre_task.cancel()
+    chain_task.cancel()
+
+    # Reset while both pipelines hold REs, with valid still high on both inputs
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    bench.pre_queue.clear()
+    bench.chain_queue.clear()
+    dut.frame_pre_valid.value = 0
+    dut.frame_chain_valid.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    second = [make_stimulus(rng, nrng, rng.randint(2, MAX_LAYERS), rng.choice(QMS)) for _ in range(20)]
+    chain_second = [(stim, random_order(rng, stim.layers), rng.random() < 0.2) for stim in second]
+    pre_task = cocotb.start_soon(bench.drive_pre(second, rng))
+    await bench.drive_chain(chain_second, rng)
+    await pre_task
+    await bench.finish_pre(len(second))
+    await bench.finish_chain(len(chain_second))
