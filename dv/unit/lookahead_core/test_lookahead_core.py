@@ -194,6 +194,7 @@ class Bench:
         self.chain_queue = deque()
         self.chain_checked = 0
         self.errors = []
+        self.resets = 0  # a look at the terms of an RE that a reset dropped is void
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, PERIOD_NS, unit="ns").start())
@@ -328,10 +329,11 @@ class Bench:
     async def _check_terms(self, expected):
         # alpha_k and beta_k of every level below L, each in the cycle after its linear term is formed
         start = expected.cycle
+        resets = self.resets
         for k in range(MAX_LAYERS - 1, 0, -1):
             await ClockCycles(self.dut.clk, start + level_cycle(k) + 1 - self.cycle)
             await ReadOnly()
-            if k >= expected.stim.layers:
+            if k >= expected.stim.layers or self.resets != resets:
                 continue
             level = self.dut.u_chain.g_level[k]
             beta = level.beta_q.value.to_unsigned()
@@ -561,6 +563,7 @@ async def reset_in_traffic(dut):
 
     # Reset while both pipelines hold REs, with valid still high on both inputs
     dut.rst_n.value = 0
+    bench.resets += 1
     await ClockCycles(dut.clk, 2)
     bench.pre_queue.clear()
     bench.chain_queue.clear()
