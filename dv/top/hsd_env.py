@@ -137,7 +137,7 @@ class Desc:
         return index - index % self.group
 
 
-def detect(desc, used, pilot, node_limit=None, la=None, descent="slice"):
+def detect(desc, used, pilot, node_limit=None, la=None, descent="lookahead"):
     """Model detection of one RE, with QR of its group under the descriptor's order. A soft RE takes its a priori
     bytes in output order, all zero for ZAPR, and its first descent above the leaf is the slice descent or, with
     descent "lookahead", the path of the look-ahead unit."""
@@ -920,7 +920,7 @@ class Scoreboard:
         self.epoch = 0  # resets seen
         self.epoch_start = 0  # first allocation pushed since the last reset
         self.apr_ahead = 0
-        self.descent = "slice"  # first descent of a soft RE in the model, "slice" or "lookahead"
+        self.descent = "lookahead"  # first descent of a soft RE in the model, "slice" or "lookahead"
 
     def expect(self, alloc):
         alloc.epoch = self.epoch
@@ -1258,7 +1258,7 @@ def decode_status(word):
 class Env:
     live = None  # the environment of the running test, whose coroutines drive the ports
 
-    def __init__(self, dut, seed=None, descent="slice"):
+    def __init__(self, dut, seed=None, descent="lookahead"):
         previous = Env.live
         if previous is not None:
             previous.close()
