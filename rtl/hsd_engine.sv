@@ -68,6 +68,7 @@ module hsd_engine
   time_t load_finish_by;
   ctx_pos_t load_pos;
   ctx_re_t load_re;
+  logic load_skip;
 
   always_comb begin
     load_ctx = '0;
@@ -81,11 +82,21 @@ module hsd_engine
   assign load_take = dispatch_engine_load_valid && engine_dispatch_ready;
   assign load_cfg = dispatch_engine_load.rot.tag.cfg;
 
+  // An RE loaded with the grant L ends at its first leaf unless a top-up
+  // raises the grant, and no top-up is asked below A or at the cap. Such an
+  // RE sets up level 0 alone, because no later turn enumerates a level.
+  assign load_skip = dispatch_engine_load.grant == nodes_t'(load_cfg.layers)
+      && (budget_t'(load_cfg.layers) < load_cfg.avg || budget_t'(load_cfg.layers) == load_cfg.cap);
+
   always_comb begin
     load_pos = '0;
     load_pos.pend_i = index_of_amp(dispatch_engine_load.rot.babai[0].i, load_cfg.qm);
     load_pos.pend_q = index_of_amp(dispatch_engine_load.rot.babai[0].q, load_cfg.qm);
     load_pos.pend_ped = dispatch_engine_load.rot.ped[0];
+    load_pos.skip = load_skip;
+    if (load_skip) begin
+      load_pos.step = skip_step(load_cfg.layers, load_cfg.soft_en);
+    end
     for (int k = 1; k < int'(MAX_LAYERS); k++) begin
       load_pos.path_i[k]   = index_of_amp(dispatch_engine_load.rot.babai[k].i, load_cfg.qm);
       load_pos.path_q[k]   = index_of_amp(dispatch_engine_load.rot.babai[k].q, load_cfg.qm);
@@ -203,7 +214,7 @@ module hsd_engine
 
   // A soft RE sets up one level more and runs the first selection of each
   // level of the descent in the step after the one that builds it.
-  assign first_select1 = setup1 && cfg1.soft_en && pos1.step != '0;
+  assign first_select1 = setup1 && cfg1.soft_en && pos1.step != '0 && !pos1.skip;
   assign read_level1 = first_select1 ? target1 + 1'b1 : pos1.level;
 
   // Enumeration flags of the pending level

@@ -103,6 +103,7 @@ package hsd_engine_pkg;
     dist_t [MAX_LAYERS-1:1] path_ped;
     logic started;  // first leaf taken
     logic [SETUP_W-1:0] step;
+    logic skip;  // levels above the leaf left without set-up
   } ctx_pos_t;
 
   // FUNCTIONS
@@ -264,6 +265,18 @@ package hsd_engine_pkg;
   function automatic logic [LEVEL_W-1:0] soft_setup_level(input logic [SETUP_W-1:0] step,
                                                           input logic [2:0] layers);
     return LEVEL_W'(int'(layers) - 1 - int'(step));
+  endfunction
+
+  // Set-up step of a context that sets up level 0 alone
+  function automatic logic [SETUP_W-1:0] skip_step(input logic [2:0] layers, input logic soft_en);
+    logic [SETUP_W-1:0] step;
+    step = '0;
+    if (soft_en) begin
+      step = SETUP_W'(int'(layers) - 1);
+    end else if (layers >= 3'd2) begin
+      step = SETUP_W'(int'(layers) - 2);
+    end
+    return step;
   endfunction
 
   function automatic logic soft_setup_last(input logic [SETUP_W-1:0] step,

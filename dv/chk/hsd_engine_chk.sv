@@ -63,6 +63,12 @@ module hsd_engine_chk
     input logic soft4,
     input logic first_select4,
     input logic setup4,
+    input logic [NUM_CTX-1:0] skip_q,  // set-up above the leaf skipped
+    input logic turn4,
+    input logic skip_turn4,
+    input logic finish4,
+    input logic [1:0] target4,
+    input logic job4,
     input dcost_t [SIDE_MAX-1:0] table_ci4,
     input dcost_t [SIDE_MAX-1:0] table_cq4,
     input logic leaf_soft3,
@@ -193,6 +199,18 @@ module hsd_engine_chk
   // The first selections of a level run only in a soft RE's set-up
   first_select_in_soft_setup :
   assert property (first_select4 |-> soft4 && setup4);
+
+  // SET-UP SKIP
+  // A context that set up level 0 alone builds no other level in its set-up,
+  // never asks for a top-up and ends at its first leaf.
+  skip_setup_level_zero :
+  assert property (setup4 && skip_turn4 && job4 |-> target4 == '0);
+
+  skip_never_asks :
+  assert property (engine_dispatch_topup_req |-> !skip_q[topup_ctx_q]);
+
+  skip_ends_at_first_leaf :
+  assert property (turn4 && skip_turn4 |-> finish4);
 
   // A soft leaf has the smallest full cost of its level, so no counter-symbol is closer
   for (genvar q = 0; q < LEVEL_BITS; q++) begin : g_soft_leaf
@@ -360,6 +378,12 @@ bind hsd_engine hsd_engine_chk u_chk (
     .soft4(cfg4.soft_en),
     .first_select4(first_select4),
     .setup4(setup4),
+    .skip_q({pos_q[3].skip, pos_q[2].skip, pos_q[1].skip, pos_q[0].skip}),
+    .turn4(turn4),
+    .skip_turn4(pos4.skip),
+    .finish4(finish4),
+    .target4(target4),
+    .job4(job4),
     .table_ci4(ci4),
     .table_cq4(cq4),
     .leaf_soft3(cfg3.soft_en),

@@ -36,6 +36,7 @@ class Bench:
         self.sent = {}
         self.done = []
         self.done_time = {}
+        self.written_time = {}  # seq: cycle of the completion write
         self.ready_prob = 1.0  # chance of a grant to a valid offer
         self.held = set()  # seq of every completion record written and not yet granted
         self.granted = None  # seq expected on the port in this cycle
@@ -110,7 +111,9 @@ class Bench:
                         self.order_errors.append(f"offered age {age} for seq {self.granted}")
             # A record written in this cycle is held from the next one on
             if int(dut.u_done.write.value):
-                self.held.add(unpack("eng_done_t", int(dut.u_done.engine_done_record.value))["tag"]["seq"])
+                written = unpack("eng_done_t", int(dut.u_done.engine_done_record.value))["tag"]["seq"]
+                self.held.add(written)
+                self.written_time[written] = self.now
 
     async def drive(self, cases, max_gap=6):
         dut = self.dut
@@ -169,10 +172,12 @@ class Bench:
 # cycles whose time since the end of reset is c + ROTATION_PHASE modulo 4. The
 # time base counts every cycle here and restarts at 0 with a reset. A load is
 # taken at the clock edge that ends its load cycle, and the context's first
-# turn after that cycle starts the RE. Its first L - 1 turns set up the levels
-# of the first descent and count no nodes, the count starting at L - 1, and
-# every later turn counts one node. The first turn that starts at or after the
-# finish-by time is the cut.
+# turn after that cycle starts the RE. Its first turns set up the levels of
+# the first descent and count no nodes, the count starting at L - 1, and every
+# later turn counts one node. A hard RE takes L - 1 set-up turns, a soft one L
+# and one at L = 1, except that an RE loaded with the grant L that no top-up
+# can raise sets up level 0 alone. The first leaf is always taken, and the
+# first later turn that starts at or after the finish-by time is the cut.
 
 def since(start, end):
     """Cycles from start to end on the wrapping time base, negative when end is past."""
@@ -187,23 +192,31 @@ def first_turn(bench, seq):
     return load + 1 + (phase - load - 1) % TURN_CYCLES
 
 
-def extra_setup(case):
-    """Set-up turns past L - 1: a soft RE of two or more layers also sets up level 1 before its first leaf."""
-    return int(case.soft and case.layers >= 2)
+def skips_setup(case):
+    """A grant of L ends the RE at its first leaf unless a top-up raises it, and no top-up is asked
+    below A or at the cap."""
+    return (not case.unlimited and case.grant == case.layers
+            and (case.layers < stim.average_budget(case) or case.layers == case.cap))
+
+
+def setup_turns(case):
+    if skips_setup(case):
+        return 1
+    return case.layers if case.soft else max(1, case.layers - 1)
 
 
 def turn_start(bench, seq, nodes):
-    """Start of the turn that counts the given node, the set-up turns standing for the first L - 1."""
-    return first_turn(bench, seq) + TURN_CYCLES * (nodes - 1 + extra_setup(bench.sent[seq]))
+    """Start of the turn that counts the given node, the first leaf counting node L."""
+    case = bench.sent[seq]
+    return first_turn(bench, seq) + TURN_CYCLES * (setup_turns(case) + nodes - case.layers)
 
 
 def nodes_at_cut(bench, seq, finish_by=None):
     """Node count of an RE cut at its finish-by time, from its load cycle and context."""
     layers = bench.sent[seq].layers
     finish = bench.finish_by[seq] if finish_by is None else finish_by
-    first_node_turn = first_turn(bench, seq) + TURN_CYCLES * (layers - 1 + extra_setup(bench.sent[seq]))
-    node_turns = max(0, -(-since(first_node_turn, finish) // TURN_CYCLES))
-    return layers - 1 + node_turns
+    node_turns = -(-since(turn_start(bench, seq, layers), finish) // TURN_CYCLES)
+    return layers - 1 + max(1, node_turns)
 
 
 def timing_differences(rec, bench, seq):
@@ -429,6 +442,41 @@ async def first_leaf_only(dut):
         layers, qm = [(1, 2), (2, 4), (3, 6), (4, 8)][seq % 4]
         cases.append(make_case(rng, seq, layers, qm, seq % 8, grant=layers, cap=layers, name="first"))
     await run_cases(dut, cases)
+
+
+@cocotb.test()
+async def setup_skip(dut):
+    """REs of every rank, hard and soft, loaded with the grant L. Below A or at the cap they set up level 0
+    alone, and with A = L below the cap a top-up can still raise the grant, so they set up every level. Each
+    completion is written in the turn after the first leaf and matches the model."""
+    rng = np.random.default_rng(13)
+    rnd = random.Random(13)
+    cases = []
+    for layers in range(1, 5):
+        for soft in (False, True):
+            for kind in ("below A", "at the cap", "A = L"):
+                seq = len(cases)
+                qm = rnd.choice([2, 4, 6, 8])
+                cap = layers if kind == "at the cap" else 512
+                if soft:
+                    case = soft_case(rng, seq, layers, qm, seq % 8, 10.0, grant=layers, cap=cap, strength=40,
+                                     name=kind)
+                else:
+                    case = make_case(rng, seq, layers, qm, seq % 8, 10.0, grant=layers, cap=cap, name=kind)
+                if kind == "A = L":
+                    case.avg = layers
+                cases.append(case)
+    bench = await run_cases(dut, cases, max_gap=3)
+    late = []
+    for seq, case in bench.sent.items():
+        skip = case.name != "A = L"
+        assert skips_setup(case) == skip
+        # The completion turn follows the first leaf
+        written = first_turn(bench, seq) + TURN_CYCLES * (setup_turns(case) + 1)
+        if bench.written_time[seq] != written:
+            late.append(f"{case.name} L{case.layers} soft {int(case.soft)}: written at {bench.written_time[seq]}, "
+                        f"expected {written}")
+    assert not late, late[0]
 
 
 @cocotb.test()
