@@ -301,7 +301,6 @@ module hsd_dispatch_formal
   logic    [  POOL_W:0] free_dispatched;
   logic                 reload;
   logic                 dispatching;
-  re_cfg_t              s1_cfg;
   nodes_t               grant_expect;
   logic                 topup_asked;
   logic                 topup_served;
@@ -316,12 +315,11 @@ module hsd_dispatch_formal
       : ({1'b0, pool_free} + {1'b0, credit_return_q} < free_room)
       ? {1'b0, pool_free} + {1'b0, credit_return_q} : free_room;
   assign reload = first_q || ctrl_dispatch_pool_load;
-  assign s1_cfg = u_dut.s1_re_q.tag.cfg;
-  assign dispatching = u_dut.s1_move && !u_dut.s1_re_q.tag.erased && !s1_cfg.unlimited;
-  assign grant_expect = (u_dut.s1_limit_q < s1_cfg.avg) ? nodes_t'(u_dut.s1_limit_q)
-                                                        : nodes_t'(s1_cfg.avg);
-  assign trimmed = dispatching && grant_expect < nodes_t'(s1_cfg.avg);
-  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect);
+  assign dispatching = load_budgeted;
+  assign grant_expect = (u_dut.s2_limit_q < load_cfg.avg) ? nodes_t'(u_dut.s2_limit_q)
+                                                          : nodes_t'(load_cfg.avg);
+  assign trimmed = dispatching && grant_expect < nodes_t'(load_cfg.avg);
+  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(load_cfg.avg) - grant_expect);
   assign free_dispatched = !trimmed ? free_credited
       : (free_returned < {1'b0, free_room}) ? free_returned[POOL_W:0] : free_room;
 
@@ -372,7 +370,7 @@ module hsd_dispatch_formal
 
   assign short_plus = {1'b0, short_q} + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0);
   assign short_minus = (credit_q ? (POOL_W + 2)'(credit_return_q) : '0)
-      + (trimmed ? (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect) : '0);
+      + (trimmed ? (POOL_W + 2)'(nodes_t'(load_cfg.avg) - grant_expect) : '0);
   assign short_next = (short_plus > short_minus) ? (POOL_W + 1)'(short_plus - short_minus) : '0;
 
   always_ff @(posedge clk) begin
@@ -403,7 +401,7 @@ module hsd_dispatch_formal
       a_lent_sum :
       `PROVED ((POOL_W + 2)'(pool_lent) == (POOL_W + 2)'(loaded_over_q)
                + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0));
-      a_grant_first : `PROVED (!dispatching || u_dut.grant == grant_expect);
+      a_grant_first : `PROVED (!dispatching || dispatch_engine_load.grant == grant_expect);
       a_grant_cap : `PROVED (!load_budgeted || dispatch_engine_load.grant <= nodes_t'(load_cfg.cap));
       a_grant_layers : `PROVED (!loading || dispatch_engine_load.grant >= nodes_t'(load_cfg.layers));
       a_topup_one_hot :
@@ -447,7 +445,7 @@ module hsd_dispatch_formal
       c_credit_and_topup : cover (credit_q && topup_served && topup_lent > pool_free);
       c_credit_dispatch_topup : cover (credit_q && dispatching && topup_served);
       c_credit_clamp : cover (credit_q && {1'b0, pool_free} + {1'b0, credit_return_q} > free_room);
-      c_trimmed : cover (dispatching && u_dut.s1_short_q);
+      c_trimmed : cover (dispatching && u_dut.s2_short_q);
       c_trimmed_clamp : cover (trimmed && free_returned > {1'b0, free_room});
       c_credit_trimmed_topup : cover (credit_q && trimmed && topup_served);
       c_track_topup : cover (track_served);
@@ -464,22 +462,20 @@ module hsd_dispatch_formal
   // Invariants that the induction needs
   re_cfg_t s2_cfg;
 
-  assign s2_cfg = u_dut.s2_load_q.rot.tag.cfg;
+  assign s2_cfg = u_dut.s2_re_q.tag.cfg;
 
   always_comb begin
     if (rst_n) begin
       h_init : `PROVED (first_q == u_dut.pool_init_q);
       h_inside : `PROVED (inside_q == 2'(u_dut.s1_valid_q) + 2'(u_dut.s2_valid_q));
       h_settled : `PROVED (!u_dut.s1_settled_q || u_dut.s1_valid_q);
-      h_s1_cfg : `PROVED (!u_dut.s1_valid_q || cfg_ok(s1_cfg));
+      h_s1_cfg : `PROVED (!u_dut.s1_valid_q || cfg_ok(u_dut.s1_re_q.tag.cfg));
       h_s2_cfg : `PROVED (!u_dut.s2_valid_q || cfg_ok(s2_cfg));
-      h_s2_grant :
+      h_s2_trim :
       `PROVED (!u_dut.s2_valid_q || u_dut.s2_erased || s2_cfg.unlimited
-               || (u_dut.s2_load_q.grant <= nodes_t'(s2_cfg.avg)
-                   && u_dut.s2_load_q.grant >= nodes_t'(s2_cfg.layers)));
-      h_s2_unlimited :
-      `PROVED (!u_dut.s2_valid_q || u_dut.s2_erased || !s2_cfg.unlimited
-               || u_dut.s2_load_q.grant == NODE_LIMIT);
+               || (u_dut.s2_limit_q >= budget_t'(s2_cfg.layers)
+                   && u_dut.s2_short_q == (u_dut.s2_limit_q < s2_cfg.avg)
+                   && (!u_dut.s2_short_q || u_dut.s2_rest_q == s2_cfg.avg - u_dut.s2_limit_q)));
       h_loaded : `PROVED (loaded_q != '0 || loaded_over_q == '0);
       h_slots :
       `PROVED (held_q == u_dut.slots_used_q && held_q <= LOADED_W'(ROB_SLOTS)

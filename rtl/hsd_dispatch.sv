@@ -51,8 +51,7 @@ module hsd_dispatch
   localparam int unsigned CAP_DEPTH = 8;  // cap broadcasts kept for queued REs
   localparam int unsigned ENG_W = $clog2(NUM_ENGINES);
   localparam int unsigned USED_W = SLOT_W + 1;
-  // Cycles from the grant to the context's first turn, kept out of the trim
-  localparam int unsigned LOAD_LAG = 8;
+  localparam int unsigned TURNS_W = TIME_W - 3;
 
   typedef struct packed {
     logic valid;
@@ -68,15 +67,53 @@ module hsd_dispatch
     return base + (time_t'(cap) << 2);
   endfunction
 
+  typedef struct packed {
+    budget_t limit;
+    logic below_avg;  // limit below A
+    budget_t rest;  // A less the limit when below A
+  } trim_t;
+
+  // Grant of a load in the cycle after now. The context's first turn starts
+  // at most four cycles after the load, and a turn is taken while it starts
+  // before the finish-by time. Hard REs of two or more layers spend L - 1
+  // set-up turns, so A nodes take A turns, and soft REs and single layers
+  // take one turn more. At the floor the RE sets up level 0 alone.
+  function automatic trim_t trim_grant(input logic [2:0] cfg_layers, input logic soft_en,
+                                       input budget_t avg, input time_t finish_by,
+                                       input time_t now);
+    time_t left;
+    logic [TURNS_W-1:0] turns;
+    logic extra;
+    budget_t layers;
+    budget_t need;
+    trim_t trim;
+    left   = finish_by - now - time_t'(2);
+    turns  = left[TIME_W-1] ? '0 : left[TIME_W-2:2];
+    extra  = soft_en || (cfg_layers == 3'd1);
+    layers = budget_t'(cfg_layers);
+    need   = avg + budget_t'(extra);
+    if (turns >= TURNS_W'(need)) begin
+      trim.limit = avg;
+      trim.below_avg = 1'b0;
+      trim.rest = '0;
+    end else if (turns <= TURNS_W'(layers + budget_t'(extra))) begin
+      trim.limit = layers;
+      trim.below_avg = layers < avg;
+      trim.rest = avg - layers;
+    end else begin
+      trim.limit = budget_t'(turns) - budget_t'(extra);
+      trim.below_avg = 1'b1;
+      trim.rest = need - budget_t'(turns);
+    end
+    return trim;
+  endfunction
+
   // INPUT STAGE
   logic                  s1_valid_q;
   logic                  s1_settled_q;
   rot_out_t              s1_re_q;
   budget_t               s1_cap_eff_q;
   time_t                 s1_base_q;
-  budget_t               s1_limit_q;
-  logic                  s1_short_q;
-  budget_t               s1_rest_q;
   logic                  s1_move;
 
   logic                  s2_valid_q;
@@ -218,46 +255,6 @@ module hsd_dispatch
     end
   end
 
-  // GRANT LIMIT
-  // The grant fits the turns left before the finish-by time, one turn every
-  // four cycles after the L - 1 descent nodes, and is never below L.
-  time_t                time_left;
-  logic    [TIME_W-4:0] turns_left;
-  logic    [NODE_W-1:0] turns_to_cap;
-  budget_t              limit;
-  budget_t              rest;
-  budget_t              s1_layers;
-  budget_t              avg_turns;
-
-  assign s1_layers = budget_t'(s1_re_q.tag.cfg.layers);
-  assign avg_turns = s1_re_q.tag.cfg.avg - s1_layers + budget_t'(1);
-  assign time_left = finish_time(s1_base_q, s1_cap_eff_q) - ingest_now - time_t'(LOAD_LAG);
-  assign turns_left = time_left[TIME_W-1] ? '0 : time_left[TIME_W-2:2];
-  assign turns_to_cap = NODE_W'(s1_re_q.tag.cfg.cap) - NODE_W'(s1_layers) + NODE_W'(1);
-
-  // The rest of A below a trimmed limit is formed beside the limit, not from
-  // it, to keep a subtraction off the path from the time base.
-  always_comb begin
-    if ((TIME_W - 3)'(turns_to_cap) <= turns_left) begin
-      limit = s1_re_q.tag.cfg.cap;
-      rest  = '0;
-    end else if (turns_left == '0) begin
-      limit = s1_layers;
-      rest  = s1_re_q.tag.cfg.avg - s1_layers;
-    end else begin
-      limit = s1_layers - budget_t'(1) + budget_t'(turns_left);
-      rest  = avg_turns - budget_t'(turns_left);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      s1_limit_q <= limit;
-      s1_short_q <= (limit < s1_re_q.tag.cfg.avg);
-      s1_rest_q  <= rest;
-    end
-  end
-
   // POOL CREDIT
   logic              credit_valid_q;
   logic [POOL_W-1:0] credit_return_q;
@@ -283,23 +280,25 @@ module hsd_dispatch
   // POOL
   // A completion, a dispatch and a top-up of one cycle apply in that order. A
   // dispatch lends nothing, and a trimmed one gives the rest of A to P.
-  logic   [POOL_W-1:0] pool_free_q;
-  logic   [POOL_W-1:0] pool_lent_q;
-  logic   [POOL_W-1:0] lent_after_credit;
-  logic   [POOL_W-1:0] free_after_dispatch;
-  logic   [POOL_W+1:0] free_plus_return;
-  logic   [POOL_W-1:0] free_room;
-  logic   [POOL_W-1:0] credit_nodes;
-  logic   [POOL_W-1:0] rest_nodes;
-  logic                dispatch_trimmed;
-  logic                pool_reload;
-  nodes_t              grant;
+  logic    [POOL_W-1:0] pool_free_q;
+  logic    [POOL_W-1:0] pool_lent_q;
+  logic    [POOL_W-1:0] lent_after_credit;
+  logic    [POOL_W-1:0] free_after_dispatch;
+  logic    [POOL_W+1:0] free_plus_return;
+  logic    [POOL_W-1:0] free_room;
+  logic    [POOL_W-1:0] credit_nodes;
+  logic    [POOL_W-1:0] rest_nodes;
+  logic                 dispatch_trimmed;
+  logic                 pool_reload;
+  logic                 s2_load;
+  logic                 s2_unlimited;
+  logic                 s2_short_q;
+  budget_t              s2_rest_q;
 
   assign pool_reload = pool_init_q || ctrl_dispatch_pool_load;
-  assign dispatch_trimmed = s1_move && s1_short_q && !s1_re_q.tag.erased
-                            && !s1_re_q.tag.cfg.unlimited;
+  assign dispatch_trimmed = s2_load && s2_short_q && !s2_unlimited;
   assign credit_nodes = credit_valid_q ? credit_return_q : '0;
-  assign rest_nodes = dispatch_trimmed ? POOL_W'(s1_rest_q) : '0;
+  assign rest_nodes = dispatch_trimmed ? POOL_W'(s2_rest_q) : '0;
 
   always_comb begin
     lent_after_credit = pool_lent_q;
@@ -315,18 +314,6 @@ module hsd_dispatch
   assign free_after_dispatch = ((credit_valid_q || dispatch_trimmed)
                                 && (free_plus_return > {2'b00, free_room}))
                                ? free_room : free_plus_return[POOL_W-1:0];
-
-  always_comb begin
-    if (s1_re_q.tag.erased) begin
-      grant = '0;
-    end else if (s1_re_q.tag.cfg.unlimited) begin
-      grant = NODE_LIMIT;
-    end else if (s1_short_q) begin
-      grant = nodes_t'(s1_limit_q);
-    end else begin
-      grant = nodes_t'(s1_re_q.tag.cfg.avg);
-    end
-  end
 
   // TOP-UPS
   // One request is served per cycle, engines in turn. With no free nodes
@@ -407,19 +394,23 @@ module hsd_dispatch
   end
 
   // LOAD REGISTER
-  eng_load_t s2_load_q;
-  time_t     s2_base_q;
-  logic      s2_erased;
-  logic      s2_unlimited;
-  budget_t   s1_cap_now;
-  logic      s2_cap_lower;
+  rot_out_t s2_re_q;
+  rentry_t  s2_rent_q;
+  budget_t  s2_cap_eff_q;
+  time_t    s2_finish_by_q;
+  time_t    s2_base_q;
+  logic     s2_erased;
+  budget_t  s1_cap_now;
+  logic     s1_cap_lower;
+  logic     s2_cap_lower;
 
-  assign s2_erased = s2_load_q.rot.tag.erased;
-  assign s2_unlimited = s2_load_q.rot.tag.cfg.unlimited;
+  assign s2_erased = s2_re_q.tag.erased;
+  assign s2_unlimited = s2_re_q.tag.cfg.unlimited;
   assign s1_cap_now = (ingest_cap_valid && !s1_re_q.tag.cfg.unlimited) ? min_budget(
       s1_cap_eff_q, ingest_cap
   ) : s1_cap_eff_q;
-  assign s2_cap_lower = ingest_cap_valid && !s2_unlimited && (ingest_cap < s2_load_q.cap_eff);
+  assign s1_cap_lower = ingest_cap_valid && !s1_re_q.tag.cfg.unlimited && (ingest_cap < s1_cap_eff_q);
+  assign s2_cap_lower = ingest_cap_valid && !s2_unlimited && (ingest_cap < s2_cap_eff_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,26 +422,77 @@ module hsd_dispatch
 
   always_ff @(posedge clk) begin
     if (s1_move) begin
-      s2_load_q.rot <= s1_re_q;
-      s2_load_q.rent <= rstore_dispatch_rd_data;
-      s2_load_q.grant <= grant;
-      s2_load_q.cap_eff <= s1_cap_now;
-      s2_load_q.finish_by <= finish_time(s1_base_q, s1_cap_now);
+      s2_re_q <= s1_re_q;
+      s2_rent_q <= rstore_dispatch_rd_data;
+      s2_cap_eff_q <= s1_cap_now;
+      s2_finish_by_q <= finish_time(s1_base_q, s1_cap_now);
       s2_base_q <= s1_base_q;
     end else if (s2_valid_q && s2_cap_lower) begin
-      s2_load_q.cap_eff   <= ingest_cap;
-      s2_load_q.finish_by <= finish_time(s2_base_q, ingest_cap);
+      s2_cap_eff_q   <= ingest_cap;
+      s2_finish_by_q <= finish_time(s2_base_q, ingest_cap);
     end
   end
 
-  // A broadcast in the cycle of the load reaches the loaded RE too. The a
-  // priori bytes went to the a priori RAM, so the engine gets none.
+  // GRANT TRIM
+  // The trim is formed every cycle for the RE that the load register holds
+  // in the next one, from the time base plus one, so a waiting RE always
+  // carries a grant for its own load cycle. The trims of both candidates are
+  // formed side by side to keep the load handshake off the subtractions.
+  trim_t s1_trim;
+  trim_t s2_trim;
+  trim_t trim_next;
+  budget_t s2_limit_q;
+  logic trim_stale_q;  // a broadcast lowered C' after the trim was formed
+
+  assign s1_trim = trim_grant(
+      s1_re_q.tag.cfg.layers,
+      s1_re_q.tag.cfg.soft_en,
+      s1_re_q.tag.cfg.avg,
+      finish_time(
+          s1_base_q, s1_cap_eff_q
+      ),
+      ingest_now
+  );
+  assign s2_trim = trim_grant(
+      s2_re_q.tag.cfg.layers,
+      s2_re_q.tag.cfg.soft_en,
+      s2_re_q.tag.cfg.avg,
+      s2_finish_by_q,
+      ingest_now
+  );
+  assign trim_next = s1_move ? s1_trim : s2_trim;
+
+  always_ff @(posedge clk) begin
+    if (s1_move || s2_valid_q) begin
+      s2_limit_q <= trim_next.limit;
+      s2_short_q <= trim_next.below_avg;
+      s2_rest_q  <= trim_next.rest;
+    end
+  end
+
+  // A broadcast that lowers the C' of the RE holds its load until a trim
+  // formed from the lowered finish-by time is in place, one or two cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_stale_q <= 1'b0;
+    end else begin
+      trim_stale_q <= s1_move ? s1_cap_lower : s2_cap_lower;
+    end
+  end
+
+  // The a priori bytes went to the a priori RAM, so the engine gets none
   always_comb begin
-    dispatch_engine_load = s2_load_q;
+    dispatch_engine_load.rot = s2_re_q;
     dispatch_engine_load.rot.la = '0;
-    if (s2_cap_lower) begin
-      dispatch_engine_load.cap_eff   = ingest_cap;
-      dispatch_engine_load.finish_by = finish_time(s2_base_q, ingest_cap);
+    dispatch_engine_load.rent = s2_rent_q;
+    dispatch_engine_load.cap_eff = s2_cap_eff_q;
+    dispatch_engine_load.finish_by = s2_finish_by_q;
+    if (s2_unlimited) begin
+      dispatch_engine_load.grant = NODE_LIMIT;
+    end else if (s2_short_q) begin
+      dispatch_engine_load.grant = nodes_t'(s2_limit_q);
+    end else begin
+      dispatch_engine_load.grant = nodes_t'(s2_re_q.tag.cfg.avg);
     end
   end
 
@@ -465,7 +507,9 @@ module hsd_dispatch
   assign engine_pick = (|engine_above)
                        ? (engine_above & (~engine_above + NUM_ENGINES'(1)))
                        : (engine_dispatch_ready & (~engine_dispatch_ready + NUM_ENGINES'(1)));
-  assign dispatch_engine_load_valid = (s2_valid_q && !s2_erased) ? engine_pick : '0;
+  assign dispatch_engine_load_valid = (s2_valid_q && !s2_erased && !trim_stale_q && !s2_cap_lower)
+                                      ? engine_pick : '0;
+  assign s2_load = |dispatch_engine_load_valid;
 
   always_comb begin
     engine_pick_index = '0;
@@ -479,16 +523,15 @@ module hsd_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_last_q <= ENG_W'(NUM_ENGINES - 1);
-    end else if (|dispatch_engine_load_valid) begin
+    end else if (s2_load) begin
       engine_last_q <= engine_pick_index;
     end
   end
 
   // ERASURES
   assign dispatch_llr_erase_valid = s2_valid_q && s2_erased;
-  assign dispatch_llr_erase_tag = s2_load_q.rot.tag;
-  assign s2_leave = (|dispatch_engine_load_valid)
-                    || (dispatch_llr_erase_valid && llr_dispatch_erase_ready);
+  assign dispatch_llr_erase_tag = s2_re_q.tag;
+  assign s2_leave = s2_load || (dispatch_llr_erase_valid && llr_dispatch_erase_ready);
 
   // R STORE RELEASE
   // Only REs of a group that reached QR carry last_in_group, searched or erased.
@@ -498,9 +541,9 @@ module hsd_dispatch
       dispatch_rstore_release_grp <= '0;
       dispatch_ingest_taken <= 1'b0;
     end else begin
-      dispatch_rstore_release <= s2_leave && s2_load_q.rot.tag.last_in_group;
+      dispatch_rstore_release <= s2_leave && s2_re_q.tag.last_in_group;
       if (s2_leave) begin
-        dispatch_rstore_release_grp <= s2_load_q.rot.tag.grp;
+        dispatch_rstore_release_grp <= s2_re_q.tag.grp;
       end
       dispatch_ingest_taken <= s2_leave;
     end

@@ -28,11 +28,7 @@ module hsd_dispatch_chk
     input pool_credit_t                   llr_dispatch_credit,
     input logic                           dispatch_apr_wr_en,
     input logic         [     SLOT_W-1:0] dispatch_apr_wr_slot,
-    input logic                           s1_move,
-    input logic                           s1_erased,
-    input re_cfg_t                        s1_cfg,
-    input budget_t                        s1_limit_q,
-    input nodes_t                         grant
+    input time_t                          ingest_now
 );
 
   // Failed assertions, read by the unit testbench
@@ -299,6 +295,29 @@ module hsd_dispatch_chk
   ) |-> idle)
   else fail("a_max_idle");
 
+  // TRIM
+  // The grant counts the turns that start before the finish-by time, the
+  // first up to four cycles after the load, with the time base taken as its
+  // value of the cycle before plus one. Set-up turns count no node, and an RE
+  // at the floor of L nodes sets up level 0 alone.
+  time_t now_before_q;
+
+  always_ff @(posedge clk) begin
+    now_before_q <= ingest_now;
+  end
+
+  function automatic nodes_t trim_expect(input re_cfg_t cfg, input time_t finish_by, input time_t now);
+    int left;
+    int turns;
+    int setup;
+    int nodes;
+    left = int'($signed(finish_by - now));
+    turns = (left < 1) ? 0 : (left - 1) / 4;
+    setup = cfg.soft_en ? int'(cfg.layers) : (cfg.layers > 3'd1) ? int'(cfg.layers) - 1 : 1;
+    nodes = int'(cfg.layers) - 1 + ((turns - setup > 1) ? turns - setup : 1);
+    return (nodes < int'(cfg.avg)) ? nodes_t'(nodes) : nodes_t'(cfg.avg);
+  endfunction
+
   // Pool step: the completion, then the dispatch, which lends nothing and
   // gives the rest of A of a trimmed grant to P, then a top-up of
   // min(32, need, P)
@@ -320,16 +339,16 @@ module hsd_dispatch_chk
   logic   [  POOL_W:0] lent_expect_q;
 
   assign reload = ceiling_init_q || ctrl_dispatch_pool_load;
-  assign dispatching = s1_move && !s1_erased && !s1_cfg.unlimited;
+  assign dispatching = load_budgeted;
   assign lent_credited = credit_q ? {1'b0, dispatch_ctrl_pool_lent} - {1'b0, credit_over_q}
                                   : {1'b0, dispatch_ctrl_pool_lent};
   assign free_room = {1'b0, ctrl_dispatch_pool_max} - lent_credited;
   assign free_credited = !credit_q ? {1'b0, dispatch_ctrl_pool_free}
       : ({1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} < free_room)
       ? {1'b0, dispatch_ctrl_pool_free} + {1'b0, credit_return_q} : free_room;
-  assign grant_expect = (s1_limit_q < s1_cfg.avg) ? nodes_t'(s1_limit_q) : nodes_t'(s1_cfg.avg);
-  assign trimmed = dispatching && grant_expect < nodes_t'(s1_cfg.avg);
-  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect);
+  assign grant_expect = trim_expect(load_cfg, dispatch_engine_load.finish_by, now_before_q + time_t'(1));
+  assign trimmed = dispatching && grant_expect < nodes_t'(load_cfg.avg);
+  assign free_returned = {1'b0, free_credited} + (POOL_W + 2)'(nodes_t'(load_cfg.avg) - grant_expect);
   assign free_dispatched = !trimmed ? free_credited
       : (free_returned < {1'b0, free_room}) ? free_returned[POOL_W:0] : free_room;
 
@@ -386,7 +405,7 @@ module hsd_dispatch_chk
 
   assign short_plus = {1'b0, short_q} + (credit_q ? (POOL_W + 2)'(credit_over_q) : '0);
   assign short_minus = (credit_q ? (POOL_W + 2)'(credit_return_q) : '0)
-      + (trimmed ? (POOL_W + 2)'(nodes_t'(s1_cfg.avg) - grant_expect) : '0);
+      + (trimmed ? (POOL_W + 2)'(nodes_t'(load_cfg.avg) - grant_expect) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,8 +434,16 @@ module hsd_dispatch_chk
   a_grant_first :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
       rst_n
-  ) !== 1'b1) dispatching |-> grant == grant_expect)
+  ) !== 1'b1) dispatching |-> dispatch_engine_load.grant == grant_expect)
   else fail("a_grant_first");
+
+  // A broadcast that lowers the C' of the RE in the load register holds its
+  // load, so the engine never lowers the finish-by time under a new grant.
+  a_load_not_lowered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) dispatching |-> !ingest_cap_valid || ingest_cap >= dispatch_engine_load.cap_eff)
+  else fail("a_load_not_lowered");
 
   a_lent_no_wrap :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
@@ -632,9 +659,5 @@ bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
     .llr_dispatch_credit        (llr_dispatch_credit),
     .dispatch_apr_wr_en         (dispatch_apr_wr_en),
     .dispatch_apr_wr_slot       (dispatch_apr_wr_slot),
-    .s1_move                    (s1_move),
-    .s1_erased                  (s1_re_q.tag.erased),
-    .s1_cfg                     (s1_re_q.tag.cfg),
-    .s1_limit_q                 (s1_limit_q),
-    .grant                      (grant)
+    .ingest_now                 (ingest_now)
 );

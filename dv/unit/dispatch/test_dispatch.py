@@ -24,6 +24,22 @@ def random_value(rng, type_name):
     return hp.unpack(type_name, rng.getrandbits(hp.width(type_name)))
 
 
+def signed_time(span):
+    span &= TIME_MASK
+    return span - (TIME_MASK + 1) if span >= (1 << 23) else span
+
+
+def expected_grant(cfg, finish_by, now):
+    """Grant of a budgeted RE loaded at time now. The context's first turn starts at most 4 cycles after the
+    load and its turns follow every 4 cycles, each taken when it starts before the finish-by time. The set-up
+    turns come first, L for a soft RE, L - 1 for a hard one and 1 at L = 1, and every later turn counts one
+    node on top of the L - 1 of the first descent. A grant at the floor L skips the set-up above level 0."""
+    left = signed_time(finish_by - now)
+    turns = max(0, (left - 1) // 4)
+    setup = cfg["layers"] if cfg["soft_en"] else max(1, cfg["layers"] - 1)
+    return min(cfg["avg"], cfg["layers"] - 1 + max(1, turns - setup))
+
+
 class Bench:
     def __init__(self, dut, seed, now_start=0):
         self.dut = dut
@@ -49,15 +65,13 @@ class Bench:
         self.pool_load_at = None
         self.pool_max = 1024
         self.seq = 0
-        self.take_now = {}
-        self.take_cycle = {}
         self.last_arrival = None
         self.credit_cycles = []
         self.move_cycles = []
+        self.load_cycles = []
         self.taken = []  # REs taken and not yet past the input register
         self.apr_due = []  # (cycle of the write, RE) for every reserved slot
         self.apr_writes = 0
-        self.moved = None  # RE that left the input register this cycle, and its grant
         self.topup_req = {}  # engine: need
         self.topup_cycles = []  # (cycle, engine, nodes)
         self.credit_driven = {}
@@ -183,19 +197,17 @@ class Bench:
                 self.taken.append(re)
                 self.apr_due.append((self.cycle + 1, re))
                 self.slot_counts["take"] += 1
-                self.take_now[re["tag"]["seq"]] = self.now
-                self.take_cycle[re["tag"]["seq"]] = self.cycle
             if int(dut.credit_valid_q.value):
                 self.credit_cycles.append(self.cycle)
-            self.moved = None
             if int(dut.s1_move.value):
                 self.move_cycles.append(self.cycle)
-                self.moved = (self.taken.pop(0), int(dut.grant.value))
+                self.taken.pop(0)
             rd_grp = int(dut.dispatch_rstore_rd_grp.value) if int(dut.dispatch_rstore_rd_en.value) else None
             load_valid = int(dut.dispatch_engine_load_valid.value)
             if load_valid:
                 self.load_engine = load_valid.bit_length() - 1
                 load = hp.unpack("eng_load_t", dut.dispatch_engine_load.value)
+                self.load_cycles.append(self.cycle)
                 self.on_leave("load", load["rot"]["tag"], load)
             if int(dut.dispatch_llr_erase_valid.value) and int(dut.llr_dispatch_erase_ready.value):
                 self.on_leave("erase", hp.unpack("re_tag_t", dut.dispatch_llr_erase_tag.value), None)
@@ -282,19 +294,10 @@ class Bench:
             if load["finish_by"] != finish:
                 errors.append(f"RE {exp_tag['seq']}: finish_by {load['finish_by']} expected {finish}")
             grant = load["grant"]
-            if not cfg["layers"] <= grant <= cfg["cap"]:
-                errors.append(f"RE {exp_tag['seq']}: grant {grant} outside [L, C]")
-            # The grant may use at most the time left when the RE was taken
-            take_cycle = self.take_cycle[exp_tag["seq"]]
-            cap_take = cfg["cap"]
-            for first_missed, cap, bcycle in self.broadcasts:
-                if bcycle <= take_cycle and seq_before(exp_tag["seq"], first_missed):
-                    cap_take = min(cap_take, cap)
-            finish_take = (arrival + 4 * cap_take + FINISH_MARGIN) & TIME_MASK
-            left_time = (finish_take - self.take_now[exp_tag["seq"]]) & TIME_MASK
-            fit = 0 if left_time >= (1 << 23) else left_time // 4
-            if grant > max(cfg["layers"], cfg["layers"] - 1 + fit):
-                errors.append(f"RE {exp_tag['seq']}: grant {grant} past the finish-by time")
+            want = expected_grant(cfg, finish, now)
+            if grant != want:
+                errors.append(f"RE {exp_tag['seq']}: grant {grant} loaded {signed_time(finish - now)} cycles "
+                              f"before its finish-by time, expected {want}")
 
     async def wait_left(self, count, limit=40000):
         for _ in range(limit):
@@ -410,13 +413,71 @@ async def broadcast_table_fold(dut):
     assert caps == [20, 20, 300], f"C' {caps}"
 
 
+@cocotb.test()
+async def trim_boundaries(dut):
+    """REs of every rank, hard and soft, loaded from a few cycles past their finish-by time to well before it,
+    one age step at a time, so every grant from the floor L through the trimmed ones to A is loaded."""
+    bench = await start(dut, 37)
+    bench.engine_ready_prob = 1.0
+    sent = []
+    for layers in range(1, 5):
+        for soft in (0, 1):
+            avg, cap = layers + 6, 12
+            finish_age = 4 * cap + FINISH_MARGIN
+            for age in range(finish_age - 4 * (avg + 4), finish_age + 6):
+                re = bench.make_re(layers=layers, avg=avg, cap=cap, age=age)
+                re["tag"]["cfg"]["soft_en"] = soft
+                bench.source.append(re)
+                sent.append(re)
+                await bench.wait_left(len(sent))
+    await ClockCycles(dut.clk, 100)
+    bench.check_left(sent)
+    bench.finish()
+    kinds = {}
+    for _, _, tag, load, _ in bench.left:
+        cfg = tag["cfg"]
+        kind = "floor" if load["grant"] == cfg["layers"] else "full" if load["grant"] == cfg["avg"] else "trimmed"
+        kinds[kind] = kinds.get(kind, 0) + 1
+    dut._log.info(f"grants of {len(sent)} REs: {kinds}")
+    assert all(kinds.get(kind) for kind in ("floor", "trimmed", "full")), f"grants {kinds}"
+
+
+@cocotb.test()
+async def trim_after_broadcast(dut):
+    """An RE with time for its whole average budget waits in the load register with no engine ready while a
+    broadcast lowers its C' to leave it about 35 turns. Engines become ready from the cycle of the broadcast to
+    five cycles after it. The RE must load with a grant trimmed to the lowered finish-by time of its own load
+    cycle, never in the cycle of the broadcast."""
+    bench = await start(dut, 41)
+    sent = []
+    for delay in range(6):
+        for layers, soft in ((4, 0), (2, 1)):
+            bench.engine_ready_prob = 0.0
+            re = bench.make_re(layers=layers, avg=64, cap=512, age=1000)
+            re["tag"]["cfg"]["soft_en"] = soft
+            bench.source.append(re)
+            sent.append(re)
+            await ClockCycles(dut.clk, 12)
+            bench.broadcast(260)
+            await ClockCycles(dut.clk, 1 + delay)
+            bench.engine_ready_prob = 1.0
+            await bench.wait_left(len(sent))
+            cycle, _, _, load, _ = bench.left[-1]
+            broadcast_cycle = bench.broadcasts[-1][2]
+            assert cycle > broadcast_cycle, f"loaded in cycle {cycle}, broadcast in {broadcast_cycle}"
+            assert load["cap_eff"] == 260 and layers < load["grant"] < 64, \
+                f"C' {load['cap_eff']}, grant {load['grant']}"
+    bench.check_left(sent)
+    bench.finish()
+
+
 class Engines:
     """Engines seen from the dispatcher: live REs, one top-up request per engine, completions.
 
     Every cycle the pool registers, the top-up choice and its amount are compared with the
     model's Pool, with the completion, the dispatch and the top-up of a cycle applied in that
-    order. A trimmed grant is checked against L and A here and against the finish-by time in
-    check_left, and the model takes it as the trim.
+    order, the dispatch being the load. A trimmed grant is checked against L and A here and
+    against the finish-by time in check_left, and the model takes it as the trim.
     """
 
     def __init__(self, bench, pool_max, end_prob=0.01, req_prob=0.2):
@@ -426,7 +487,6 @@ class Engines:
         self.live = {e: [] for e in range(NUM_ENGINES)}
         self.req = {}  # engine: RE record
         self.asks = []  # (cycle, engine, RE record) of requests to start
-        self.granted = {}  # seq: grant at dispatch
         self.last = NUM_ENGINES - 1
         self.end_prob = end_prob
         self.req_prob = req_prob
@@ -446,9 +506,6 @@ class Engines:
             self.bench.credits.append((self.bench.cycle + 20, dict(unlimited=1, avg=cfg["avg"],
                                                                    grant=load["grant"], nodes=1000)))
             return
-        exp = self.granted.pop(tag["seq"], None)
-        if load["grant"] != exp:
-            self.errors.append(f"seq {tag['seq']}: grant {load['grant']} loaded, {exp} at dispatch")
         self.live[engine].append(dict(seq=tag["seq"], avg=cfg["avg"], cap=cfg["cap"],
                                       layers=cfg["layers"], grant=load["grant"]))
 
@@ -473,21 +530,20 @@ class Engines:
         self.bench.credits.append((cycle, dict(unlimited=0, avg=re["avg"], grant=re["grant"],
                                                nodes=nodes)))
 
-    def dispatch(self, re, grant):
-        cfg = re["tag"]["cfg"]
-        if re["tag"]["erased"]:
-            return False
+    def dispatch(self, load):
+        tag = load["rot"]["tag"]
+        cfg = tag["cfg"]
+        grant = load["grant"]
         if cfg["unlimited"]:
             exp = self.ref.dispatch(cfg["avg"], cfg["cap"], cfg["layers"], unlimited=True)
             if grant != exp:
-                self.errors.append(f"seq {re['tag']['seq']}: unlimited grant {grant}")
+                self.errors.append(f"seq {tag['seq']}: unlimited grant {grant}")
             return False
         room = self.ref.pool_max - self.ref.B - self.ref.P
         exp = self.ref.dispatch(cfg["avg"], cfg["cap"], cfg["layers"], trim=grant)
         if grant != exp:
-            self.errors.append(f"seq {re['tag']['seq']}: grant {grant} outside [L, A] = "
+            self.errors.append(f"seq {tag['seq']}: grant {grant} outside [L, A] = "
                                f"[{cfg['layers']}, {cfg['avg']}]")
-        self.granted[re["tag"]["seq"]] = grant
         trimmed = grant < cfg["avg"]
         self.trimmed += trimmed
         self.clamped += trimmed and cfg["avg"] - grant > room
@@ -517,8 +573,10 @@ class Engines:
     def after_sample(self, valid, nodes):
         bench = self.bench
         cycle = bench.cycle
+        load = None
         if bench.load_engine is not None and bench.left and bench.left[-1][0] == cycle:
-            self.add(bench.load_engine, bench.left[-1][3])
+            load = bench.left[-1][3]
+            self.add(bench.load_engine, load)
         bench.load_engine = None
         if not self.checking:
             return
@@ -535,7 +593,7 @@ class Engines:
         completed = bool(credit and not credit["unlimited"])
         if completed:
             self.ref.complete(credit["avg"], credit["grant"], credit["nodes"])
-        trimmed = bench.moved is not None and self.dispatch(*bench.moved)
+        trimmed = load is not None and self.dispatch(load)
         asking = [e for e in range(NUM_ENGINES) if e in self.req]
         if not asking:
             if valid:
@@ -764,7 +822,7 @@ async def same_cycle_credit(dut):
             await ClockCycles(dut.clk, 4)
             served_at, nodes = ask["served"][0]
             applied = bench.credit_cycles[-1]
-            met += applied == served_at == bench.move_cycles[-1]
+            met += applied == served_at == bench.load_cycles[-1]
             early = served_at < applied
             expected = 4 if early else 32
             assert nodes == expected, f"offset {offset}: top-up {nodes} expected {expected}"
