@@ -279,7 +279,10 @@ slice (0, 0) has been taken out, and ``N_k`` is the result of one selection
 with every ``lam'[b]`` at DMAX, which is the second child in increment order
 unless every other child saturates. The descent counts ``L - 1`` nodes, so
 the search starts with ``n = L - 1``. The engine sets up these levels in
-cycles of its own, which are not nodes.
+cycles of its own, which are not nodes. An RE whose grant ends it at its
+first leaf never selects at these levels, so the engine leaves them without
+set-up (architecture note, Data path), and its nodes and results do not
+change.
 
 Turns
 -----

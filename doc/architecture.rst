@@ -132,9 +132,21 @@ that it does not set by the drop in D, which keeps that sphere's ``rho``.
 A loaded hard RE spends ``L - 1`` set-up turns on the levels of the first
 descent (level 1 is set up beside the first leaf), and one at L = 1. A soft
 RE spends L, because level 1 is set up before its first leaf (Soft input,
-below). Set-up turns count no nodes. The context spends one more turn to move the finished RE into the completion register file. A
-finished RE leaves from there to the LLR unit, and the context takes a new
-RE at its next turn.
+below). Set-up turns count no nodes. The context spends one more turn to
+move the finished RE into the completion register file. A finished RE leaves
+from there to the LLR unit, and the context takes a new RE at its next turn.
+
+An RE that ends at its first leaf needs only the lists of level 0, from
+which the leaf processor takes the counter-symbols, so it sets up level 0
+alone in one turn and skips the rest of its set-up. The context decides this
+at the load from the load record: the grant is L, and L is below A or equal
+to the cap. A top-up is asked only from a grant of at least A and below the
+cap (Budget and time), so nothing can raise such a grant, and the first leaf
+ends the search. A cap broadcast only moves the finish-by time earlier, and
+the first leaf is never cut, so a broadcast cannot make the RE need a level
+that it did not set up. An RE loaded with ``A = L`` below its cap keeps its
+whole set-up, because a top-up can still reach it. The skip changes no node
+and no result, only the turns before the first leaf.
 
 The completion record carries the ML distance, the ML bits and the counter
 distances. With an adaptive radius each counter distance below DMAX is
@@ -251,7 +263,7 @@ has SOFT set, and a hard RE sees no change.
   bit's counter-symbol from their minima. Each level of the first descent
   is set up by a selection with the descent's symbol taken out, which costs
   a soft RE one set-up turn more than a hard one (L in place of L - 1). The
-  engine's top-up reach counts it, and the dispatcher's trim does not.
+  engine's top-up reach and the dispatcher's trim count it.
 * The completion record carries the costs and preferred bits, and the LLR
   unit moves the clip radius of each bit by its cost, forms ``L_D`` and
   subtracts the aligned a priori LLR (a priori RAM, above). The status beat
@@ -337,6 +349,29 @@ never asks for a top-up. A completion, a dispatch and a top-up in one cycle
 are applied in that order. The completion and the dispatch share one clamp,
 because B does not change between them.
 
+The dispatch is the load into an engine context. The load register forms
+the trim in every cycle for the RE that it will hold in the next one, from
+that RE's finish-by time and the time base plus one, so an RE that waits
+there for a context loads with a grant formed for its own load cycle. The
+trims of the RE in the input register and of the RE already waiting are
+formed side by side, and the handshake only picks one. The trim counts the
+turns that start before the finish-by time, the first of them at most four
+cycles after the load, and takes off the S set-up turns that the RE will
+spend, ``L - 1`` for a hard RE, L for a soft one and one at L = 1:
+
+* with at least ``A + 1 - L + S`` turns the grant is A;
+* with at most ``S + 1`` turns it is the floor L, and an RE at the floor
+  below A or at its cap sets up level 0 alone (Data path);
+* otherwise it is ``L - 1 + turns - S``.
+
+A trimmed RE therefore ends on its grant, and only a later cap broadcast can
+cut it. A cap broadcast that lowers the C' of the RE moving into the load
+register, or of the one waiting there, holds its load in the cycle of the
+broadcast and the next, until a trim formed from the lowered finish-by time
+is in place, so the engine never applies a broadcast under a grant formed
+before it. The input register still passes an RE on in the second cycle
+after it takes it, so REs load one every two cycles as before.
+
 A context is in its tail from the turn that starts with its node count at
 its average budget. The bound unit forms the switch in stage 1 from the
 context's count and A. Above the leaf level it then hands D to the selection
@@ -354,10 +389,11 @@ its grant is below its reach, which is its count plus the turns that start
 before its finish-by time, counted from the start of its turn in flight,
 less the set-up turns still to come. The reach stays the same from turn to
 turn, so a waiting request keeps the need it was raised with, unless a cap
-broadcast moves the finish-by time while it waits. A context's request
-drops in stage 4 of the turn that ends its search, and in stage 3 of a turn
-that reaches its grant, so no top-up is served to it from the cycle after
-its last turn on.
+broadcast moves the finish-by time while it waits. A context that skipped
+its set-up never asks, because its grant is below A or at its cap. A
+context's request drops in stage 4 of the turn that ends its search, and in
+stage 3 of a turn that reaches its grant, so no top-up is served to it from
+the cycle after its last turn on.
 
 Each budgeted RE also has a finish-by time, ``arrival + 4 C' + 120``. Ingest
 broadcasts the cap of every budgeted allocation that starts, and every RE
@@ -478,12 +514,13 @@ cycles are used. The directed tests of ``dv/top/test_latency.py`` run this
 case and the others of the review.
 
 At the smallest caps an RE can reach its engine after its finish-by time.
-A load after ``F - 4(S + 1)`` gets the grant floor of L nodes, so the RE
-still takes its S set-up turns and its first leaf, which ends it on the
-grant. At cap 1, F lies 124 cycles after the RE's beat while the way to the
-load alone can take 141, so the table above does not cover such an RE. Its
-path counts from the beat instead, and the second table gives each step at
-most for an RE in minimum-residual order at group 12.
+A load with at most ``S + 1`` turns left before F gets the grant floor of L
+nodes. With C = A = L, as in the bursts below, the RE then sets up level 0
+alone and takes its first leaf, which ends it on the grant. At cap 1, F lies
+124 cycles after the RE's beat while the way to the load alone can take 141,
+so the table above does not cover such an RE. Its path counts from the beat
+instead, and the second table gives each step at most for an RE in
+minimum-residual order at group 12.
 
 =========================================== ================
 step                                        cycles
@@ -491,12 +528,12 @@ step                                        cycles
 QR wait, QR, rotation and dispatch          14 + 97 + 16 + 3
 rotation behind earlier REs of its group    11
 first set-up turn starts after the load     4
-set-up turns                                4S
+set-up turn of level 0                      4
 first leaf turn, which reaches the grant    4
 completion turn to the RE's last beat       22
 partial last beat waiting for the next RE   16
 wait behind older completions               0
-total                                       187 + 4S
+total                                       191
 =========================================== ================
 
 The REs of a group arrive one a cycle and rotation takes one every 2
@@ -507,10 +544,12 @@ apart, and the REs of one allocation share S, so they reach the LLR unit in
 order no faster than it takes them. We have not bounded the arbiter wait
 when allocations of different S meet here.
 
-The bound is ``4 C + 200``, so the margin is ``13 + 4 (C - S)``. The worst
-case is 191 cycles against 204 at L = C = 1 (S = 1), and every soft RE with
-C = L keeps the same 13 cycles because its S is L. Hard REs with L >= 2 keep
-17. A larger cap moves F and the bound later while the path stays the same.
+The bound is ``4 C + 200``, so the margin is ``4 C + 9``. The worst case is
+191 cycles against 204 at C = 1, and with C = L a rank-2 RE keeps 17 cycles
+and a rank-4 RE 25, hard or soft. An RE at the floor with ``A = L`` below its
+cap keeps its S set-up turns and needs ``187 + 4S`` cycles, but its cap is
+at least ``S + 1``, so it keeps at least 17 cycles. A larger cap moves F and
+the bound later while the path stays the same.
 
 At group 12 a group needs 24 cycles in rotation against QR's 16, so in a
 burst the REs of later groups also wait behind earlier groups. The table
@@ -529,20 +568,21 @@ directed test                              L, cap     group  worst    bound
 ``test_latency_cap1_burst``                1, 1       12     190      204
 ``test_latency_cap1_burst_group4``         1, 1       4      175      204
 ``test_latency_cap2_burst``                2, 2       12     178      208
-``test_latency_cap2_burst_soft``           2, 2 soft  12     182      208
+``test_latency_cap2_burst_soft``           2, 2 soft  12     178      208
 ``test_latency_cap2_burst_group4``         2, 2       4      168      208
-``test_latency_cap4_burst_group4``         4, 4       4      174      216
-``test_latency_cap4_burst_group4_soft``    4, 4 soft  4      178      216
+``test_latency_cap4_burst_group4``         4, 4       4      166      216
+``test_latency_cap4_burst_group4_soft``    4, 4 soft  4      166      216
 ``test_latency_partial_hold``              1, 1       12     158      204
 ``test_latency_partial_hold_group4``       1, 1       4      158      204
 ========================================== ========== ====== ======== ======
 
 Every case in the table passes. The cap-1 burst at group 12 comes closest
 to its bound, with 190 cycles against 204. Every figure also stays within
-the 187 + 4S of the second table, which is 191 for the rank-1 and hard
-rank-2 cases, 195 for the soft rank-2 case, 199 for the hard rank-4 case and
-203 for the soft rank-4 case. The group-4 figures stay within it even when
-the rotation wait is taken as 3 cycles in place of 11.
+the 191 cycles of the second table, and the group-4 figures stay within it
+even when the rotation wait is taken as 3 cycles in place of 11. Before the
+set-up skip the soft rank-2 case took 182 cycles, the hard rank-4 case 174
+and the soft rank-4 case 178, which is the ``4 (S - 1)`` cycles of the
+set-up turns above level 0.
 
 The two partial-beat cases pass as well. Egress holds a partial beat for at
 most 16 cycles from its first byte (interface note, LLR stream), so the
