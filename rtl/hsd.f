@@ -34,6 +34,7 @@ hsd_lookahead_match.sv
 hsd_lookahead_pre.sv
 hsd_lookahead_conj.sv
 hsd_lookahead_row.sv
+hsd_lookahead_metric.sv
 hsd_lookahead_choose.sv
 hsd_lookahead_chain.sv
 hsd_rstore.sv

@@ -16,31 +16,38 @@ module hsd_lookahead_chain
 );
 
   // Row k starts in cycle st_row(k) and hands the rows above their Schur
-  // terms six cycles later. Level k of the descent forms its linear term in
-  // cycle st_level(k), chooses in the three after it, and its symbol is
-  // there in the fourth.
+  // terms six cycles later. Level k of the descent starts its choice in
+  // cycle st_choose(k), and its symbol is there three cycles later, in the
+  // cycle in which the level below starts.
   localparam int unsigned ROW_CYCLES = 6;
-  localparam int unsigned LEVEL_CYCLES = 4;
+  localparam int unsigned LEVEL_CYCLES = 3;
   localparam int unsigned ST_ROW0 = 1;
   localparam int unsigned ST_LEVEL_TOP = ST_ROW0 + (MAX_LAYERS - 1) * ROW_CYCLES;
   localparam int unsigned ST_OUT = ST_LEVEL_TOP + (MAX_LAYERS - 1) * LEVEL_CYCLES;
   localparam int unsigned BYTE_W = $clog2(MAX_BITS);
-  localparam int unsigned TERM_W = LA_NUM_W + AMP_W + 1;
 
   function automatic int unsigned st_row(input int unsigned k);
     return ST_ROW0 + k * ROW_CYCLES;
   endfunction
 
-  function automatic int unsigned st_level(input int unsigned k);
+  function automatic int unsigned st_choose(input int unsigned k);
     return ST_LEVEL_TOP + (MAX_LAYERS - 1 - k) * LEVEL_CYCLES;
   endfunction
 
   function automatic int unsigned st_symbol(input int unsigned k);
-    return st_level(k) + LEVEL_CYCLES;
+    return st_choose(k) + LEVEL_CYCLES;
+  endfunction
+
+  // Re or Im of N s for a complex N and symbol s
+  function automatic la_cross_t cross_part(input la_num_t num, input sym_t sym,
+                                           input logic imaginary);
+    if (imaginary) begin
+      return la_cross_t'(num.re) * la_cross_t'(sym.q) + la_cross_t'(num.im) * la_cross_t'(sym.i);
+    end
+    return la_cross_t'(num.re) * la_cross_t'(sym.i) - la_cross_t'(num.im) * la_cross_t'(sym.q);
   endfunction
 
   typedef logic [LA_ALPHA_W-1:0] alpha_t;
-  typedef logic signed [TERM_W-1:0] term_t;
 
   // Costs and preferred bits of one level, by bit q of its symbol
   typedef struct packed {
@@ -208,9 +215,13 @@ module hsd_lookahead_chain
   end
 
   // DESCENT
-  // Level k reads its row's terms when row k starts, and the level's own
-  // prior is left out of alpha.
+  // Level k takes its row's terms when row k starts, with the level's own
+  // prior left out of alpha. Below the root, the metrics without the level
+  // just above are formed a cycle early, so the newest symbol only adds
+  // 2 t X in the cycle it is chosen.
   for (genvar k = 1; k < MAX_LAYERS; k++) begin : g_level
+    localparam int unsigned ST_BASE = (k == MAX_LAYERS - 1) ? st_choose(k) : st_choose(k) - 1;
+
     alpha_t diag_k;
     level_row_t row_now;
     // The columns at and left of the level are zero and never read.
@@ -218,9 +229,11 @@ module hsd_lookahead_chain
     level_row_t row_later;
     /* verilator lint_on UNUSEDSIGNAL */
     level_apr_t apr_later;
-    alpha_t alpha_q;
-    la_beta_t beta_q;
-    la_beta_t beta;
+    la_beta_t partial;
+    la_metric_t [NUM_AMPS-1:0] metric_i;
+    la_metric_t [NUM_AMPS-1:0] metric_q;
+    la_cross_t cross_re;
+    la_cross_t cross_im;
     amp_t amp_i;
     amp_t amp_q;
 
@@ -242,12 +255,12 @@ module hsd_lookahead_chain
       row_now.num = work[k][k];
     end
 
-    if (st_level(k) == st_row(k)) begin : g_direct
+    if (ST_BASE == st_row(k)) begin : g_direct
       assign row_later = row_now;
     end else begin : g_wait
       hsd_lookahead_delay #(
           .WIDTH($bits(level_row_t)),
-          .DELAY(st_level(k) - st_row(k))
+          .DELAY(ST_BASE - st_row(k))
       ) u_row_delay (
           .clk     (clk),
           .rst_n   (rst_n),
@@ -259,7 +272,7 @@ module hsd_lookahead_chain
 
     hsd_lookahead_delay #(
         .WIDTH($bits(level_apr_t)),
-        .DELAY(st_level(k) + 1 - ST_ROW0)
+        .DELAY(ST_BASE - ST_ROW0)
     ) u_apr_delay (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -268,67 +281,107 @@ module hsd_lookahead_chain
         .out_data(apr_later)
     );
 
-    // beta_k = V_k - sum over j > k of N[k][j] s_j, where s_(k+1) is
-    // chosen in this very cycle
-    if (k == MAX_LAYERS - 1) begin : g_root
-      assign beta = '{re: LA_BETA_W'(row_later.red.re), im: LA_BETA_W'(row_later.red.im)};
-    end else begin : g_below
-      sym_t  [MAX_LAYERS-1:1] above;
-      term_t [MAX_LAYERS-1:1] term_re;
-      term_t [MAX_LAYERS-1:1] term_im;
+    // beta' = V_k - sum over j > k + 1 of N[k][j] s_j
+    if (k >= MAX_LAYERS - 2) begin : g_no_far
+      assign partial = '{re: LA_BETA_W'(row_later.red.re), im: LA_BETA_W'(row_later.red.im)};
+    end else begin : g_far
+      sym_t [MAX_LAYERS-1:1] above;
+      la_cross_t [MAX_LAYERS-1:1] far_re;
+      la_cross_t [MAX_LAYERS-1:1] far_im;
 
-      assign above = g_symbols[st_level(k)].current;
+      assign above = g_symbols[ST_BASE].current;
 
       always_comb begin
         for (int unsigned j = 1; j < MAX_LAYERS; j++) begin
-          term_re[j] = '0;
-          term_im[j] = '0;
-          if (j > k) begin
-            term_re[j] = term_t'(row_later.num[j].re) * term_t'(above[j].i)
-                - term_t'(row_later.num[j].im) * term_t'(above[j].q);
-            term_im[j] = term_t'(row_later.num[j].re) * term_t'(above[j].q)
-                + term_t'(row_later.num[j].im) * term_t'(above[j].i);
+          far_re[j] = '0;
+          far_im[j] = '0;
+          if (j > k + 1) begin
+            far_re[j] = cross_part(row_later.num[j], above[j], 1'b0);
+            far_im[j] = cross_part(row_later.num[j], above[j], 1'b1);
           end
         end
-        beta.re = LA_BETA_W'(row_later.red.re)
-            - (LA_BETA_W'(term_re[1]) + LA_BETA_W'(term_re[2]) + LA_BETA_W'(term_re[3]));
-        beta.im = LA_BETA_W'(row_later.red.im)
-            - (LA_BETA_W'(term_im[1]) + LA_BETA_W'(term_im[2]) + LA_BETA_W'(term_im[3]));
+        partial.re = LA_BETA_W'(row_later.red.re)
+            - (LA_BETA_W'(far_re[1]) + LA_BETA_W'(far_re[2]) + LA_BETA_W'(far_re[3]));
+        partial.im = LA_BETA_W'(row_later.red.im)
+            - (LA_BETA_W'(far_im[1]) + LA_BETA_W'(far_im[2]) + LA_BETA_W'(far_im[3]));
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (valid_q[st_level(k)]) begin
-        alpha_q <= row_later.alpha;
-        beta_q  <= beta;
-      end
-    end
-
-    hsd_lookahead_choose #(
+    hsd_lookahead_metric #(
         .PART(0)
-    ) u_choose_i (
+    ) u_metric_i (
+        .alpha (row_later.alpha),
+        .beta  (partial.re),
+        .qm    (apr_later.qm),
+        .cost  (apr_later.cost),
+        .prefer(apr_later.prefer),
+        .metric(metric_i)
+    );
+
+    hsd_lookahead_metric #(
+        .PART(1)
+    ) u_metric_q (
+        .alpha (row_later.alpha),
+        .beta  (partial.im),
+        .qm    (apr_later.qm),
+        .cost  (apr_later.cost),
+        .prefer(apr_later.prefer),
+        .metric(metric_q)
+    );
+
+    // The choice takes the metrics straight at the root and a cycle later
+    // below it, together with X of the symbol chosen in that cycle.
+    la_metric_t [NUM_AMPS-1:0] choose_metric_i;
+    la_metric_t [NUM_AMPS-1:0] choose_metric_q;
+    logic [3:0] choose_qm;
+
+    if (k == MAX_LAYERS - 1) begin : g_root
+      assign choose_metric_i = metric_i;
+      assign choose_metric_q = metric_q;
+      assign choose_qm = apr_later.qm;
+      assign cross_re = '0;
+      assign cross_im = '0;
+    end else begin : g_below
+      la_metric_t [NUM_AMPS-1:0] metric_i_q;
+      la_metric_t [NUM_AMPS-1:0] metric_q_q;
+      la_num_t next_num_q;
+      logic [3:0] qm_q;
+      sym_t next;
+
+      always_ff @(posedge clk) begin
+        if (valid_q[ST_BASE]) begin
+          metric_i_q <= metric_i;
+          metric_q_q <= metric_q;
+          next_num_q <= row_later.num[k+1];
+          qm_q <= apr_later.qm;
+        end
+      end
+
+      assign next = g_symbols[st_choose(k)].current[k+1];
+      assign choose_metric_i = metric_i_q;
+      assign choose_metric_q = metric_q_q;
+      assign choose_qm = qm_q;
+      assign cross_re = cross_part(next_num_q, next, 1'b0);
+      assign cross_im = cross_part(next_num_q, next, 1'b1);
+    end
+
+    hsd_lookahead_choose u_choose_i (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (valid_q[st_level(k)+1]),
-        .in_alpha (alpha_q),
-        .in_beta  (beta_q.re),
-        .in_qm    (apr_later.qm),
-        .in_cost  (apr_later.cost),
-        .in_prefer(apr_later.prefer),
+        .in_valid (valid_q[st_choose(k)]),
+        .in_metric(choose_metric_i),
+        .in_cross (cross_re),
+        .in_qm    (choose_qm),
         .out_amp  (amp_i)
     );
 
-    hsd_lookahead_choose #(
-        .PART(1)
-    ) u_choose_q (
+    hsd_lookahead_choose u_choose_q (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (valid_q[st_level(k)+1]),
-        .in_alpha (alpha_q),
-        .in_beta  (beta_q.im),
-        .in_qm    (apr_later.qm),
-        .in_cost  (apr_later.cost),
-        .in_prefer(apr_later.prefer),
+        .in_valid (valid_q[st_choose(k)]),
+        .in_metric(choose_metric_q),
+        .in_cross (cross_im),
+        .in_qm    (choose_qm),
         .out_amp  (amp_q)
     );
 

@@ -3,41 +3,33 @@ module hsd_lookahead_choose
   import hsd_pkg::*;
   import hsd_rotate_pkg::*;
   import hsd_lookahead_pkg::*;
-#(
-    parameter int unsigned PART = 0  // 0 in-phase, 1 quadrature
-) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    input  logic        [LA_ALPHA_W-1:0] in_alpha,
-    input  logic signed [ LA_BETA_W-1:0] in_beta,
-    input  logic        [           3:0] in_qm,
-    input  level_cost_t                  in_cost,
-    input  logic        [LEVEL_BITS-1:0] in_prefer,
-    output amp_t                         out_amp
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  la_metric_t [NUM_AMPS-1:0] in_metric,  // without the cross term
+    input  la_cross_t                 in_cross,   // this dimension's part of N[k][k+1] s_(k+1)
+    input  logic       [         3:0] in_qm,
+    output amp_t                      out_amp
 );
 
   // Slot n holds amplitude 2n - 15, so the slots ascend and a tie keeps the
-  // lower slot. A modulation below 256-QAM leaves its outer slots invalid.
-  localparam int unsigned VALUE_W = LA_CHOICE_W + 2;
+  // lower slot. A modulation below 256-QAM leaves its outer slots unused.
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned QUARTER_SLOTS = NUM_AMPS / QUARTERS;
 
-  typedef logic signed [VALUE_W-1:0] value_t;
-
   logic [2:1] valid_q;
-  value_t [NUM_AMPS-1:0] value;
-  value_t [NUM_AMPS-1:0] value_q;
+  la_metric_t [NUM_AMPS-1:0] value_q;
   logic [NUM_AMPS-1:0] usable;
   logic [NUM_AMPS-1:0] usable_q;
-  value_t [QUARTERS-1:0] best_q;
-  logic [QUARTERS-1:0][AMP_POS_W-1:0] slot_q;
-  logic [QUARTERS-1:0] found_q;
-  value_t [QUARTERS-1:0] best;
+  la_metric_t [QUARTERS-1:0] best;
   logic [QUARTERS-1:0][AMP_POS_W-1:0] slot;
   logic [QUARTERS-1:0] found;
+  la_metric_t [QUARTERS-1:0] best_q;
+  logic [QUARTERS-1:0][AMP_POS_W-1:0] slot_q;
+  logic [QUARTERS-1:0] found_q;
   logic winner_found;
-  value_t winner_value;
+  la_metric_t winner_value;
   logic [AMP_POS_W-1:0] winner_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,21 +40,22 @@ module hsd_lookahead_choose
     end
   end
 
-  // METRIC OF EVERY AMPLITUDE
+  // CROSS TERM
+  // beta_k = beta' - X, so the metric gains 2 t X.
   for (genvar n = 0; n < NUM_AMPS; n++) begin : g_slot
     localparam int AMP = 2 * n - 15;
 
     assign usable[n] = (AMP < 0 ? -AMP : AMP) <= side_top(in_qm);
-    assign value[n] = value_t'($signed(
-        {1'b0, in_alpha}
-    )) * value_t'(AMP * AMP) - value_t'(in_beta) * value_t'(2 * AMP) + (value_t'(dim_cost(
-        in_qm, amp_t'(AMP), PART, in_cost, in_prefer
-    )) <<< LA_COST_SHIFT);
+
+    always_ff @(posedge clk) begin
+      if (in_valid) begin
+        value_q[n] <= in_metric[n] + la_metric_t'(in_cross) * la_metric_t'(2 * AMP);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      value_q  <= value;
       usable_q <= usable;
     end
   end

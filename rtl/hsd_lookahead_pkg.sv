@@ -5,7 +5,7 @@ package hsd_lookahead_pkg;
 
   // LATENCIES
   localparam int unsigned LA_PRE_LATENCY = 14;  // RE and record in, bundle out
-  localparam int unsigned LA_CHAIN_LATENCY = 31;  // bundle, G and order in, path out
+  localparam int unsigned LA_CHAIN_LATENCY = 28;  // bundle, G and order in, path out
 
   localparam int unsigned LA_DIM_LATENCY = 6;  // one dimension's moments
 
@@ -36,6 +36,8 @@ package hsd_lookahead_pkg;
   localparam int unsigned LA_ALPHA_W = 24;
   localparam int unsigned LA_BETA_W = 40;  // signed parts
   localparam int unsigned LA_CHOICE_W = 44;  // alpha t^2 - 2 beta t + 16 c(t), signed
+  localparam int unsigned LA_METRIC_W = LA_CHOICE_W + 2;  // also holds a metric without its cross term
+  localparam int unsigned LA_CROSS_W = LA_NUM_W + AMP_W + 1;  // N[k][k+1] s_(k+1), signed parts
   localparam int unsigned LA_COST_SHIFT = 16 - LA_CHAIN_SHIFT;  // metric units to chain units
   localparam int unsigned LA_PIVOT_MIN = 1 << 8;  // 2^20 G units, QR's zero-diagonal threshold
   localparam logic [LA_WEIGHT_W-1:0] LA_WEIGHT_MAX = '1;
@@ -55,6 +57,8 @@ package hsd_lookahead_pkg;
   } la_z_t;
 
   typedef logic signed [LA_NUM_W-1:0] la_schur_t;  // T_k
+  typedef logic signed [LA_METRIC_W-1:0] la_metric_t;
+  typedef logic signed [LA_CROSS_W-1:0] la_cross_t;
 
   typedef struct packed {
     logic signed [LA_FACTOR_W-1:0] im;

@@ -13,6 +13,7 @@ rtl/hsd_lookahead_match.sv
 rtl/hsd_lookahead_pre.sv
 rtl/hsd_lookahead_conj.sv
 rtl/hsd_lookahead_row.sv
+rtl/hsd_lookahead_metric.sv
 rtl/hsd_lookahead_choose.sv
 rtl/hsd_lookahead_chain.sv
 dv/unit/lookahead_core/hsd_lookahead_core.sv

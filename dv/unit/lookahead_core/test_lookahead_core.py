@@ -25,9 +25,9 @@ CHAIN_LATENCY = hp.param("LA_CHAIN_LATENCY")
 Z_W = hp.param("LA_Z_W")
 PRIOR_W = hp.param("LA_PRIOR_W")
 DIAG_W = hp.param("LA_DIAG_W")
-BETA_W = hp.param("LA_BETA_W")
-ROW_CYCLES = 6  # the chain's schedule, for the look at its descent terms
-LEVEL_CYCLES = 4
+RED_W = hp.param("LA_RED_W")
+NUM_W = hp.param("LA_NUM_W")
+ROW_CYCLES = 6  # the chain's schedule, for the look at its row terms
 QMS = (2, 4, 6, 8)
 IN_MIN = -(1 << 15)
 IN_MAX = (1 << 15) - 1
@@ -126,9 +126,9 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def level_cycle(k):
-    # Cycle after the chain's input in which level k forms its linear term
-    return 1 + (MAX_LAYERS - 1) * ROW_CYCLES + (MAX_LAYERS - 1 - k) * LEVEL_CYCLES
+def row_cycle(k):
+    # Cycle after the chain's input in which row k starts
+    return 1 + k * ROW_CYCLES
 
 
 def rand_signed(rng, width):
@@ -327,20 +327,22 @@ class Bench:
             self.chain_checked += 1
 
     async def _check_terms(self, expected):
-        # alpha_k and beta_k of every level below L, each in the cycle after its linear term is formed
+        # alpha_k and V_k of every level from 1 to L-1, in the cycle in which row k starts
         start = expected.cycle
         resets = self.resets
-        for k in range(MAX_LAYERS - 1, 0, -1):
-            await ClockCycles(self.dut.clk, start + level_cycle(k) + 1 - self.cycle)
+        for k in range(1, MAX_LAYERS):
+            await ClockCycles(self.dut.clk, start + row_cycle(k) - self.cycle)
             await ReadOnly()
             if k >= expected.stim.layers or self.resets != resets:
                 continue
-            level = self.dut.u_chain.g_level[k]
-            beta = level.beta_q.value.to_unsigned()
-            got = (level.alpha_q.value.to_unsigned(), to_signed(beta, BETA_W), to_signed(beta >> BETA_W, BETA_W))
-            want = (expected.terms.alpha[k], *expected.terms.beta[k])
+            # level_row_t is {alpha, V (im above re), N[k][3:0]}
+            bits = self.dut.u_chain.g_level[k].row_now.value.to_unsigned()
+            red = bits >> (MAX_LAYERS * 2 * NUM_W)
+            alpha = red >> (2 * RED_W)
+            got = (alpha, to_signed(red, RED_W), to_signed(red >> RED_W, RED_W))
+            want = (expected.terms.alpha[k], *expected.terms.reduced[k])
             if got != want:
-                self.errors.append(f"RE {expected.seq} level {k}: alpha and beta {got}, expected {want}")
+                self.errors.append(f"RE {expected.seq} level {k}: alpha and V {got}, expected {want}")
 
     async def finish_chain(self, total):
         for _ in range(CHAIN_LATENCY + 8):
