@@ -653,23 +653,31 @@ Chain
    by level through ``pi``, and the cost tables ``cI_k``, ``cQ_k`` are
    formed from ``a_b`` and ``p_b`` as in the section on soft input.
 
-   Rows, for k = 0 to L-1 in order, with ``P(u, x) = rnd(conj(u) x, 18)``:
+   Rows, for k = 0 to L-1 in order. Row i's pivot ``d_i`` has the bit
+   length ``b_i`` and the reciprocal ``r_i = recip(d_i)``, and the term of
+   row i in a later row is
 
-   * ``T_k = sum_{i<k} re P(U[i][k], N[i][k])`` (26-bit signed);
-   * ``N[k][j] = Ap[k][j] - sum_{i<k} P(U[i][k], N[i][j])`` for j > k
+   ``E_i(x, w) = rnd(sat_w(rnd(conj(N[i][k]) x, b_i - 2)) r_i, 19)``,
+
+   the exact product rounded to 2^(b_i - 2) and saturated to w bits before
+   it is scaled. With the rows i < k done:
+
+   * ``T_k = sum_{i<k} re E_i(N[i][k], 28)`` (26-bit signed);
+   * ``N[k][j] = Ap[k][j] - sum_{i<k} E_i(N[i][j], 28)`` for j > k
      (26-bit signed parts);
-   * ``V_k = Z_k - sum_{i<k} P(U[i][k], W_i)`` (39-bit signed parts);
+   * ``V_k = Z_k - sum_{i<k} E_i(W_i, 41)`` (39-bit signed parts);
    * for k >= 1, ``alpha_k = max(0, Ap[k][k].re - T_k)`` (24-bit unsigned);
    * for k <= L-2, the pivot ``d_k = max(2^8, Dg_k - T_k)`` (29-bit
-     unsigned), ``U[k][j] = sat_29(rnd(N[k][j] recip(d_k), b_k - 1))`` for
-     j > k with ``b_k`` the bit length of ``d_k`` (18 fraction bits), and
-     ``W_k = V_k + Pm_k`` (39-bit signed parts).
+     unsigned) and ``W_k = V_k + Pm_k`` (39-bit signed parts).
 
    This is a square-root-free LDL^H of ``Ap + diag(g)`` over the levels
-   below the root. ``alpha_k`` and ``V_k`` are the Schur complement and
+   below the root, with ``conj(N[i][k]) / d_i`` applied as one product and
+   one reciprocal. ``alpha_k`` and ``V_k`` are the Schur complement and
    right-hand side of level k with the levels below eliminated and
    without ``g_k`` and ``g_k m_k``. The pivot floor is QR's zero-diagonal
-   threshold of 2^20 G units.
+   threshold of 2^20 G units. The rounded products stay below 2^25 (because
+   ``|N[i][k]|^2 <= d_i Ap[k][k]``) and 2^40, and the saturations are there
+   for safety.
 
    Descent, for k = L-1 down to 1:
    ``beta_k = V_k - sum_{j>k} N[k][j] s_j`` (40-bit signed parts, exact).

@@ -16,8 +16,9 @@ PIVOT_MIN = ZERO_DIAG_MIN >> CHAIN_SHIFT
 RECIP_INDEX_BITS = 8
 RECIP_STEP_BITS = 8  # bits between table points, interpolated
 RECIP_FRAC = 18  # a reciprocal value stands for 1 / (1 + f) as 2^18 / (1 + f)
-FACTOR_FRAC = 18  # fraction bits of the LDL^H factor U
-FACTOR_WIDTH = 29
+TERM_LEAD = 2  # a row's products are rounded to 2^(b - 2), b the bit length of its pivot
+TERM_WIDTH = 28  # conj(N[i][k]) N[i][j] after that rounding
+RHS_TERM_WIDTH = 41  # conj(N[i][k]) W_i after that rounding
 
 # Widths, two's complement unless listed in UNSIGNED
 WIDTHS = {
@@ -38,7 +39,8 @@ WIDTHS = {
     "numerator": 26,
     "schur": 26,
     "pivot": 29,
-    "factor": FACTOR_WIDTH,
+    "term": TERM_WIDTH,
+    "rhs_term": RHS_TERM_WIDTH,
     "alpha": 24,
     "reduced": 39,
     "beta": 40,
@@ -284,15 +286,18 @@ class Chain:
     alpha: list  # by level, None at level 0
     beta: list
     pivots: list  # d_k for the levels below the root
-    factors: list  # U[k][j]
+    numerators: list  # N[k][j] for j > k
     reduced: list  # V_k, the right-hand side without the level's own prior
 
 
-def _factor_product(u, value):
-    # conj(U) value, U with FACTOR_FRAC fraction bits, rounded half up to an integer per part
-    p = cmul_conj(u, value)
-    rnd = 1 << (FACTOR_FRAC - 1)
-    return (p[0] + rnd) >> FACTOR_FRAC, (p[1] + rnd) >> FACTOR_FRAC
+def _eliminated(column, value, pivot, width, name, record):
+    # conj(N[i][k]) value / d_i: the exact product, rounded to 2^(b - 2) and saturated, then scaled by the
+    # pivot's reciprocal
+    mult, bits = pivot
+    raw = [_shift_round(part, bits - TERM_LEAD) for part in cmul_conj(column, value)]
+    record.note(name + "_raw", max(map(abs, raw)))
+    first = record.check_pair(name, tuple(sat(part, width) for part in raw))
+    return tuple(_shift_round(part * mult, RECIP_FRAC - 1 + TERM_LEAD) for part in first)
 
 
 def _choose(alpha, beta, costs, amps, record):
@@ -328,7 +333,7 @@ def chain(bundle, gram, order, qm, record=_NO_RECORD):
 
     # LDL^H rows from level 0 up, and the look-ahead terms of every level above the leaf
     numer = [[None] * size for _ in range(size)]
-    factor = [[None] * size for _ in range(size)]
+    scales = [None] * size
     solved = [None] * size
     reduced = [None] * size
     alpha = [None] * size
@@ -336,17 +341,17 @@ def chain(bundle, gram, order, qm, record=_NO_RECORD):
     for k in range(size):
         taken = 0
         for i in range(k):
-            taken += _factor_product(factor[i][k], numer[i][k])[0]
+            taken += _eliminated(numer[i][k], numer[i][k], scales[i], TERM_WIDTH, "term", record)[0]
         for j in range(k + 1, size):
             re, im = ap(k, j)
             for i in range(k):
-                p = _factor_product(factor[i][k], numer[i][j])
+                p = _eliminated(numer[i][k], numer[i][j], scales[i], TERM_WIDTH, "term", record)
                 re -= p[0]
                 im -= p[1]
             numer[k][j] = record.check_pair("numerator", (re, im))
         re, im = bundle.rhs[order[k]]
         for i in range(k):
-            p = _factor_product(factor[i][k], solved[i])
+            p = _eliminated(numer[i][k], solved[i], scales[i], RHS_TERM_WIDTH, "rhs_term", record)
             re -= p[0]
             im -= p[1]
         reduced[k] = record.check_pair("reduced", (re, im))
@@ -358,12 +363,7 @@ def chain(bundle, gram, order, qm, record=_NO_RECORD):
 
         pivot = record.check("pivot", max(PIVOT_MIN, bundle.loaded[order[k]] - taken))
         pivots.append(pivot)
-        mult, bits = recip(pivot)
-        shift = RECIP_FRAC + bits - 1 - FACTOR_FRAC
-        for j in range(k + 1, size):
-            raw = [_shift_round(part * mult, shift) for part in numer[k][j]]
-            record.note("factor_raw", max(map(abs, raw)))
-            factor[k][j] = record.check_pair("factor", tuple(sat(part, FACTOR_WIDTH) for part in raw))
+        scales[k] = recip(pivot)
         prior = bundle.prior[order[k]]
         solved[k] = record.check_pair("reduced", (reduced[k][0] + prior[0], reduced[k][1] + prior[1]))
 
@@ -378,7 +378,7 @@ def chain(bundle, gram, order, qm, record=_NO_RECORD):
             im -= p[1]
         beta[k] = record.check_pair("beta", (re, im))
         path[k] = (_choose(alpha[k], re, cost_i[k], amps, record), _choose(alpha[k], im, cost_q[k], amps, record))
-    return Chain(path, alpha, beta, pivots, factor, reduced)
+    return Chain(path, alpha, beta, pivots, numer, reduced)
 
 
 def lookahead(H, y, nv, layers, qm, order, la_bytes, frac_a, erased=False, zapr=False, record=_NO_RECORD):

@@ -322,8 +322,9 @@ def test_widths_on_extreme_inputs(qm):
             for frac_a in (0, 3):
                 la.lookahead(H, y, nv, layers, qm, order, la_bytes, frac_a, record=record)
 
-    # The factor never saturates, and the prior weight and pivot reach their ceilings
-    assert record.peak["factor_raw"] < 1 << (la.FACTOR_WIDTH - 1)
+    # The rounded products never saturate, and the prior weight and pivot reach their ceilings
+    assert record.peak["term_raw"] < 1 << (la.TERM_WIDTH - 1)
+    assert record.peak["rhs_term_raw"] < 1 << (la.RHS_TERM_WIDTH - 1)
     assert record.peak["weight"] == la.WEIGHT_MAX
     assert record.peak["pivot"] >= la.WEIGHT_MAX >> la.CHAIN_SHIFT
     unused = {"center"} | ({"mu", "square"} if qm == 2 else set())
@@ -455,7 +456,7 @@ def test_zero_diagonal_levels():
 
 
 def test_zero_channel_follows_the_prior():
-    # G = 0 and z = 0 with a small noise variance: every pivot sits at its floor, the factors are zero, and each
+    # G = 0 and z = 0 with a small noise variance: every pivot sits at its floor, the eliminated terms are zero, and each
     # level takes the amplitude of smallest cost, ties to the smaller one
     rng = np.random.default_rng(33)
     H = [[(0, 0)] * 4 for _ in range(m.NUM_ANT)]
