@@ -579,6 +579,45 @@ cap keeps its S set-up turns and needs ``187 + 4S`` cycles, but its cap is
 at least ``S + 1``, so it keeps at least 17 cycles. A larger cap moves F and
 the bound later while the path stays the same.
 
+A soft RE at L >= 2 also waits for its look-ahead path, which rotation
+takes in its stage 4, 5 cycles after it takes the RE. The table below gives
+the path of a group's first RE in cycles from its pilot beat, with QR idle
+and its outputs ready (QR takes the group one cycle after the pilot beat).
+A wait for QR moves every row by the same number of cycles. QR writes the
+record's channel part in cycle 8, ingest offers the pilot to the look-ahead
+unit when that record is in, the intake takes ``LA_PRE_LATENCY`` (14) cycles
+and the bundle waits for the order, and the chain takes
+``LA_CHAIN_LATENCY`` (28) cycles from the later of the bundle and the order
+to the path, which reaches rotation in the next cycle.
+
+==================== ============ =========== ============ ===========
+order mode           order known  path ready  path needed  path early
+==================== ============ =========== ============ ===========
+natural              2            52          70           18
+sorted               36           65          70           5
+minimum-residual     85           114         103          -11
+==================== ============ =========== ============ ===========
+
+Later REs of the group follow at least 2 cycles apart through both the
+look-ahead unit and rotation, so they keep the first RE's margin. In
+minimum-residual order the path comes 11 cycles after rotation needs it.
+While the RE in stage 4 waits, rotation holds its stages up to 4 and the
+REs ahead of it leave on time, so the RE and those behind it are 11 cycles
+later. For the second table this adds 11 cycles to a soft RE in
+minimum-residual order, 202 in all, which keeps 6 cycles below the bound at
+C = L = 2 and more at larger C. The directed tests of
+``dv/top/test_latency_soft.py`` run the soft smallest-cap cases, cap = L at
+L = 2, 3 and 4, groups 4, 6 and 12, in each order mode.
+
+A soft RE whose a priori bytes come after its group has left QR finds W and
+the order there. Ingest offers it 3 cycles after its last a priori beat, and
+its path is ready 14 + 2 + 28 + 1 = 45 cycles after the offer, while
+rotation takes it at once and needs the path 5 cycles later. Rotation holds
+it about 40 cycles, and its bound counts from that beat, so it needs about
+3 + 45 + 11 + 3 + 4 + 4 + 4 + 22 + 16 = 112 cycles of its 4 C + 200. REs
+behind it in order wait with it, and their bound counts from the same
+beat.
+
 At group 12 a group needs 24 cycles in rotation against QR's 16, so in a
 burst the REs of later groups also wait behind earlier groups. The table
 does not bound that wait, and the group-12 bursts below measure it. The
