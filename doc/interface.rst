@@ -99,7 +99,8 @@ holds up the allocations behind it.
 descriptor is pending, and while a received vector cannot be admitted. A
 received-vector beat is admitted only when all of these hold:
 
-* fewer than 32 REs are between ingest and dispatch;
+* fewer than 32 REs are between ingest and dispatch, or fewer than 40 for
+  a soft RE;
 * the output-pacing bucket holds the RE's ``L Qm`` bytes; the bucket is full
   (256 bytes) after reset and each cycle becomes
   ``min(256, bucket - taken + 16)``;
@@ -243,12 +244,17 @@ The two streams run independently within these limits:
   order, so they are known before the input stream reaches an allocation.
   The window compares them modulo 2^20, which exceeds the REs of 16
   allocations.
-* Received vectors of an RE that waits for a priori bytes count in the 32
-  REs between ingest and dispatch, so the input stream can run at most 32
-  REs ahead of the a priori stream.
+* Received vectors of an RE that waits for a priori bytes count in the 40
+  REs between ingest and dispatch that a soft RE is admitted behind, so the
+  input stream can run at most 40 REs ahead of the a priori stream.
+* At L >= 2 a soft group also holds one of the eight look-ahead records from
+  QR's acceptance until its last RE has its a priori bytes, and the first
+  RE of a group is admitted only after QR has taken the group ahead. The
+  input stream can therefore run at most nine groups ahead, 36 REs at
+  group 4.
 
 A source that holds one stream until the other has finished an allocation
-of more than 32 REs therefore stalls, and a decoder must be able to send an
+of more than 36 REs therefore stalls, and a decoder must be able to send an
 allocation's a priori bytes while the channel estimator still sends its
 received vectors.
 

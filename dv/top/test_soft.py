@@ -3,11 +3,14 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
 
+import hsd_pack
+
 from hsd_env import (ERR_AMISORDER, ERR_ANOTLAST, ERR_ASHORT, ERR_BADDESC, ERR_MISORDER, ERR_SHORT, ID_VALUE,
                      REG_CTRL, REG_CUT_COUNT, REG_DESC1, REG_ERR, REG_ERR_COUNT, REG_ERR_EN, REG_STATUS,
                      REG_ZAPR_COUNT, ROB_SLOTS, Alloc, Desc, Env, apply_view, apr_stream_beats, bounded, now,
                      set_arrivals)
 
+LA_RECORDS = hsd_pack.param("LA_RECORDS")
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
 ERR_ALL = (1 << 10) - 1
 
@@ -302,9 +305,10 @@ async def test_apr_ahead_window(dut):
 
 @cocotb.test()
 async def test_apr_behind_limit(dut):
-    """The input stream runs ahead alone and stops after 32 received vectors, because REs that wait for a priori
-    bytes count in the 32 between ingest and dispatch. A source that holds the a priori bytes until the input has
-    finished therefore stalls, and it recovers once it sends them."""
+    """The input stream runs ahead alone and stops after 36 received vectors at group 4 and L = 2, nine groups,
+    because each group holds a look-ahead record until its a priori bytes are in and QR takes no tenth group. A
+    source that holds the a priori bytes until the input has finished therefore stalls, and it recovers once it
+    sends them."""
     async def body():
         env = await soft_env(dut)
         alloc = env.make(soft(nprb=8, layers=2, qm=4, avg=16, cap=64, apr_frac=2, alloc_num=51))
@@ -318,7 +322,8 @@ async def test_apr_behind_limit(dut):
         inputs = env.spawn(env.send(alloc))
         apr_task = env.spawn(decoder())
         await quiet(env, lambda: env.driver.accepted)
-        assert len(alloc.rx_cycle) == 32, f"{len(alloc.rx_cycle)} received vectors taken ahead, 32 expected"
+        ahead = (LA_RECORDS + 1) * alloc.desc.group
+        assert len(alloc.rx_cycle) == ahead, f"{len(alloc.rx_cycle)} received vectors taken ahead, {ahead} expected"
         assert not inputs.done() and not env.llr.beats
 
         release.set()

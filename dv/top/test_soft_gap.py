@@ -139,7 +139,7 @@ async def test_soft_codes_distinct(dut):
             for post in (False, True):
                 desc = soft(nprb=2, layers=4, qm=6, group=(4, 6, 12)[radius % 3], order=(radius + post) % 3,
                             radius=radius, post=post, frac=3, apr_frac=2, avg=32, cap=128, alloc_num=len(allocs))
-                allocs.append(env.make(desc, snr_db=14))
+                allocs.append(env.make(desc, snr_db=12))
             layers = radius % 4 + 1
             hard = Desc(nprb=1, layers=layers, qm=(2, 4, 6, 8)[radius // 2], radius=7 - radius, order=radius % 3,
                         avg=max(layers, 24), cap=96, alloc_num=len(allocs))
