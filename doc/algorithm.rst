@@ -485,8 +485,12 @@ Soft input
 
 An allocation with SOFT searches the same tree with a metric that adds an a
 priori cost for every decided bit to the Euclidean partial distance. Every
-rule above holds unless this section changes it, and with every a priori
-LLR at zero the search is the hard search node for node.
+rule above holds unless this section changes it. With every a priori LLR
+at zero a soft RE at L = 1 is searched as a hard RE node for node. At
+L >= 2 its first descent is then the look-ahead's MMSE decision-feedback
+descent (Look-ahead), not the Babai point, so its node order and budgeted
+results can differ, while its unlimited ML point and LLRs are those of the
+hard search.
 
 A priori costs
    The RE's byte ``L_A`` of bit b (-128 read as -127) gives the preferred

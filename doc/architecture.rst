@@ -315,15 +315,20 @@ Records
 REs
    Ingest hands the unit every RE whose configuration has SOFT and L >= 2,
    in order, erased or not, on ``ingest_la_valid``, ``la_ingest_ready`` and
-   ``ingest_la_re`` (``rx_re_t``, as to rotation), as soon as its received
-   vector and its a priori bytes are in, independent of its release to
-   rotation. The unit pairs REs with records in order, as rotation pairs
-   them with W: an RE that is searched, or erased and last in its group,
-   needs its group's record, and the unit takes it only once the record's
-   channel part is written. Any other erased RE passes as a token with no
-   work. The group's last RE, erased or not, frees the record once it has
-   read the order. A group that never reached QR has no last RE in group and
-   no record, and its erased REs pass as tokens.
+   ``ingest_la_re`` (``rx_re_t``, as to rotation), as soon as the RE is
+   settled (its received vector and its a priori bytes are in, or it is
+   erased or runs with ZAPR), independent of its release to rotation. The
+   unit pairs REs with records in order, as rotation pairs them with W: an
+   RE that is searched, or erased and last in its group, needs its group's
+   record, and the unit takes it only once the record's channel part is
+   written. Any other erased RE passes as a token with no work. The intake
+   reads the record's channel part in the cycle it takes the RE, and the
+   chain reads G and the order in the cycle it takes the RE's bundle, and
+   neither reads the record again. The group's last RE, erased or not,
+   frees the record in the cycle its bundle enters the chain, and the
+   record's two written flags clear then, so a record taken again waits for
+   its own writes. A group that never reached QR has no last RE in group
+   and no record, and its erased REs pass as tokens.
 
 Paths
    Every RE that the unit takes leaves exactly one entry, in order, in a
@@ -331,8 +336,9 @@ Paths
    levels L-1 to 1 of a searched RE's look-ahead descent, zeros for a
    token. Rotation takes one entry for every RE with SOFT and L >= 2 that it
    takes, in the stage that first needs the path, and holds its pipeline
-   while the entry is not there. Ingest stages at most 64 REs, so the FIFO
-   never holds more.
+   while the entry is not there. The unit takes no RE while 64 REs are
+   between its intake and the FIFO's output, so the FIFO never overflows,
+   and the admission limits keep that number at 40 or fewer.
 
 The unit's reset is the block's reset, and it drops its records, its
 pipeline and its paths with the rest.
@@ -346,8 +352,8 @@ cannot occur because an RE holds its reorder slot before it takes a context,
 and the LLR unit's writes never wait on egress.
 
 Admission bounds the work ahead of every RE. A hard RE is admitted while
-fewer than 32 REs wait between ingest and dispatch, and a soft RE while
-fewer than 40 wait. The soft limit covers the wait of a soft RE in
+fewer than 32 REs wait between ingest and dispatch, and a soft RE at
+L >= 2 while fewer than 40 wait. The soft limit covers the wait of a soft RE in
 minimum-residual order at line rate, which also waits for its look-ahead
 path (about 141 cycles, or 34 REs). A hard RE keeps the hard limit, so hard
 traffic is admitted exactly as without soft input. An output-pacing bucket of
@@ -574,10 +580,12 @@ when allocations of different S meet here.
 
 The bound is ``4 C + 200``, so the margin is ``4 C + 9``. The worst case is
 191 cycles against 204 at C = 1, and with C = L a rank-2 RE keeps 17 cycles
-and a rank-4 RE 25, hard or soft. An RE at the floor with ``A = L`` below its
+and a rank-4 RE 25. A soft RE in minimum-residual order also waits for its
+path (below) and keeps 6 and 14. An RE at the floor with ``A = L`` below its
 cap keeps its S set-up turns and needs ``187 + 4S`` cycles, but its cap is
-at least ``S + 1``, so it keeps at least 17 cycles. A larger cap moves F and
-the bound later while the path stays the same.
+at least ``S + 1``, so a hard RE keeps at least 17 cycles and a soft RE in
+minimum-residual order 6. A larger cap moves F and the bound later while
+the path stays the same.
 
 A soft RE at L >= 2 also waits for its look-ahead path, which rotation
 takes in its stage 4, 5 cycles after it takes the RE. The table below gives
@@ -593,7 +601,7 @@ to the path, which reaches rotation in the next cycle.
 ==================== ============ =========== ============ ===========
 order mode           order known  path ready  path needed  path early
 ==================== ============ =========== ============ ===========
-natural              2            52          70           18
+natural              2            53          70           17
 sorted               36           65          70           5
 minimum-residual     85           114         103          -11
 ==================== ============ =========== ============ ===========

@@ -100,7 +100,7 @@ descriptor is pending, and while a received vector cannot be admitted. A
 received-vector beat is admitted only when all of these hold:
 
 * fewer than 32 REs are between ingest and dispatch, or fewer than 40 for
-  a soft RE;
+  a soft RE at L >= 2;
 * the output-pacing bucket holds the RE's ``L Qm`` bytes; the bucket is full
   (256 bytes) after reset and each cycle becomes
   ``min(256, bucket - taken + 16)``;
@@ -248,7 +248,8 @@ The two streams run independently within these limits:
   REs between ingest and dispatch that a soft RE is admitted behind, so the
   input stream can run at most 40 REs ahead of the a priori stream.
 * At L >= 2 a soft group also holds one of the eight look-ahead records from
-  QR's acceptance until its last RE has its a priori bytes, and the first
+  QR's acceptance until its last RE, which needs its a priori bytes first,
+  leaves for the look-ahead chain, and the first
   RE of a group is admitted only after QR has taken the group ahead. The
   input stream can therefore run at most nine groups ahead, 36 REs at
   group 4.

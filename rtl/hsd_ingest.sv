@@ -579,10 +579,11 @@ module hsd_ingest
   // admission flop, so tready keeps no path from the sinks.
   assign unlimited_next = arm ? ctrl_ingest_pend_desc.unlimited : cfg_q.unlimited;
 
-  // A soft RE may wait behind more REs, because it also waits for its
-  // look-ahead path. A hard RE keeps the hard limit, so hard traffic is
-  // admitted as without soft input.
-  assign soft_next = arm ? ctrl_ingest_pend_desc.soft_en : cfg_q.soft_en;
+  // A soft RE of two or more layers may wait behind more REs, because it
+  // also waits for its look-ahead path. Every other RE keeps the hard limit,
+  // so hard traffic is admitted as without soft input.
+  assign soft_next = arm ? ctrl_ingest_pend_desc.soft_en && ctrl_ingest_pend_desc.layers > 3'd1
+      : cfg_q.soft_en && cfg_q.layers > 3'd1;
   assign pend_limit = soft_next ? PEND_W'(PENDING_MAX_SOFT) : PEND_W'(PENDING_MAX);
   assign admit_stall_ok = !(rx_fire && time_stop);
   assign admit_budget_ok = unlimited_next || !ctrl_ingest_budget_hold;

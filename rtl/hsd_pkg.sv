@@ -11,7 +11,7 @@ package hsd_pkg;
   localparam int unsigned RSTORE_ENTRIES = 16;
   localparam int unsigned ROB_SLOTS = 512;
   localparam int unsigned PENDING_MAX = 32;  // REs between ingest and dispatch, hard RE admitted
-  localparam int unsigned PENDING_MAX_SOFT = 40;  // the same, soft RE admitted
+  localparam int unsigned PENDING_MAX_SOFT = 40;  // the same, soft RE of two or more layers admitted
 
   // WIDTHS
   localparam int unsigned IN_W = 16;  // input sample part

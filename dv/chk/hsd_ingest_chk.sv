@@ -196,7 +196,7 @@ module hsd_ingest_chk
   logic limits_ok;  // every admission limit but the group rule
   logic [5:0] pending_limit;
 
-  assign pending_limit = cfg_q.soft_en ? 6'(PENDING_MAX_SOFT) : 6'(PENDING_MAX);
+  assign pending_limit = cfg_q.soft_en && cfg_q.layers > 3'd1 ? 6'(PENDING_MAX_SOFT) : 6'(PENDING_MAX);
   assign limits_ok = pend_count_q < pending_limit && bucket_q >= 9'(re_bytes_q)
       && outstanding_q + 17'(re_bytes_q) <= byte_limit_q && !stalled_take_q
       && (cfg_q.unlimited || !budget_hold_q);

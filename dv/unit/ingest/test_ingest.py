@@ -85,7 +85,8 @@ class Model:
 
     def admit(self):
         bytes_ = self.re_bytes()
-        pending_max = PENDING_MAX_SOFT if self.active["desc"]["soft_en"] else PENDING_MAX
+        desc = self.active["desc"]
+        pending_max = PENDING_MAX_SOFT if desc["soft_en"] and desc["layers"] > 1 else PENDING_MAX
         return (self.pending < pending_max and self.bucket >= bytes_
                 and self.outstanding + bytes_ <= self.limit())
 
