@@ -11,7 +11,7 @@ define sim_cocotb
 	COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(5) \
 	COCOTB_RESULTS_FILE=$(abspath $(4))/results.xml \
 	PYGPI_PYTHON_BIN=$(PYTHON) GPI_USERS="$(SIM_GPI_USERS)" \
-	PYTHONPATH=$(abspath dv):$(abspath dv/model):$(abspath $(7)):$$PYTHONPATH \
+	PYTHONPATH=$(abspath $(7)):$(abspath dv):$(abspath dv/model):$$PYTHONPATH \
 	poppy sim -f files.f --top $(2) --timescale 1ns/1ps \
 	  -I$(abspath rtl) -vpi $(SIM_VPI) $(6) > sim.log 2>&1; \
 	echo "simulator exit $$?" >> sim.log
