@@ -924,6 +924,95 @@ needs beyond the two modules above, checked the same way.
        HARD.
      - SI5: sign rule on L_D in extrinsic mode
 
+Look-ahead unit
+~~~~~~~~~~~~~~~
+
+The look-ahead unit has a testbench of its own in ``dv/unit/lookahead``
+(``make unit-lookahead``). Its QR driver takes a record only in a cycle
+with ``la_qr_free`` high, at most one group every 16 cycles, and writes
+the channel part 6 to 20 cycles after the take. The order follows 0 to 4
+cycles after the channel part in natural order, 30 to 60 cycles after the
+take in sorted order and 80 to 86 cycles after it in minimum-residual
+order, one write per port and cycle. Channel parts and orders carry random
+values in the entries that the unit must ignore. The ingest driver offers
+every RE of a soft group with L >= 2 in order with random gaps, erased
+ones included, and keeps at most ``LA_PATH_DEPTH`` REs taken and not yet
+popped, as ingest's staging does. The rotation monitor pops paths with
+random readiness and compares every path with the model's path of the
+same RE (``seq``, and levels L-1 to 1), and a token's path with zero.
+
+In every cycle the testbench also counts the records that cannot have
+been freed yet, which are those taken before the cycle less those whose
+last RE was taken and whose order was written before it. ``la_qr_free``
+must be low whenever that count reaches ``LA_RECORDS``. Every test ends
+with every path popped and ``la_qr_free`` high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - what it does and covers
+     - requirement or review finding
+   * - ``lookahead.random_paths``
+     - 120 random groups of 1 to 12 REs at 2 to 4 layers, every
+       modulation and order mode, with erased REs, groups cut short and
+       groups that never reached QR, gaps on every port
+     - bit-true paths, nothing lost or reordered
+   * - ``lookahead.sizes_modulations_modes``
+     - one group for each of L = 2 to 4, QPSK to 256-QAM and the three
+       order modes, and every combination must have a checked path
+     - every size, modulation and order mode
+   * - ``lookahead.full_scale_z``
+     - channel parts of one LSB (sh = 15) with y at full scale on every
+       antenna, at every size and modulation
+     - LA5: z 2^sh at its largest
+   * - ``lookahead.extreme_apriori``
+     - a priori bytes of -128, -127 and 127 only, all zero, and ZAPR REs
+       whose bytes are random and must be read as zero
+     - near-certain and zero a priori, ZAPR
+   * - ``lookahead.zero_diagonal``
+     - two equal columns, a zero column and an all-zero channel in every
+       order mode
+     - zero diagonal
+   * - ``lookahead.records_full``
+     - 12 groups with every RE held back. The first ``LA_RECORDS`` takes
+       must come 16 cycles apart, ``la_qr_free`` must then stay low, and
+       the ninth take must follow the first group's last RE. Takes then
+       use records 0 to 7 in turn.
+     - LA3: records held to the limit with QR's acceptance waiting
+   * - ``lookahead.path_fifo_full``
+     - rotation stalled until ``LA_PATH_DEPTH`` REs are taken, then 100
+       cycles more with a path offered, then released
+     - path FIFO full
+   * - ``lookahead.late_min_residual_order``
+     - minimum-residual groups of 4 REs, each followed by natural groups.
+       At least five minimum-residual orders must arrive after the next
+       group's channel part and order.
+     - LA1: order after later groups' channel parts
+   * - ``lookahead.erased_last_closes``
+     - 24 groups whose last RE is erased, whose REs are erased from a
+       random RE on, or which are erased whole, three times as many as the
+       records
+     - LA4: erased tokens close records
+   * - ``lookahead.groups_without_record``
+     - 12 groups with records alternating with 12 groups of erased REs and
+       no last RE, which get no record
+     - tokens of a group that never reached QR
+   * - ``lookahead.reset_mid_traffic``
+     - reset 150 cycles into random traffic, with ``la_qr_free``,
+       ``la_ingest_ready`` and ``la_rotate_valid`` low in reset. A token,
+       a group for QR and a ready rotation are offered from the first cycle
+       after reset, ``la_qr_free`` must be high two cycles after it and the
+       first take gets record 0.
+     - reset in mid-traffic, access in the first cycle after reset
+   * - ``lookahead.rate``
+     - 16 groups of 12 REs in natural order, the first eight records
+       written before the REs start, at L = 4 with 256-QAM and at random
+       sizes. 192 REs must be taken, and their paths must leave, within
+       2 cycles per RE.
+     - one RE every 2 cycles
+
 Measurements
 ------------
 
@@ -1429,6 +1518,15 @@ below.
   priori stream still counts as the first received vector of its group
   for the minimum-residual order. The tests that erase REs on the a
   priori stream use natural order, so they do not depend on this.
+
+* QR writes a record's order in the same cycle as its channel part or
+  later, never before it. Orders of different records can arrive out of
+  record order, so a natural group's order comes before the order of a
+  minimum-residual group ahead of it.
+* ``la_qr_free`` is low in reset and high again by the second cycle after
+  ``rst_n`` rises.
+* The look-ahead unit testbench does not check the levels at or above L of
+  a searched RE's path, because rotation never reads them.
 
 Not covered
 -----------

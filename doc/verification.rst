@@ -125,6 +125,12 @@ distances of every RE. The others check their unit against rules written from
 the interface specification. The top-level tests are described in the test
 plan.
 
+The look-ahead testbench drives the unit as QR, ingest and rotation do and
+compares every path with the model's look-ahead descent
+(``dv/model/hsd_lookahead.py``). It checks the record limit in every cycle
+from the takes and closes that it has driven, and its tests are listed in
+the test plan (Look-ahead unit).
+
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven
 by the test, as random runs or as fixed patterns, and the expected time
