@@ -778,8 +778,11 @@ async def rate(dut):
         harness.launch(traffic)
 
         # Wait until every record is taken and written before the REs start
-        while not all(group.ord_written >= 0 for group in traffic.records()[:RECORDS]):
+        for _ in range(RECORDS * QR_SPACING + 100):
+            if all(group.ord_written >= 0 for group in traffic.records()[:RECORDS]):
+                break
             await RisingEdge(dut.clk)
+        assert all(group.ord_written >= 0 for group in traffic.records()[:RECORDS]), "records not all written"
         harness.hold_res = False
         await harness.finish(traffic)
         accepted = [re.accepted for re in traffic.res]
