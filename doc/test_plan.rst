@@ -929,12 +929,14 @@ Look-ahead unit
 
 The look-ahead unit has a testbench of its own in ``dv/unit/lookahead``
 (``make unit-lookahead``). Its QR driver takes a record only in a cycle
-with ``la_qr_free`` high, at most one group every 16 cycles, and writes
-the channel part 6 to 20 cycles after the take. The order follows 0 to 4
-cycles after the channel part in natural order, 30 to 60 cycles after the
-take in sorted order and 80 to 86 cycles after it in minimum-residual
-order, one write per port and cycle. Channel parts and orders carry random
-values in the entries that the unit must ignore. The ingest driver offers
+with ``la_qr_free`` high, at most one group every 16 of QR's steps, and
+writes on QR's own steps after the take: the natural order at step 0, the
+channel part at step 6, the sorted order at step 34 and the
+minimum-residual order at step 83. A step is one cycle, and in some tests
+QR's output stalls hold every step for 1 to 7 cycles. Orders due in one
+cycle go out one a cycle, minimum-residual first. The lower triangle of G
+and the order entries above L carry random values, which the unit must
+ignore. The ingest driver offers
 every RE of a soft group with L >= 2 in order with random gaps, erased
 ones included, and keeps at most ``LA_PATH_DEPTH`` REs taken and not yet
 popped, as ingest's staging does. The rotation monitor pops paths with
@@ -988,8 +990,10 @@ with every path popped and ``la_qr_free`` high.
    * - ``lookahead.late_min_residual_order``
      - minimum-residual groups of 4 REs, each followed by natural groups.
        At least five minimum-residual orders must arrive after the next
-       group's channel part and order.
-     - LA1: order after later groups' channel parts
+       group's channel part and order, and at least five such groups must
+       have an RE taken before their order is written.
+     - LA1, LA2: order after later groups' channel parts, intake before
+       the order
    * - ``lookahead.erased_last_closes``
      - 24 groups whose last RE is erased, whose REs are erased from a
        random RE on, or which are erased whole, three times as many as the
@@ -1519,12 +1523,11 @@ below.
   for the minimum-residual order. The tests that erase REs on the a
   priori stream use natural order, so they do not depend on this.
 
-* QR writes a record's order in the same cycle as its channel part or
-  later, never before it. Orders of different records can arrive out of
-  record order, so a natural group's order comes before the order of a
-  minimum-residual group ahead of it.
-* ``la_qr_free`` is low in reset and high again by the second cycle after
-  ``rst_n`` rises.
+* QR writes a record's channel part and its order in either order, and
+  orders of different records out of record order, so a natural group's
+  order comes before the order of a minimum-residual group ahead of it.
+* ``la_qr_free`` is low in reset and in the first cycle after ``rst_n``
+  rises, and high from the second.
 * The look-ahead unit testbench does not check the levels at or above L of
   a searched RE's path, because rotation never reads them.
 

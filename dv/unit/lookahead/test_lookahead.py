@@ -26,17 +26,17 @@ IN_MIN = -(1 << 15)
 IN_MAX = (1 << 15) - 1
 QR_SPACING = 16
 RATE_CYCLES = 2
-FREE_AFTER_RESET = 2  # cycles after reset by which la_qr_free must be high
+FREE_AFTER_RESET = 1  # la_qr_free is registered
 
-# Cycles from QR's acceptance to each write, by order mode: G is formed early
-# in every mode, the sorted order is final after the last row and the
-# minimum-residual order after the last pair of scores.
-GRP_DELAY = (6, 20)
-ORD_DELAY = {
-    model.ORDER_NATURAL: (0, 4),  # after the channel part
-    model.ORDER_SORTED: (30, 60),
-    model.ORDER_MIN_RESIDUAL: (80, 86),
+# QR's steps, counted from its acceptance of a group; QR holds every step
+# while its own output stalls
+GRP_STEP = 6
+ORD_STEP = {
+    model.ORDER_NATURAL: 0,
+    model.ORDER_SORTED: 34,
+    model.ORDER_MIN_RESIDUAL: 83,
 }
+ORD_PRIORITY = (model.ORDER_MIN_RESIDUAL, model.ORDER_SORTED, model.ORDER_NATURAL)
 
 
 # STIMULUS
@@ -260,20 +260,17 @@ def la_bytes(la):
 
 
 def grp_value(rng, group, junk):
-    """Channel part of a record; with junk, the parts that the unit must ignore are random."""
+    """Channel part of a record; with junk, the lower triangle of G, which the unit must ignore, is random."""
     value = hp.zero("la_grp_t")
     value["rec"] = group.rec
     value["sh"] = group.sh
     size = group.layers
-    for l in range(MAX_LAYERS):
+    for l in range(size):
         for a in range(NUM_ANT):
-            if l < size:
-                re, im = group.H[a][l]
-            else:
-                re, im = (rand_signed(rng, 16), rand_signed(rng, 16)) if junk else (0, 0)
+            re, im = group.H[a][l]
             value["h"][l][a] = {"re": re, "im": im}
-        for j in range(MAX_LAYERS):
-            if l < size and l <= j < size:
+        for j in range(size):
+            if j >= l:
                 re, im = group.gram[l][j]
             else:
                 re, im = (rand_signed(rng, 37), rand_signed(rng, 37)) if junk else (0, 0)
@@ -303,22 +300,21 @@ def diff_fields(expected, got, path="path"):
 def path_compare(re, got):
     """Compares seq and levels L-1 to 1; levels above L-1 are free for a searched RE."""
     expected = re.expected
-    levels = re.group.layers - 1
+    levels = MAX_LAYERS - 1 if re.erased else re.group.layers - 1
     diffs = diff_fields(expected["seq"], got["seq"], "seq")
-    if re.erased:
-        diffs += diff_fields(expected["path"], got["path"])
-    else:
-        diffs += diff_fields(expected["path"][:levels], got["path"][:levels])
+    for k in range(1, levels + 1):
+        diffs += diff_fields(expected["path"][k - 1], got["path"][k - 1], f"level {k}")
     return diffs
 
 
 class Harness:
-    def __init__(self, dut, rng, in_gap=0.0, out_stall=0.0, qr_gap=0.0, junk=0.5):
+    def __init__(self, dut, rng, in_gap=0.0, out_stall=0.0, qr_gap=0.0, qr_stall=0.0, junk=0.5):
         self.dut = dut
         self.rng = rng
         self.in_gap = in_gap
         self.out_stall = out_stall
         self.qr_gap = qr_gap
+        self.qr_stall = qr_stall
         self.junk = junk
         self.cycle = 0
         self.pending = deque()
@@ -383,53 +379,58 @@ class Harness:
     # QR
 
     async def drive_qr(self, records):
-        """Takes a record per group while la_qr_free is high, then writes its channel part and its order."""
+        """Takes a record per group while la_qr_free is high, then writes its channel part and its order.
+
+        Writes fall on QR's steps, which stop while QR's output stalls. Orders that meet in one cycle go
+        out one per cycle, minimum-residual first.
+        """
         dut = self.dut
         rng = self.rng
-        grp_writes = []
-        ord_writes = []
-        next_accept = 0
+        writes = []  # (QR step time, kind, group)
         queue = deque(records)
+        step_time = 0
+        next_accept = 0
+        stall = 0
         cycle = 0
         await Timer(DRIVE_DELAY_NS, unit="ns")
         while True:
+            if stall:
+                stall -= 1
+            elif rng.random() < self.qr_stall:
+                stall = rng.randint(0, 6)
+            else:
+                step_time += 1
+
             take = 0
-            if queue and cycle >= next_accept and int(dut.la_qr_free.value) == 1:
+            if queue and not stall and step_time >= next_accept and int(dut.la_qr_free.value) == 1:
                 group = queue.popleft()
                 group.rec = len(self.takes) % RECORDS
                 group.taken = cycle
                 self.takes.append(cycle)
                 take = 1
-                grp_at = cycle + rng.randint(*GRP_DELAY)
-                low, high = ORD_DELAY[group.mode]
-                ord_at = (grp_at if group.mode == model.ORDER_NATURAL else cycle) + rng.randint(low, high)
-                grp_writes.append((grp_at, group))
-                ord_writes.append((max(ord_at, grp_at), group))
-                next_accept = cycle + QR_SPACING
+                writes.append((step_time + 1 + GRP_STEP, "grp", group))
+                writes.append((step_time + 1 + ORD_STEP[group.mode], "ord", group))
+                next_accept = step_time + QR_SPACING
                 while rng.random() < self.qr_gap:
                     next_accept += rng.randint(1, QR_SPACING)
             dut.qr_la_take.value = take
 
-            grp_writes.sort(key=lambda item: item[0])
-            if grp_writes and grp_writes[0][0] <= cycle:
-                _, group = grp_writes.pop(0)
+            due = [item for item in writes if item[0] <= step_time]
+            grp_due = [item for item in due if item[1] == "grp"]
+            ord_due = sorted((item for item in due if item[1] == "ord"),
+                             key=lambda item: (ORD_PRIORITY.index(item[2].mode), item[0]))
+            dut.qr_la_grp_valid.value = int(bool(grp_due))
+            dut.qr_la_ord_valid.value = int(bool(ord_due))
+            if grp_due:
+                writes.remove(grp_due[0])
+                group = grp_due[0][2]
                 group.grp_written = cycle
                 dut.qr_la_grp.value = hp.pack("la_grp_t", grp_value(rng, group, rng.random() < self.junk))
-                dut.qr_la_grp_valid.value = 1
-            else:
-                dut.qr_la_grp_valid.value = 0
-
-            # One order per cycle, and never before its own channel part
-            ord_writes.sort(key=lambda item: item[0])
-            due = [item for item in ord_writes if item[0] <= cycle and 0 <= item[1].grp_written < cycle + 1]
-            if due:
-                ord_writes.remove(due[0])
-                group = due[0][1]
+            if ord_due:
+                writes.remove(ord_due[0])
+                group = ord_due[0][2]
                 group.ord_written = cycle
                 dut.qr_la_ord.value = hp.pack("la_ord_t", ord_value(rng, group, rng.random() < self.junk))
-                dut.qr_la_ord_valid.value = 1
-            else:
-                dut.qr_la_ord_valid.value = 0
 
             await self._drive_point()
             cycle = self.cycle
@@ -550,7 +551,7 @@ async def random_paths(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     traffic = Traffic(rng)
     traffic.add_random(120)
-    await run(dut, traffic, rng, in_gap=0.3, out_stall=0.3, qr_gap=0.3)
+    await run(dut, traffic, rng, in_gap=0.3, out_stall=0.3, qr_gap=0.3, qr_stall=0.05)
 
 
 @cocotb.test()
@@ -666,7 +667,8 @@ async def path_fifo_full(dut):
 
 @cocotb.test()
 async def late_min_residual_order(dut):
-    """A minimum-residual group's order arrives after later groups' channel parts and orders."""
+    """A minimum-residual group's order arrives after later groups' channel parts and orders, and its REs are
+    taken before it."""
     rng = random.Random(cocotb.RANDOM_SEED + 6)
     traffic = Traffic(rng)
     for _ in range(6):
@@ -681,6 +683,11 @@ async def late_min_residual_order(dut):
     assert len(late) >= 5, f"only {len(late)} orders came after a later group's order"
     for n in late:
         assert records[n + 1].grp_written < records[n].ord_written
+
+    # Intake needs no order, so the REs of a group go in while its order is still to come
+    early = [group for group in records if group.mode == model.ORDER_MIN_RESIDUAL
+             and group.res[0].accepted < group.ord_written]
+    assert len(early) >= 5, f"only {len(early)} minimum-residual groups had an RE taken before their order"
 
 
 @cocotb.test()
