@@ -454,6 +454,8 @@ class Harness:
                     re.accepted = self.cycle
                     if re.last:
                         re.group.closed = self.cycle
+                    if (re.last or not re.erased) and not 0 <= re.group.grp_written <= re.accepted:
+                        self.errors.append(f"seq {re.seq} taken in cycle {re.accepted} before its channel part")
                     self.pending.append(re)
                 await self._drive_point()
                 if fire:
@@ -476,6 +478,8 @@ class Harness:
                     re = self.pending.popleft()
                     re.left = self.cycle
                     diffs = path_compare(re, got)
+                    if not re.erased and not 0 <= re.group.ord_written < re.left:
+                        diffs.append(f"left in cycle {re.left} before its order")
                     if diffs:
                         self.errors.append(f"seq {re.seq} L {re.group.layers} qm {re.group.qm} "
                                            f"mode {re.group.mode}: " + "; ".join(diffs[:4]))
