@@ -16,6 +16,7 @@ PERIOD_NS = 2.604
 DRIVE_DELAY_NS = 0.5  # registered outputs have settled by then
 MAX_LAYERS = hp.param("MAX_LAYERS")
 NUM_ANT = hp.param("NUM_ANT")
+GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
 LLR_BYTES = hp.param("MAX_BITS")
 RECORDS = hp.param("LA_RECORDS")
 PATH_DEPTH = hp.param("LA_PATH_DEPTH")
@@ -52,6 +53,8 @@ class Group:
     gram: list = None
     order: list = None
     reached: bool = True  # QR took it, so it has a record
+    entry: int = 0  # R store entry, the tag's grp
+    alloc: int = 0
     rec: int = -1
     res: list = field(default_factory=list)
     taken: int = -1
@@ -154,7 +157,7 @@ def random_nv(rng, layers):
     return rng.randrange(1 << 16)
 
 
-def re_value(rng, seq, group, first, last, erased, y, nv, la, zapr):
+def re_value(rng, seq, group, index, first, last, erased, y, nv, la, zapr):
     value = hp.zero("rx_re_t")
     tag = value["tag"]
     tag["cfg"].update(
@@ -172,9 +175,9 @@ def re_value(rng, seq, group, first, last, erased, y, nv, la, zapr):
     )
     tag.update(
         seq=seq & SEQ_MASK,
-        alloc=rng.randrange(16),
-        grp=rng.randrange(16),
-        index=rng.randrange(1 << 16),
+        alloc=group.alloc,
+        grp=group.entry,
+        index=index,
         first_in_group=int(first),
         last_in_group=int(last),
         last_in_alloc=rng.randint(0, 1),
@@ -201,6 +204,8 @@ class Traffic:
     def add(self, group, count, erase=(), y_kind="random", la_kind="random", zapr_rate=0.05, nv=None):
         """Appends a group of `count` REs; `erase` holds the indices of its erased REs."""
         rng = self.rng
+        group.entry = len(self.groups) % GRP_ENTRIES
+        group.alloc = rng.randrange(16)
         self.groups.append(group)
         for index in range(count):
             re_nv = random_nv(rng, group.layers) if nv is None else nv
@@ -208,7 +213,7 @@ class Traffic:
             la = random_la(rng, group.layers, group.qm, la_kind)
             zapr = rng.random() < zapr_rate
             last = index == count - 1 and group.reached
-            value = re_value(rng, self.seq, group, index == 0, last, index in erase, y, re_nv, la, zapr)
+            value = re_value(rng, self.seq, group, index, index == 0, last, index in erase, y, re_nv, la, zapr)
             re = Re(value, group)
             re.expected = self.expect(re)
             group.res.append(re)
