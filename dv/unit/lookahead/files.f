@@ -1,6 +1,3 @@
-rtl/hsd_pkg.sv
-rtl/hsd_ram_1r1w.sv
-rtl/hsd_lookahead_pkg.sv
-rtl/hsd_lookahead_pre.sv
-rtl/hsd_lookahead_chain.sv
-rtl/hsd_lookahead.sv
+-F rtl/hsd.f
+dv/chk/hsd_lookahead_pipe_chk.sv
+dv/chk/hsd_lookahead_chk.sv
