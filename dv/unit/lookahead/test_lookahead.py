@@ -246,18 +246,21 @@ class Traffic:
         value["seq"] = re.seq
         if re.erased:
             return value
-        tag = re.value["tag"]
-        group = re.group
-        path = expected_path(
-            sh=group.sh, H=group.H, gram=group.gram, order=group.order, layers=group.layers, qm=group.qm,
-            y=[(ant["re"], ant["im"]) for ant in re.value["y"]], nv=re.value["nv"], la=la_bytes(re.value["la"]),
-            apr_frac=tag["cfg"]["apr_frac"], zapr=bool(tag["zapr"]))
-        for k in range(1, group.layers):
+        path = expected_path(**model_inputs(re))
+        for k in range(1, re.group.layers):
             value["path"][k - 1] = {"i": path[k][0], "q": path[k][1]}
         return value
 
     def records(self):
         return [group for group in self.groups if group.reached]
+
+
+def model_inputs(re):
+    tag = re.value["tag"]
+    group = re.group
+    return dict(sh=group.sh, H=group.H, gram=group.gram, order=group.order, layers=group.layers, qm=group.qm,
+                y=[(ant["re"], ant["im"]) for ant in re.value["y"]], nv=re.value["nv"],
+                la=la_bytes(re.value["la"]), apr_frac=tag["cfg"]["apr_frac"], zapr=bool(tag["zapr"]))
 
 
 def la_bytes(la):
@@ -488,6 +491,7 @@ class Harness:
                     if diffs:
                         self.errors.append(f"seq {re.seq} L {re.group.layers} qm {re.group.qm} "
                                            f"mode {re.group.mode}: " + "; ".join(diffs[:4]))
+                        dut._log.info("seq %d, model inputs %s", re.seq, model_inputs(re))
                     self.received.append(re)
             await self._drive_point()
             dut.rotate_la_ready.value = 0 if self.rng.random() < self.out_stall else 1
