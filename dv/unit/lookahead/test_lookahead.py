@@ -754,7 +754,8 @@ async def reset_mid_traffic(dut):
     await harness.start()
     harness.launch(traffic)
     await ClockCycles(dut.clk, 150)
-    assert harness.received and len(harness.received) < len(traffic.res), "reset did not fall in mid-traffic"
+    held = [group for group in traffic.records() if group.taken >= 0 and group.closed < 0]
+    assert harness.received and harness.pending and held, "reset did not fall in mid-traffic"
     await harness.stop()
     await harness.reset(cycles=4)
 
