@@ -985,7 +985,8 @@ with every path popped and ``la_qr_free`` high.
      - LA3: records held to the limit with QR's acceptance waiting
    * - ``lookahead.path_fifo_full``
      - rotation stalled until ``LA_PATH_DEPTH`` REs are taken, then 100
-       cycles more with a path offered, then released
+       cycles more with a path offered and one more RE offered and not
+       taken, then released
      - path FIFO full
    * - ``lookahead.late_min_residual_order``
      - minimum-residual groups of 4 REs, each followed by natural groups.

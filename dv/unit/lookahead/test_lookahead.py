@@ -331,6 +331,7 @@ class Harness:
         self.takes = []  # cycle of every take since reset
         self.free_low = 0  # cycles with la_qr_free low after reset
         self.hold_res = False
+        self.staged = PATH_DEPTH  # REs taken and not yet popped, at most
         self.tasks = []
 
     # Start and reset
@@ -369,10 +370,11 @@ class Harness:
                        self.monitor(), self.check_free(traffic.records()))]
 
     async def stop(self):
+        # Drop every port in the current cycle, so that no pulse driven before the stop is seen twice
         for task in self.tasks:
             task.cancel()
         self.tasks = []
-        await RisingEdge(self.dut.clk)
+        await Timer(1, unit="ps")
         self.idle()
 
     async def _count(self):
@@ -450,7 +452,7 @@ class Harness:
         await Timer(DRIVE_DELAY_NS, unit="ns")
         for re in res:
             # Ingest stages at most LA_PATH_DEPTH REs, so no more wait for rotation
-            while self.hold_res or len(self.pending) >= PATH_DEPTH or self.rng.random() < self.in_gap:
+            while self.hold_res or len(self.pending) >= self.staged or self.rng.random() < self.in_gap:
                 dut.ingest_la_valid.value = 0
                 await self._drive_point()
             dut.ingest_la_valid.value = 1
@@ -656,12 +658,14 @@ async def records_full(dut):
 
 @cocotb.test()
 async def path_fifo_full(dut):
-    """With rotation stalled, LA_PATH_DEPTH paths wait in the FIFO and leave in order once it runs."""
+    """With rotation stalled, LA_PATH_DEPTH paths wait in the FIFO, a further RE is held at the port, and the
+    paths leave in order once rotation runs."""
     rng = random.Random(cocotb.RANDOM_SEED + 11)
     traffic = Traffic(rng)
     for _ in range(14):
         traffic.add(make_group(rng, traffic.nrng, rng.randint(2, 4), rng.choice(QMS), rng.choice(MODES)), 6)
     harness = Harness(dut, rng, out_stall=1.0)
+    harness.staged = PATH_DEPTH + 1
     await harness.start()
     harness.launch(traffic)
     for _ in range(3000):
@@ -669,9 +673,11 @@ async def path_fifo_full(dut):
             break
         await RisingEdge(dut.clk)
     assert len(harness.pending) == PATH_DEPTH, f"{len(harness.pending)} REs taken with rotation stalled"
-    assert not harness.received
     await ClockCycles(dut.clk, 100)
     await ReadOnly()
+    assert len(harness.pending) == PATH_DEPTH, f"{len(harness.pending)} REs taken with {PATH_DEPTH} held"
+    assert not harness.received
+    assert int(dut.ingest_la_valid.value) == 1, "no further RE offered"
     assert int(dut.la_rotate_valid.value) == 1, "no path offered with the FIFO full"
     await RisingEdge(dut.clk)
     harness.out_stall = 0.2
