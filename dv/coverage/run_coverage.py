@@ -152,8 +152,8 @@ def run_one(run, out, python, seed, timeout):
         "GPI_USERS": cocotb_config(python, "--libpython") + ";"
                      + cocotb_config(python, "--pygpi-entry-point"),
         "PYTHONPATH": os.pathsep.join(
-            [os.path.join(ROOT, "dv"), os.path.join(ROOT, "dv", "model"),
-             os.path.join(ROOT, build.test_dir)]
+            [os.path.join(ROOT, build.test_dir), os.path.join(ROOT, "dv"),
+             os.path.join(ROOT, "dv", "model")]
             + ([env["PYTHONPATH"]] if env.get("PYTHONPATH") else [])),
     })
     command = [
