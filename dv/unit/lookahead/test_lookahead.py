@@ -7,10 +7,10 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
+import hsd_lookahead
 import hsd_model as model
 import hsd_pack as hp
 from hsd_channel import noise_variance, random_channel, random_symbols, received
-from la_expect import expected_path
 
 PERIOD_NS = 2.604
 DRIVE_DELAY_NS = 0.5  # registered outputs have settled by then
@@ -261,6 +261,14 @@ def model_inputs(re):
     return dict(sh=group.sh, H=group.H, gram=group.gram, order=group.order, layers=group.layers, qm=group.qm,
                 y=[(ant["re"], ant["im"]) for ant in re.value["y"]], nv=re.value["nv"],
                 la=la_bytes(re.value["la"]), apr_frac=tag["cfg"]["apr_frac"], zapr=bool(tag["zapr"]))
+
+
+def expected_path(sh, H, gram, order, layers, qm, y, nv, la, apr_frac, zapr):
+    """Path by level of a searched RE from the bit-true model, which forms sh and G from H as QR does."""
+    record = hsd_lookahead.group_record(H, layers)
+    if (record.sh, record.gram) != (sh, gram):
+        raise RuntimeError(f"the testbench's record (sh {sh}) is not the model's (sh {record.sh})")
+    return hsd_lookahead.lookahead(H, y, nv, layers, qm, order, la, apr_frac, zapr=zapr)
 
 
 def la_bytes(la):
