@@ -131,6 +131,16 @@ compares every path with the model's look-ahead descent
 from the takes and closes that it has driven, and its tests are listed in
 the test plan (Look-ahead unit).
 
+On the first RTL of the unit with the bit-true chain, ``make unit-lookahead``
+passed 10 of its 12 tests on seed 1, and all 12 on seed 4 of seeds 1 to 8.
+``random_paths`` and ``zero_diagonal`` fail on most seeds, with one to eight
+paths in a run that differ from the model. Nearly all of them have two equal
+channel columns and a curvature of zero or nearly zero at the level that
+differs. Two have a full-rank channel, one at a near tie of the root's choice
+(``rate``, seed 5) and one with every prior weight saturated
+(``extreme_apriori``, seed 6). The records, tokens, reset and rate checks
+pass on every seed, and so does the unit's checker.
+
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven
 by the test, as random runs or as fixed patterns, and the expected time
