@@ -967,7 +967,8 @@ with every path popped and ``la_qr_free`` high.
      - every size, modulation and order mode
    * - ``lookahead.full_scale_z``
      - channel parts of one LSB (sh = 15) with y at full scale on every
-       antenna, at every size and modulation
+       antenna, at every size and modulation, and for each size H = -1
+       and y = -2^15 in every part, where z 2^sh must reach 2^48
      - LA5: z 2^sh at its largest
    * - ``lookahead.extreme_apriori``
      - a priori bytes of -128, -127 and 127 only, all zero, and ZAPR REs

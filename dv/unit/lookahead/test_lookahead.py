@@ -105,6 +105,8 @@ def channel(rng, nrng, layers, qm, kind):
         return [[(rng.choice([-1, 1]), rng.choice([-1, 0, 1])) for _ in range(layers)] for _ in range(NUM_ANT)]
     if kind == "zero":
         return [[(0, 0)] * layers for _ in range(NUM_ANT)]
+    if kind == "peak":
+        return [[(-1, -1)] * layers for _ in range(NUM_ANT)]
     H = random_channel(nrng, layers, qm, rng.choice([2048.0, 600.0, 40.0, 9000.0, 40000.0]))
     if kind == "equal":
         src, dst = rng.sample(range(layers), 2)
@@ -140,6 +142,8 @@ def random_la(rng, layers, qm, kind):
 def random_y(rng, nrng, group, nv, kind):
     if kind == "full":
         return [(rng.choice([IN_MIN, IN_MAX]), rng.choice([IN_MIN, IN_MAX])) for _ in range(NUM_ANT)]
+    if kind == "peak":
+        return [(IN_MIN, IN_MIN)] * NUM_ANT
     if kind == "random" and rng.random() < 0.3:
         return [(rand_signed(rng, 16), rand_signed(rng, 16)) for _ in range(NUM_ANT)]
     sigma2 = model.nv_sigma2(nv)
@@ -604,6 +608,18 @@ async def full_scale_z(dut):
             group = make_group(rng, traffic.nrng, layers, qm, rng.choice(MODES), "lsb")
             assert group.sh == 15
             traffic.add(group, 4, y_kind="full", la_kind=rng.choice(["random", "zero", "certain"]), zapr_rate=0.0)
+
+        # H = -1 and y = -2^15 on every antenna and part give z 2^sh = 2^48 on every layer
+        group = make_group(rng, traffic.nrng, layers, rng.choice(QMS), rng.choice(MODES), "peak")
+        traffic.add(group, 2, y_kind="peak", la_kind="zero", zapr_rate=0.0)
+
+    peak = 0
+    for re in traffic.res:
+        H, sh = re.group.H, re.group.sh
+        for l in range(re.group.layers):
+            z = sum(H[a][l][0] * ant["re"] + H[a][l][1] * ant["im"] for a, ant in enumerate(re.value["y"]))
+            peak = max(peak, abs(z) << (2 * sh))
+    assert peak == 1 << 48, f"largest z 2^sh is {peak}"
     await run(dut, traffic, rng, in_gap=0.1, out_stall=0.1)
 
 
