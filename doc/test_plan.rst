@@ -978,6 +978,13 @@ with every path popped and ``la_qr_free`` high.
      - two equal columns, a zero column and an all-zero channel in every
        order mode
      - zero diagonal
+   * - ``lookahead.earlier_mismatches``
+     - the 34 REs of ``dv/tests/cases/lookahead_paths.txt``, whose paths
+       differed from the model on the first chain RTL, one group each. Most
+       have two equal columns and a curvature of zero at the level that
+       differed, two a full-rank channel with a near tie at the root or
+       every prior weight saturated.
+     - bit-true paths at alpha near zero and near ties
    * - ``lookahead.records_full``
      - 12 groups with every RE held back. The first ``LA_RECORDS`` takes
        must come 16 cycles apart, ``la_qr_free`` must then stay low, and

@@ -131,15 +131,14 @@ compares every path with the model's look-ahead descent
 from the takes and closes that it has driven, and its tests are listed in
 the test plan (Look-ahead unit).
 
-On the first RTL of the unit with the bit-true chain, ``make unit-lookahead``
-passed 10 of its 12 tests on seed 1, and all 12 on seed 4 of seeds 1 to 8.
-``random_paths`` and ``zero_diagonal`` fail on most seeds, with one to eight
-paths in a run that differ from the model. Nearly all of them have two equal
-channel columns and a curvature of zero or nearly zero at the level that
-differs. Two have a full-rank channel, one at a near tie of the root's choice
-(``rate``, seed 5) and one with every prior weight saturated
-(``extreme_apriori``, seed 6). The records, tokens, reset and rate checks
-pass on every seed, and so does the unit's checker.
+On the first RTL of the unit with the bit-true chain, ``random_paths`` and
+``zero_diagonal`` failed on seven of seeds 1 to 8, with one to eight paths in
+a run that differed from the model. Nearly all of them had two equal channel
+columns and a curvature of zero or nearly zero at the level that differed,
+one a near tie at the root of a full-rank channel and one every prior weight
+saturated. Those 34 REs are kept as ``earlier_mismatches``. With the factor
+U at 18 fraction bits in the chain, all 13 tests pass on seeds 1 to 12
+(``make unit-lookahead SEED=N``), and the unit's checker raises nothing.
 
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven

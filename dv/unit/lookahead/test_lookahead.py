@@ -1,3 +1,5 @@
+import ast
+import os
 import random
 from collections import deque
 from dataclasses import dataclass, field
@@ -27,6 +29,7 @@ IN_MIN = -(1 << 15)
 IN_MAX = (1 << 15) - 1
 QR_SPACING = 16
 RATE_CYCLES = 2
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "lookahead_paths.txt")
 FREE_AFTER_RESET = 1  # la_qr_free is registered
 
 # QR's steps, counted from its acceptance of a group; QR holds every step
@@ -647,6 +650,29 @@ async def zero_diagonal(dut):
                 group = make_group(rng, traffic.nrng, layers, rng.choice(QMS), mode, kind)
                 traffic.add(group, 3, zapr_rate=0.0)
     await run(dut, traffic, rng, in_gap=0.2, out_stall=0.2)
+
+
+@cocotb.test()
+async def earlier_mismatches(dut):
+    """The REs whose paths once differed from the model, mostly at alpha near zero or at near ties, now match."""
+    rng = random.Random(cocotb.RANDOM_SEED + 12)
+    traffic = Traffic(rng)
+    with open(CASES) as handle:
+        cases = [ast.literal_eval(line) for line in handle if line.strip()]
+    for case in cases:
+        qr = model.qr_group(case["H"], case["layers"], model.ORDER_NATURAL, fixed_order=case["order"])
+        group = Group(case["layers"], case["qm"], model.ORDER_NATURAL, case["H"], qr.sh,
+                      gram_of(case["H"], case["layers"], qr.sh), list(qr.order))
+        traffic.add(group, 1, zapr_rate=0.0)
+        re = traffic.res[-1]
+        re.value["tag"]["zapr"] = int(case["zapr"])
+        re.value["tag"]["cfg"]["apr_frac"] = case["apr_frac"]
+        re.value["y"] = [{"re": part_re, "im": part_im} for part_re, part_im in case["y"]]
+        re.value["nv"] = case["nv"]
+        re.value["la"] = sum((v & 0xFF) << (8 * n) for n, v in enumerate(case["la"]))
+        re.expected = traffic.expect(re)
+    await run(dut, traffic, rng, in_gap=0.2, out_stall=0.2)
+    assert len(traffic.res) == len(cases) > 0
 
 
 @cocotb.test()
