@@ -958,8 +958,9 @@ with every path popped and ``la_qr_free`` high.
      - requirement or review finding
    * - ``lookahead.random_paths``
      - 120 random groups of 1 to 12 REs at 2 to 4 layers, every
-       modulation and order mode, with erased REs, groups cut short and
-       groups that never reached QR, gaps on every port
+       modulation and order mode, random exponents, with erased REs, groups
+       cut short and groups that never reached QR, gaps on every port and
+       QR output stalls
      - bit-true paths, nothing lost or reordered
    * - ``lookahead.sizes_modulations_modes``
      - one group for each of L = 2 to 4, QPSK to 256-QAM and the three
@@ -970,6 +971,10 @@ with every path popped and ``la_qr_free`` high.
        antenna, at every size and modulation, and for each size H = -1
        and y = -2^15 in every part, where z 2^sh must reach 2^48
      - LA5: z 2^sh at its largest
+   * - ``lookahead.every_exponent``
+     - channels whose largest part gives each exponent sh from 0 to 15, at
+       L = 2 to 4
+     - every normalization of Hn and z
    * - ``lookahead.extreme_apriori``
      - a priori bytes of -128, -127 and 127 only, all zero, and ZAPR REs
        whose bytes are random and must be read as zero

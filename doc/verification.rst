@@ -137,7 +137,7 @@ a run that differed from the model. Nearly all of them had two equal channel
 columns and a curvature of zero or nearly zero at the level that differed,
 one a near tie at the root of a full-rank channel and one every prior weight
 saturated. Those 34 REs are kept as ``earlier_mismatches``. With the factor
-U at 18 fraction bits in the chain, all 13 tests pass on seeds 1 to 12
+U at 18 fraction bits in the chain, all 14 tests pass on seeds 1 to 12
 (``make unit-lookahead SEED=N``), and the unit's checker raises nothing.
 
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by

@@ -110,6 +110,14 @@ def channel(rng, nrng, layers, qm, kind):
         return [[(0, 0)] * layers for _ in range(NUM_ANT)]
     if kind == "peak":
         return [[(-1, -1)] * layers for _ in range(NUM_ANT)]
+    if kind.startswith("sh"):
+        # Parts up to a peak that gives exactly this exponent, with the peak itself in one part
+        low = 1 << (15 - int(kind[2:]))
+        peak = min(-IN_MIN, low + rng.randrange(low))
+        top = min(peak, IN_MAX)
+        H = [[(rng.randint(-peak, top), rng.randint(-peak, top)) for _ in range(layers)] for _ in range(NUM_ANT)]
+        H[rng.randrange(NUM_ANT)][rng.randrange(layers)] = (rng.choice([-peak, top]) if top == peak else -peak, 0)
+        return H
     H = random_channel(nrng, layers, qm, rng.choice([2048.0, 600.0, 40.0, 9000.0, 40000.0]))
     if kind == "equal":
         src, dst = rng.sample(range(layers), 2)
@@ -235,7 +243,9 @@ class Traffic:
             size_l = layers or rng.randint(2, MAX_LAYERS)
             size_q = qm or rng.choice(QMS)
             size_m = rng.choice(MODES) if mode is None else mode
-            kind = rng.choices(["random", "lsb", "zero", "equal", "column"], [0.8, 0.05, 0.03, 0.06, 0.06])[0]
+            kind = rng.choices(["random", "lsb", "zero", "equal", "column", "spread"], [0.6, 0.05, 0.03, 0.06, 0.06, 0.2])[0]
+            if kind == "spread":
+                kind = f"sh{rng.randrange(16)}"
             group = make_group(rng, self.nrng, size_l, size_q, size_m, kind)
             count_re = rng.choice(sizes)
             if rng.random() < stray_rate:
@@ -624,6 +634,19 @@ async def full_scale_z(dut):
             peak = max(peak, abs(z) << (2 * sh))
     assert peak == 1 << 48, f"largest z 2^sh is {peak}"
     await run(dut, traffic, rng, in_gap=0.1, out_stall=0.1)
+
+
+@cocotb.test()
+async def every_exponent(dut):
+    """Channels at every exponent sh from 0 to 15 give the model's paths."""
+    rng = random.Random(cocotb.RANDOM_SEED + 13)
+    traffic = Traffic(rng)
+    for sh in range(16):
+        for layers in range(2, MAX_LAYERS + 1):
+            group = make_group(rng, traffic.nrng, layers, rng.choice(QMS), rng.choice(MODES), f"sh{sh}")
+            traffic.add(group, 2, zapr_rate=0.0)
+    assert {group.sh for group in traffic.groups} == set(range(16))
+    await run(dut, traffic, rng, in_gap=0.2, out_stall=0.2)
 
 
 @cocotb.test()
