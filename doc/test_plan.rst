@@ -932,22 +932,29 @@ The look-ahead unit has a testbench of its own in ``dv/unit/lookahead``
 with ``la_qr_free`` high, at most one group every 16 of QR's steps, and
 writes on QR's own steps after the take: the natural order at step 0, the
 channel part at step 6, the sorted order at step 34 and the
-minimum-residual order at step 83. A step is one cycle, and in some tests
-QR's output stalls hold every step for 1 to 7 cycles. Orders due in one
-cycle go out one a cycle, minimum-residual first. The lower triangle of G
-and the order entries above L carry random values, which the unit must
-ignore. The ingest driver offers
-every RE of a soft group with L >= 2 in order with random gaps, erased
-ones included, and keeps at most ``LA_PATH_DEPTH`` REs taken and not yet
-popped, as ingest's staging does. The rotation monitor pops paths with
-random readiness and compares every path with the model's path of the
-same RE (``seq``, and levels L-1 to 1), and a token's path with zero.
+minimum-residual order at step 83. A step is one cycle, and in
+``random_paths`` QR's output stalls hold every step for 1 to 7 cycles.
+Orders due in one cycle go out one a cycle, minimum-residual first. The
+lower triangle of G and the order entries above L carry random values,
+which the unit must ignore.
 
-In every cycle the testbench also counts the records that cannot have
-been freed yet, which are those taken before the cycle less those whose
-last RE was taken and whose order was written before it. ``la_qr_free``
-must be low whenever that count reaches ``LA_RECORDS``. Every test ends
-with every path popped and ``la_qr_free`` high.
+The ingest driver offers every RE of a soft group with L >= 2 in order
+with random gaps, erased ones included, and keeps at most
+``LA_PATH_DEPTH`` REs taken and not yet popped, as ingest's staging does.
+The rotation monitor pops paths with random readiness and compares every
+path with the model's path of the same RE (``seq``, and levels L-1 to 1),
+and a token's path with zero.
+
+The testbench also checks these rules in every cycle:
+
+* ``la_qr_free`` is low whenever ``LA_RECORDS`` records are taken that
+  cannot have been freed yet. A record can be freed only after its last RE
+  is taken and its order is written.
+* An RE that needs a record is taken no earlier than the cycle in which
+  its record's channel part is written.
+* A searched RE's path leaves after its record's order is written.
+
+Every test ends with every path popped and ``la_qr_free`` high.
 
 .. list-table::
    :header-rows: 1
