@@ -536,10 +536,12 @@ exact cost put in, and ties to the smaller amplitude. What changed:
   ``z 2^sh + g m`` with z formed from the RE's own y, in place of
   ``R^H yh + g m``. Both are exact before the chain rounds them to units of
   2^12 G units.
-* The rows are a square-root-free LDL^H with one reciprocal per pivot, so
-  there is no square root. The prior weight and the pivots take their
-  reciprocals from one table of 257 entries with linear interpolation,
-  within 2^-15, in place of divisions.
+* The rows are a square-root-free LDL^H, so there is no square root. Each
+  term of a row is one exact product of two row entries, rounded by the
+  pivot's bit length and scaled by the pivot's reciprocal, so the product
+  is formed while the reciprocal is looked up. The prior weight and the
+  pivots take their reciprocals from one table of 257 entries with linear
+  interpolation, within 2^-15, in place of divisions.
 * Everything that does not need the order (moments, prior weights, z, the
   loaded diagonals and the costs) is formed per RE at intake and waits as
   a bundle of about 1.5 kbits at L = 4 and 256-QAM. Only the rows and the
@@ -549,16 +551,18 @@ exact cost put in, and ties to the smaller amplitude. What changed:
 
 On the eight draws the integer path of levels 3 to 1 equals the
 floating-point estimator on R and yh (``soft_model.lookahead_path``) on
-16,124 of 16,128 REs, and the same estimator on Hn and y
-(``soft_model.lookahead_path_gram``) on all 16,128. The four misses are
-REs where the two floating-point estimators differ, near ties that the
-rounding of R and yh moves. With 16 fraction bits in the factor U in place
-of 18 the count against R and yh was 16,122, and one RE of draw 4 that
-took another path raised that draw's ratio to 1.57.
+16,125 of 16,128 REs, and the same estimator on Hn and y
+(``soft_model.lookahead_path_gram``) on 16,127. The two floating-point
+estimators differ on four REs, near ties that the rounding of R and yh
+moves. On every other RE the integer path equals both, and on those four
+it follows the one on Hn and y three times. An earlier form of the rows,
+with a factor ``U = N / d`` rounded to 16 fraction bits, had 16,122, and
+one RE of draw 4 that took another path raised that draw's ratio to 1.57.
 
 ``soft_study.py`` runs the unit's path with rotation's soft leaf as the
-variant ``lookahead``. It gives exactly the figures of "path, variance" on
-every draw, and the floating-point variant rerun beside it gave them too:
+variant ``lookahead``. On every draw it gives the BER ratio, differing REs,
+nodes and turns of "path, variance" above, which we reran beside it, and
+its extrinsic MI within 0.0001:
 
 ================ ======================================== ====== ====== ===== ===== =========
 variant          BER ratio, seeds 1 to 8                  pooled REs    nodes nodes extrinsic
