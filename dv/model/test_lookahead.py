@@ -226,7 +226,7 @@ def test_chain_follows_every_order():
         bundle = la.intake(grp, case.y, case.nv, case.la_bytes, FRAC, 4)
         for order in permutations(range(4)):
             path = la.chain(bundle, grp.gram, list(order), 4).path
-            levels = m.to_levels(m.QrResult(4, 0, list(order), [], [], [], []), case.la_bytes, 4)
+            levels = [m.read_apriori(case.la_bytes[order[k] * 4 + q]) for k in range(4) for q in range(4)]
             costs = [m.apriori_cost(v, case.qr, case.rot, FRAC) for v in levels]
             prefer = [m.preferred_bit(v) for v in levels]
             tables = s.cost_tables(costs, prefer, 4, 4)
