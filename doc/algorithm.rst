@@ -482,8 +482,12 @@ Soft input
 
 An allocation with SOFT searches the same tree with a metric that adds an a
 priori cost for every decided bit to the Euclidean partial distance. Every
-rule above holds unless this section changes it, and with every a priori
-LLR at zero the search is the hard search node for node.
+rule above holds unless this section changes it. With every a priori LLR
+at zero the metric is the hard one, and at L = 1 the search is the hard
+search node for node. At L >= 2 it starts from the look-ahead path (First
+descent below), which is not the slice descent, so its node order and
+budgeted results can differ from the hard search. With unlimited budget and
+radius none its ML point and LLRs are still the hard search's.
 
 A priori costs
    The RE's byte ``L_A`` of bit b (-128 read as -127) gives the preferred
