@@ -16,10 +16,10 @@ module hsd_lookahead_chain
 );
 
   // Row k starts in cycle st_row(k) and hands the rows above their Schur
-  // terms six cycles later. Level k of the descent starts its choice in
+  // terms four cycles later. Level k of the descent starts its choice in
   // cycle st_choose(k), and its symbol is there three cycles later, in the
   // cycle in which the level below starts.
-  localparam int unsigned ROW_CYCLES = 6;
+  localparam int unsigned ROW_CYCLES = 4;
   localparam int unsigned LEVEL_CYCLES = 3;
   localparam int unsigned ST_ROW0 = 1;
   localparam int unsigned ST_LEVEL_TOP = ST_ROW0 + (MAX_LAYERS - 1) * ROW_CYCLES;

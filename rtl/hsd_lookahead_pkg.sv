@@ -5,7 +5,7 @@ package hsd_lookahead_pkg;
 
   // LATENCIES
   localparam int unsigned LA_PRE_LATENCY = 14;  // RE and record in, bundle out
-  localparam int unsigned LA_CHAIN_LATENCY = 28;  // bundle, G and order in, path out
+  localparam int unsigned LA_CHAIN_LATENCY = 22;  // bundle, G and order in, path out
 
   localparam int unsigned LA_DIM_LATENCY = 6;  // one dimension's moments
 
@@ -31,8 +31,10 @@ package hsd_lookahead_pkg;
   localparam int unsigned LA_GC_W = 25;  // G in chain units, signed parts
   localparam int unsigned LA_NUM_W = 26;  // N[k][j] and T_k, signed
   localparam int unsigned LA_RED_W = 39;  // V_k and W_k, signed parts
-  localparam int unsigned LA_FACTOR_W = 29;  // U[k][j], signed parts
-  localparam int unsigned LA_FACTOR_FRAC = 18;
+  localparam int unsigned LA_TERM_LEAD = 2;  // a row's products are rounded to 2^(b - 2)
+  localparam int unsigned LA_TERM_W = 28;  // conj(N[i][k]) N[i][j] after that rounding
+  localparam int unsigned LA_RHS_TERM_W = 41;  // conj(N[i][k]) W_i after that rounding
+  localparam int unsigned LA_SCALE_SHIFT = LA_RECIP_FRAC - 1 + LA_TERM_LEAD;
   localparam int unsigned LA_ALPHA_W = 24;
   localparam int unsigned LA_BETA_W = 40;  // signed parts
   localparam int unsigned LA_CHOICE_W = 44;  // alpha t^2 - 2 beta t + 16 c(t), signed
@@ -59,11 +61,6 @@ package hsd_lookahead_pkg;
   typedef logic signed [LA_NUM_W-1:0] la_schur_t;  // T_k
   typedef logic signed [LA_METRIC_W-1:0] la_metric_t;
   typedef logic signed [LA_CROSS_W-1:0] la_cross_t;
-
-  typedef struct packed {
-    logic signed [LA_FACTOR_W-1:0] im;
-    logic signed [LA_FACTOR_W-1:0] re;
-  } la_factor_t;
 
   typedef struct packed {
     logic signed [LA_NUM_W-1:0] im;
