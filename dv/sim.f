@@ -4,6 +4,7 @@ dv/chk/hsd_ingest_chk.sv
 dv/chk/hsd_qr_chk.sv
 dv/chk/hsd_rotate_chk.sv
 dv/chk/hsd_lookahead_pipe_chk.sv
+dv/chk/hsd_lookahead_delay_chk.sv
 dv/chk/hsd_rstore_chk.sv
 dv/chk/hsd_dispatch_chk.sv
 dv/chk/hsd_engine_chk.sv

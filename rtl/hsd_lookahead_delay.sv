@@ -1,8 +1,8 @@
 // Fixed delay of values taken at most every second cycle, in a small register file.
 module hsd_lookahead_delay #(
     parameter  int unsigned WIDTH  = 64,
-    parameter  int unsigned DELAY  = 8,                           // cycles, at least 3
-    localparam int unsigned DEPTH  = 1 << $clog2(DELAY / 2 + 2),
+    parameter  int unsigned DELAY  = 8,                    // cycles, at least 3
+    localparam int unsigned DEPTH  = (DELAY + 1) / 2 + 1,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic             clk,
@@ -12,8 +12,9 @@ module hsd_lookahead_delay #(
     output logic [WIDTH-1:0] out_data   // in_data of the value taken DELAY cycles before
 );
 
-  // At most DELAY / 2 + 1 values are in flight, so the depth keeps a read
-  // off the entry being written.
+  // A value is held from its write to the read DELAY - 1 cycles later, so
+  // at most (DELAY + 1) / 2 are held at once, and one more entry keeps a
+  // read off the entry being written.
   logic [DELAY-2:0] pending_q;
   logic [ADDR_W-1:0] wptr_q;
   logic [ADDR_W-1:0] rptr_q;
@@ -29,10 +30,10 @@ module hsd_lookahead_delay #(
     end else begin
       pending_q <= {pending_q[DELAY-3:0], in_valid};
       if (in_valid) begin
-        wptr_q <= wptr_q + 1'b1;
+        wptr_q <= next_entry(wptr_q);
       end
       if (read) begin
-        rptr_q <= rptr_q + 1'b1;
+        rptr_q <= next_entry(rptr_q);
       end
     end
   end
@@ -49,5 +50,9 @@ module hsd_lookahead_delay #(
       .raddr(rptr_q),
       .rdata(out_data)
   );
+
+  function automatic logic [ADDR_W-1:0] next_entry(input logic [ADDR_W-1:0] entry);
+    return (entry == ADDR_W'(DEPTH - 1)) ? '0 : entry + 1'b1;
+  endfunction
 
 endmodule

@@ -18,3 +18,4 @@ rtl/hsd_lookahead_choose.sv
 rtl/hsd_lookahead_chain.sv
 dv/unit/lookahead_core/hsd_lookahead_core.sv
 dv/chk/hsd_lookahead_pipe_chk.sv
+dv/chk/hsd_lookahead_delay_chk.sv
