@@ -9,7 +9,7 @@ SIM_F := dv/sim.f
 KNOWN := dv/known_failures.txt
 
 # Longest first in each list, because make -j starts the runs in this order
-UNIT_TESTS := engine qr llr dispatch ingest egress alloc_ctrl rotate rstore rob rob_apr
+UNIT_TESTS := engine qr llr dispatch ingest egress alloc_ctrl rotate rstore rob rob_apr lookahead_core
 TOP_TESTS := targets latency soak review soft soft_review soft_gap control counters flow modes budget reset regs mixed smoke
 
 # The soak module runs in make test on fixed seeds of its own, whatever SEED

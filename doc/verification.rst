@@ -162,6 +162,26 @@ the hold counted from the first byte, the two top-level partial-hold tests
 failed, with the pilot's LLRs leaving 251 cycles (group 12) and 206 cycles
 (group 4) after its beat against a bound of 204.
 
+The look-ahead datapath has a testbench of its own (``unit-lookahead_core``)
+beside the unit's, with the intake and the chain side by side and driven
+apart, one RE every 2 cycles or with gaps. Expected values come from
+``hsd_lookahead.intake`` and ``hsd_lookahead.chain`` of the model. Every
+bundle is compared field by field for the RE's L layers and all 32 bits, and
+every path with its sequence number, each after exactly the latency of the
+package. Because a path hides a wrong LSB in most cases, the testbench also
+compares ``alpha_k`` and ``V_k`` of every level below L with the model's in
+the cycle in which row k starts. The layers at and above L, the entries of G
+below the diagonal and the order's levels at and above L carry random values
+that must not matter. The cases are random REs at every L and modulation,
+ZAPR with junk bytes, full-scale ``z 2^sh`` at sh = 15 (the test requires
+that the model reaches 2^36), near-certain and zero a priori, zero columns
+and a zero channel, which must take at least one pivot to its floor, tokens
+between searched REs, the intake's bundles passed straight into the chain,
+and a reset with both pipelines full followed by REs from the first cycle
+after it. Bound checkers assert the rate, the exact latency, that nothing
+leaves in the latency after a reset, and that a delay buffer never
+overwrites an entry it still holds.
+
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
 the grant held with every top-up and the grant of the last turn, which leaves
