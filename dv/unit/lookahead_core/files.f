@@ -13,7 +13,9 @@ rtl/hsd_lookahead_match.sv
 rtl/hsd_lookahead_pre.sv
 rtl/hsd_lookahead_conj.sv
 rtl/hsd_lookahead_row.sv
+rtl/hsd_lookahead_metric.sv
 rtl/hsd_lookahead_choose.sv
 rtl/hsd_lookahead_chain.sv
 dv/unit/lookahead_core/hsd_lookahead_core.sv
 dv/chk/hsd_lookahead_pipe_chk.sv
+dv/chk/hsd_lookahead_delay_chk.sv
