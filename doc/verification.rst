@@ -136,9 +136,11 @@ On the first RTL of the unit with the bit-true chain, ``random_paths`` and
 a run that differed from the model. Nearly all of them had two equal channel
 columns and a curvature of zero or nearly zero at the level that differed,
 one a near tie at the root of a full-rank channel and one every prior weight
-saturated. Those 34 REs are kept as ``earlier_mismatches``. With the factor
-U at 18 fraction bits in the chain, all 14 tests pass on seeds 1 to 12
-(``make unit-lookahead SEED=N``), and the unit's checker raises nothing.
+saturated. Those 34 REs are kept as ``earlier_mismatches``. The chain was
+then brought in line with the model, and on the RTL with the fused row terms
+all 14 tests pass on seeds 1 to 12 (``make unit-lookahead SEED=N``) with no
+assertion failing in the unit's checkers. An RE leaves the unit 45 cycles
+after it is taken when its order is already written.
 
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven
