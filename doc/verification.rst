@@ -139,7 +139,7 @@ one a near tie at the root of a full-rank channel and one every prior weight
 saturated. Those 34 REs are kept as ``earlier_mismatches``. The chain was
 then brought in line with the model, and on the RTL with the fused row terms
 all 14 tests pass on seeds 1 to 12 (``make unit-lookahead SEED=N``) with no
-assertion failing in the unit's checkers. An RE leaves the unit 45 cycles
+assertion failing in the unit's checkers. An RE leaves the unit 38 cycles
 after it is taken when its order is already written.
 
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
