@@ -979,6 +979,38 @@ Each case logs its worst burst latency with its margin and appends it to
 look-ahead unit. Every RE is checked against the model and timed as
 above.
 
+Look-ahead unit
+~~~~~~~~~~~~~~~
+
+The look-ahead unit has a testbench of its own in ``dv/unit/lookahead``
+(``make unit-lookahead``). Its QR driver takes a record only in a cycle
+with ``la_qr_free`` high, at most one group every 16 of QR's steps, and
+writes on QR's own steps after the take: the natural order at step 0, the
+channel part at step 6, the sorted order at step 34 and the
+minimum-residual order at step 83. A step is one cycle, and in
+``random_paths`` QR's output stalls hold every step for 1 to 7 cycles.
+Orders due in one cycle go out one a cycle, minimum-residual first. The
+lower triangle of G and the order entries above L carry random values,
+which the unit must ignore.
+
+The ingest driver offers every RE of a soft group with L >= 2 in order
+with random gaps, erased ones included, and keeps at most
+``LA_PATH_DEPTH`` REs taken and not yet popped, as ingest's staging does.
+The rotation monitor pops paths with random readiness and compares every
+path with the model's path of the same RE (``seq``, and levels L-1 to 1),
+and a token's path with zero.
+
+The testbench also checks these rules in every cycle:
+
+* ``la_qr_free`` is low whenever ``LA_RECORDS`` records are taken that
+  cannot have been freed yet. A record can be freed only after its last RE
+  is taken and its order is written.
+* An RE that needs a record is taken no earlier than the cycle in which
+  its record's channel part is written.
+* A searched RE's path leaves after its record's order is written.
+
+Every test ends with every path popped and ``la_qr_free`` high.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 48 30
@@ -1039,6 +1071,81 @@ above.
        and match the model, and no take may come without a free record.
        The cycles without a free record are logged.
      - LA3 at line rate, no deadlock
+
+   * - ``lookahead.random_paths``
+     - 120 random groups of 1 to 12 REs at 2 to 4 layers, every
+       modulation and order mode, random exponents, with erased REs, groups
+       cut short and groups that never reached QR, gaps on every port and
+       QR output stalls
+     - bit-true paths, nothing lost or reordered
+   * - ``lookahead.sizes_modulations_modes``
+     - one group for each of L = 2 to 4, QPSK to 256-QAM and the three
+       order modes, and every combination must have a checked path
+     - every size, modulation and order mode
+   * - ``lookahead.full_scale_z``
+     - channel parts of one LSB (sh = 15) with y at full scale on every
+       antenna, at every size and modulation, and for each size H = -1
+       and y = -2^15 in every part, where z 2^sh must reach 2^48
+     - LA5: z 2^sh at its largest
+   * - ``lookahead.every_exponent``
+     - channels whose largest part gives each exponent sh from 0 to 15, at
+       L = 2 to 4
+     - every normalization of Hn and z
+   * - ``lookahead.extreme_apriori``
+     - a priori bytes of -128, -127 and 127 only, all zero, and ZAPR REs
+       whose bytes are random and must be read as zero
+     - near-certain and zero a priori, ZAPR
+   * - ``lookahead.zero_diagonal``
+     - two equal columns, a zero column and an all-zero channel in every
+       order mode
+     - zero diagonal
+   * - ``lookahead.earlier_mismatches``
+     - the 34 REs of ``dv/tests/cases/lookahead_paths.txt``, whose paths
+       differed from the model on the first chain RTL, one group each. Most
+       have two equal columns and a curvature of zero at the level that
+       differed, two a full-rank channel with a near tie at the root or
+       every prior weight saturated.
+     - bit-true paths at alpha near zero and near ties
+   * - ``lookahead.records_full``
+     - 12 groups with every RE held back. The first ``LA_RECORDS`` takes
+       must come 16 cycles apart, ``la_qr_free`` must then stay low, and
+       the ninth take must follow the first group's last RE. Takes then
+       use records 0 to 7 in turn.
+     - LA3: records held to the limit with QR's acceptance waiting
+   * - ``lookahead.path_fifo_full``
+     - rotation stalled until ``LA_PATH_DEPTH`` REs are taken, then 100
+       cycles more with a path offered and one more RE offered and not
+       taken, then released
+     - path FIFO full
+   * - ``lookahead.late_min_residual_order``
+     - minimum-residual groups of 4 REs, each followed by natural groups.
+       At least five minimum-residual orders must arrive after the next
+       group's channel part and order, and at least five such groups must
+       have an RE taken before their order is written.
+     - LA1, LA2: order after later groups' channel parts, intake before
+       the order
+   * - ``lookahead.erased_last_closes``
+     - 24 groups whose last RE is erased, whose REs are erased from a
+       random RE on, or which are erased whole, three times as many as the
+       records
+     - LA4: erased tokens close records
+   * - ``lookahead.groups_without_record``
+     - 12 groups with records alternating with 12 groups of erased REs and
+       no last RE, which get no record
+     - tokens of a group that never reached QR
+   * - ``lookahead.reset_mid_traffic``
+     - reset 150 cycles into random traffic, with ``la_qr_free``,
+       ``la_ingest_ready`` and ``la_rotate_valid`` low in reset. A token,
+       a group for QR and a ready rotation are offered from the first cycle
+       after reset, ``la_qr_free`` must be high two cycles after it and the
+       first take gets record 0.
+     - reset in mid-traffic, access in the first cycle after reset
+   * - ``lookahead.rate``
+     - 16 groups of 12 REs in natural order, the first eight records
+       written before the REs start, at L = 4 with 256-QAM and at random
+       sizes. 192 REs must be taken, and their paths must leave, within
+       2 cycles per RE.
+     - one RE every 2 cycles
 
 Measurements
 ------------
@@ -1559,6 +1666,14 @@ below.
   are ready (architecture note, Rate and latency budget). No port shows
   it, so an a priori beat taken later than that counts as arriving after
   the group left QR.
+
+* QR writes a record's channel part and its order in either order, and
+  orders of different records out of record order, so a natural group's
+  order comes before the order of a minimum-residual group ahead of it.
+* ``la_qr_free`` is low in reset and in the first cycle after ``rst_n``
+  rises, and high from the second.
+* The look-ahead unit testbench does not check the levels at or above L of
+  a searched RE's path, because rotation never reads them.
 
 Not covered
 -----------

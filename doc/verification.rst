@@ -142,6 +142,23 @@ oldest offer of the cycle before, and ``oldest_first_random`` requires
 some. The engine testbench counts grants in the cycle after a read-out, and
 ``completion_backpressure`` requires some.
 
+The look-ahead testbench drives the unit as QR, ingest and rotation do and
+compares every path with the model's look-ahead descent
+(``dv/model/hsd_lookahead.py``). It checks the record limit in every cycle
+from the takes and closes that it has driven, and its tests are listed in
+the test plan (Look-ahead unit).
+
+On the first RTL of the unit with the bit-true chain, ``random_paths`` and
+``zero_diagonal`` failed on seven of seeds 1 to 8, with one to eight paths in
+a run that differed from the model. Nearly all of them had two equal channel
+columns and a curvature of zero or nearly zero at the level that differed,
+one a near tie at the root of a full-rank channel and one every prior weight
+saturated. Those 34 REs are kept as ``earlier_mismatches``. The chain was
+then brought in line with the model, and on the RTL with the fused row terms
+all 14 tests pass on seeds 1 to 12 (``make unit-lookahead SEED=N``) with no
+assertion failing in the unit's checkers. An RE leaves the unit 38 cycles
+after it is taken when its order is already written.
+
 The ingest testbench follows the time base and ``s_axis_tready`` cycle by
 cycle while a received vector is due. The stall and the budget hold are driven
 by the test, as random runs or as fixed patterns, and the expected time
@@ -178,6 +195,26 @@ staged for 16 cycles in a row in which the LLR sink could take a beat. Before
 the hold counted from the first byte, the two top-level partial-hold tests
 failed, with the pilot's LLRs leaving 251 cycles (group 12) and 206 cycles
 (group 4) after its beat against a bound of 204.
+
+The look-ahead datapath has a testbench of its own (``unit-lookahead_core``)
+beside the unit's, with the intake and the chain side by side and driven
+apart, one RE every 2 cycles or with gaps. Expected values come from
+``hsd_lookahead.intake`` and ``hsd_lookahead.chain`` of the model. Every
+bundle is compared field by field for the RE's L layers and all 32 bits, and
+every path with its sequence number, each after exactly the latency of the
+package. Because a path hides a wrong LSB in most cases, the testbench also
+compares ``alpha_k`` and ``V_k`` of every level below L with the model's in
+the cycle in which row k starts. The layers at and above L, the entries of G
+below the diagonal and the order's levels at and above L carry random values
+that must not matter. The cases are random REs at every L and modulation,
+ZAPR with junk bytes, full-scale ``z 2^sh`` at sh = 15 (the test requires
+that the model reaches 2^36), near-certain and zero a priori, zero columns
+and a zero channel, which must take at least one pivot to its floor, tokens
+between searched REs, the intake's bundles passed straight into the chain,
+and a reset with both pipelines full followed by REs from the first cycle
+after it. Bound checkers assert the rate, the exact latency, that nothing
+leaves in the latency after a reset, and that a delay buffer never
+overwrites an entry it still holds.
 
 The engine testbench replays every budgeted RE with its average budget A, so
 the model searches its tail past node A as the engine does, and checks TAIL,
