@@ -31,6 +31,7 @@ class Group:
     grp: int
     layers: int
     qm: int
+    H: list = None
     qr: object = None
     value: dict = None
     res: list = field(default_factory=list)
@@ -287,15 +288,15 @@ def searched_costs(group, re):
 
 
 def model_path(group, re):
-    """The look-ahead descent of the reference model, with zero a priori for a ZAPR RE."""
+    """The reference model's look-ahead path and the descent along it, with zero a priori for a ZAPR RE."""
     tag = re["tag"]
     cfg = tag["cfg"]
     qm = cfg["qm"]
-    qr = group.qr
+    y = [(ant["re"], ant["im"]) for ant in re["y"]]
+    above = hsd_lookahead.lookahead(group.H, y, re["nv"], group.layers, qm, group.qr.order, la_bytes(re["la"]),
+                                    cfg["apr_frac"], zapr=bool(tag["zapr"]))
     costs, prefer = searched_costs(group, re)
-    la = la_bytes(re["la"]) if not tag["zapr"] else [0] * LLR_BYTES
-    la_levels = [max(-127, la[qr.order[k] * qm + q]) for k in range(qr.layers) for q in range(qm)]
-    return hsd_lookahead.lookahead(qr, rotation_inputs(group, re), qm, la_levels, cfg["apr_frac"], costs, prefer)
+    return hsd_lookahead.along_path(group.qr, rotation_inputs(group, re), qm, above, costs, prefer)
 
 
 def choose_path(rng, group, re):
@@ -374,7 +375,7 @@ def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=Non
         size_l = layers or rng.randint(1, MAX_LAYERS)
         size_q = qm or rng.choice(QMS)
         H = random_h(rng, nrng, size_l, size_q)
-        group = Group(grp=number % GRP_ENTRIES, layers=size_l, qm=size_q)
+        group = Group(grp=number % GRP_ENTRIES, layers=size_l, qm=size_q, H=H)
         group.qr = model.qr_group(H, size_l, rng.randint(0, 1))
         group.value = group_value(rng, group.grp, group.qr, rng.random() < junk_rate)
         groups.append(group)
@@ -652,7 +653,7 @@ async def rclip_floor(dut):
     nv_m, nv_e = 1, 0
     nv = nv_e << 12 | nv_m
     H = [[(30000, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
-    group = Group(grp=0, layers=layers, qm=qm)
+    group = Group(grp=0, layers=layers, qm=qm, H=H)
     group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
     group.value = group_value(rng, group.grp, group.qr, False)
     assert group.qr.sh == 1
@@ -728,7 +729,7 @@ def tiny_group(rng, grp, layers, qm):
     """A group whose largest channel part is 1, so its exponent sh is 15."""
     H = [[(rng.choice([-1, 0, 1]), rng.choice([-1, 0, 1])) for _ in range(layers)] for _ in range(NUM_ANT)]
     H[0][0] = (1, 0)
-    group = Group(grp=grp, layers=layers, qm=qm)
+    group = Group(grp=grp, layers=layers, qm=qm, H=H)
     group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
     group.value = group_value(rng, grp, group.qr, False)
     return group, H
@@ -760,7 +761,7 @@ async def cost_extremes(dut):
             assert group.qr.sh == 15
         else:
             H = random_h(rng, nrng, layers, qm) if kind == "normal" else [[(8192, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
-            group = Group(grp=grp, layers=layers, qm=qm)
+            group = Group(grp=grp, layers=layers, qm=qm, H=H)
             group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
             group.value = group_value(rng, grp, group.qr, False)
             if kind == "half":
@@ -818,7 +819,7 @@ async def leaf_ties(dut):
     # so two amplitudes beside a midpoint differ by 8 |y - y_mid| in distance, which a cost can close exactly.
     for number, qm in enumerate((2, 4, 2, 4)):
         H = [[(8192, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
-        group = Group(grp=number, layers=1, qm=qm)
+        group = Group(grp=number, layers=1, qm=qm, H=H)
         group.qr = model.qr_group(H, 1, model.ORDER_NATURAL)
         group.value = group_value(rng, number, group.qr, False)
         sh = group.qr.sh
