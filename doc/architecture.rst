@@ -264,13 +264,15 @@ has SOFT set, and a hard RE sees no change.
   descent and ends it in the soft leaf, at one RE every 2 cycles with its
   latency of 16 cycles. A soft RE of two or more layers, erased or not,
   takes one look-ahead path entry when it sits in rotation's stage 4, 5
-  cycles after rotation took it when nothing holds, and rotation's pipeline
-  holds while the entry is missing. The output still hands an RE to the
-  dispatcher during such a hold. The path's symbols take the place of the
-  slices of levels L-1 to 1, so each center ``e_k = yh_k - sum R[k][j] s_j``
-  and the partial distances with their costs follow the path, and the RE
-  ends in the soft leaf. A soft RE at L = 1 takes the soft leaf alone, and
-  hard REs never wait for a path.
+  cycles after rotation took it when nothing holds. While the entry is
+  missing, stages 0 to 4 hold and stages 5 to 15 go on with a bubble
+  behind them, so the REs ahead of the waiting one leave on time. With the
+  dispatcher ready, every RE leaves 16 cycles after rotation took it plus
+  the cycles it spent in stages 0 to 4 during such holds. The path's
+  symbols take the place of the slices of levels L-1 to 1, so each center
+  ``e_k = yh_k - sum R[k][j] s_j`` and the partial distances with their
+  costs follow the path, and the RE ends in the soft leaf. A soft RE at
+  L = 1 takes the soft leaf alone, and hard REs take no path.
 * An engine stores the 32 costs of each context once. When it writes a
   level's lists it writes the level's in-phase and quadrature costs in
   zigzag order beside them, with the suffix minima of the quadrature costs,
@@ -330,9 +332,9 @@ Paths
    FIFO of ``LA_PATH_DEPTH`` (64) entries (``la_path_t``): the symbols of
    levels L-1 to 1 of a searched RE's look-ahead descent, zeros for a
    token. Rotation takes one entry for every RE with SOFT and L >= 2 that it
-   takes, in the stage that first needs the path, and holds its pipeline
-   while the entry is not there. Ingest stages at most 64 REs, so the FIFO
-   never holds more.
+   takes, in the stage that first needs the path, and holds that stage and
+   the ones before it while the entry is not there. Ingest stages at most
+   64 REs, so the FIFO never holds more.
 
 The unit's reset is the block's reset, and it drops its records, its
 pipeline and its paths with the rest.

@@ -70,7 +70,7 @@ module hsd_rotate
   localparam int unsigned ST_PATH = ST_SLICE_TOP - 1;  // look-ahead path taken
   localparam int unsigned ST_PED_TOP = st_ped(MAX_LAYERS - 1);
   localparam int unsigned ST_READ_LAST = st_slice(0);
-  localparam int unsigned COST_LEAD = 3;  // byte pick to costs, ready as the level is sliced
+  localparam int unsigned COST_LEAD = 3;  // byte pick to costs
   localparam int unsigned ST_SCALE_LAST = st_slice(0) - COST_LEAD + 1;
 
   typedef logic [THR_HALF-1:0][THR_W-1:0] thr_t;
@@ -150,7 +150,10 @@ module hsd_rotate
   logic out_ready;
   logic path_needed;  // the RE at the path stage takes a look-ahead path
   logic path_wait;
-  logic advance;
+  logic advance_front;  // stages 0 to ST_PATH
+  logic advance_back;  // stages after ST_PATH
+  logic [ST_OUT:0] stage_en;  // stage n takes what stage n - 1 holds
+  logic [ST_OUT:0] stage_load;  // stage n takes an RE
   logic qr_fire;
   logic ingest_fire;
   logic re_needs_grp;
@@ -224,14 +227,28 @@ module hsd_rotate
       tag_q[ST_PATH].cfg.soft_en, tag_q[ST_PATH].cfg.layers
   );
   assign path_wait = path_needed && !la_rotate_valid;
-  assign advance = out_ready && !path_wait;
   assign rotate_la_ready = out_ready && path_needed;
-  assign rotate_ingest_ready = run_q && advance && (grp_avail || !re_needs_grp);
+  assign rotate_ingest_ready = run_q && advance_front && (grp_avail || !re_needs_grp);
   assign ingest_fire = ingest_rotate_valid && rotate_ingest_ready;
+
+  // STAGE ENABLES
+  // A missing path holds only the stages up to ST_PATH. The stages after it
+  // go on with a bubble behind them, so the REs ahead leave on time.
+  assign advance_front = out_ready && !path_wait;
+  assign advance_back = out_ready;
+
+  always_comb begin
+    stage_en[0]   = advance_front;
+    stage_load[0] = ingest_fire;
+    for (int unsigned n = 1; n <= ST_OUT; n++) begin
+      stage_en[n]   = n <= ST_PATH ? advance_front : advance_back;
+      stage_load[n] = (n <= ST_PATH + 1 ? advance_front : advance_back) && valid_q[n-1];
+    end
+  end
 
   // An entry is freed when the last RE of its group leaves the last stage
   // that reads the queue.
-  assign grp_release = advance && valid_q[ST_READ_LAST] && pop_q[ST_READ_LAST];
+  assign grp_release = stage_load[ST_READ_LAST+1] && pop_q[ST_READ_LAST];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,12 +269,18 @@ module hsd_rotate
       if (grp_release) begin
         grp_rd_ptr_q <= grp_rd_ptr_q + 1'b1;
       end
-      if (advance) begin
-        valid_q <= {valid_q[ST_OUT-1:0], ingest_fire};
-        pop_q   <= {pop_q[ST_READ_LAST-1:0], ingest_fire && ingest_rotate_re.tag.last_in_group};
-      end else if (dispatch_rotate_ready) begin
-        // The output can leave while the path hold keeps the stages behind it
-        valid_q[ST_OUT] <= 1'b0;
+      for (int unsigned n = 0; n <= ST_OUT; n++) begin
+        if (stage_en[n]) begin
+          valid_q[n] <= stage_load[n];
+        end
+      end
+      if (stage_en[0]) begin
+        pop_q[0] <= ingest_fire && ingest_rotate_re.tag.last_in_group;
+      end
+      for (int unsigned n = 1; n <= ST_READ_LAST; n++) begin
+        if (stage_en[n]) begin
+          pop_q[n] <= pop_q[n-1];
+        end
       end
     end
   end
@@ -291,17 +314,17 @@ module hsd_rotate
       la_q[0] <= apr_active ? ingest_rotate_re.la : '0;
     end
     for (int unsigned n = 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         la_q[n] <= la_q[n-1];
       end
     end
     for (int unsigned n = 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         tag_q[n] <= tag_q[n-1];
       end
     end
     for (int unsigned n = 1; n <= ST_READ_LAST; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         ptr_q[n] <= ptr_q[n-1];
       end
     end
@@ -309,7 +332,7 @@ module hsd_rotate
 
   // ROTATED VECTOR
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_PROD-1]) begin
+    if (stage_load[ST_PROD]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         for (int unsigned a = 0; a < NUM_ANT; a++) begin
           prod_q1[k][a][0] <= PROD_W'(grp_w_q[ptr_q[0]][k][a].re) * PROD_W'(y_q0[a].re);
@@ -322,7 +345,7 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_SUM-1]) begin
+    if (stage_load[ST_SUM]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         for (int unsigned p = 0; p < NUM_PARTS; p++) begin
           half_q2[k][p] <= HALF_W'(prod_q1[k][0][p]) + HALF_W'(prod_q1[k][1][p])
@@ -335,7 +358,7 @@ module hsd_rotate
   // The rounding constant 2^16 before the scale by 2^sh is added as
   // 2^(16 - sh) here, so the scale becomes a right shift by 17 - sh.
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_ROUND-1]) begin
+    if (stage_load[ST_ROUND]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         sum_q3[k][0] <= SUM_W'(half_q2[k][0]) - SUM_W'(half_q2[k][1])
             + (sum_t'(1) <<< (16 - 32'(grp_sh_q[ptr_q[ST_ROUND-1]])));
@@ -346,14 +369,14 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_YH-1]) begin
+    if (stage_load[ST_YH]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         yh_q[ST_YH][k].re <= round_yh(sum_q3[k][0], grp_sh_q[ptr_q[ST_YH-1]]);
         yh_q[ST_YH][k].im <= round_yh(sum_q3[k][1], grp_sh_q[ptr_q[ST_YH-1]]);
       end
     end
     for (int unsigned n = ST_YH + 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         yh_q[n] <= yh_q[n-1];
       end
     end
@@ -378,14 +401,14 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_YH-1]) begin
+    if (stage_load[ST_YH]) begin
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         num_q[ST_YH][k].re <= E_W'(round_yh(sum_q3[k][0], grp_sh_q[ptr_q[ST_YH-1]]));
         num_q[ST_YH][k].im <= E_W'(round_yh(sum_q3[k][1], grp_sh_q[ptr_q[ST_YH-1]]));
       end
     end
     for (int unsigned n = ST_YH + 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         num_q[n] <= num_q[n-1];
         for (int unsigned k = 0; k < MAX_LAYERS - 1; k++) begin
           if (n == st_slice(k) - 1) begin
@@ -398,7 +421,7 @@ module hsd_rotate
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
-      if (advance && valid_q[st_slice(k)-2]) begin
+      if (stage_load[st_slice(k)-1]) begin
         thr_q[k] <= multiples(grp_diag_q[ptr_q[st_slice(k)-2]][k]);
       end
     end
@@ -439,7 +462,7 @@ module hsd_rotate
     // Distance increment
     hsd_rotate_sqdist u_dist_i (
         .clk(clk),
-        .en(advance),
+        .en(stage_en[ST+1]),
         .num(num_q[ST][k].re),
         .diag(grp_diag_q[ptr_q[ST]][k]),
         .amp(sym_q[ST][k].i),
@@ -448,7 +471,7 @@ module hsd_rotate
 
     hsd_rotate_sqdist u_dist_q (
         .clk(clk),
-        .en(advance),
+        .en(stage_en[ST+1]),
         .num(num_q[ST][k].im),
         .diag(grp_diag_q[ptr_q[ST]][k]),
         .amp(sym_q[ST][k].q),
@@ -460,7 +483,7 @@ module hsd_rotate
     logic [DIM_COST_W-1:0] cost_q_q;
 
     always_ff @(posedge clk) begin
-      if (advance && valid_q[ST+1]) begin
+      if (stage_load[ST+2]) begin
         cost_i_q <= dim_cost(
             tag_q[ST+1].cfg.qm, sym_q[ST+1][k].i, 0, level_cost[k], level_prefer[k]
         );
@@ -468,7 +491,7 @@ module hsd_rotate
             tag_q[ST+1].cfg.qm, sym_q[ST+1][k].q, 1, level_cost[k], level_prefer[k]
         );
       end
-      if (advance && valid_q[ST+2]) begin
+      if (stage_load[ST+3]) begin
         sym_cost_q[k] <= SYM_COST_W'(cost_i_q) + SYM_COST_W'(cost_q_q);
       end
     end
@@ -506,7 +529,7 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_SLICE_TOP-1]) begin
+    if (stage_load[ST_SLICE_TOP]) begin
       sym_q[ST_SLICE_TOP] <= '0;
       if (path_needed) begin
         sym_q[ST_SLICE_TOP][MAX_LAYERS-1:1] <= path_sym;
@@ -515,7 +538,7 @@ module hsd_rotate
       end
     end
     for (int unsigned n = ST_SLICE_TOP + 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         sym_q[n] <= sym_q[n-1];
         for (int unsigned k = 1; k < MAX_LAYERS - 1; k++) begin
           if (n == st_slice(k) && !takes_path(tag_q[n-1].cfg.soft_en, tag_q[n-1].cfg.layers)) begin
@@ -527,12 +550,12 @@ module hsd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_PED_TOP-1]) begin
+    if (stage_load[ST_PED_TOP]) begin
       ped_q[ST_PED_TOP] <= '0;
       ped_q[ST_PED_TOP][MAX_LAYERS-1] <= ped_upd[MAX_LAYERS-1];
     end
     for (int unsigned n = ST_PED_TOP + 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         ped_q[n] <= ped_q[n-1];
         for (int unsigned k = 1; k < MAX_LAYERS - 1; k++) begin
           if (n == st_ped(k)) begin
@@ -550,7 +573,7 @@ module hsd_rotate
       .PART(0)
   ) u_leaf_i (
       .clk     (clk),
-      .en      (advance),
+      .en      (stage_en[ST_LEAF+1]),
       .num     (num_q[ST_LEAF][0].re),
       .diag    (grp_diag_q[ptr_q[ST_LEAF]][0]),
       .thr     (thr_q[0]),
@@ -565,7 +588,7 @@ module hsd_rotate
       .PART(1)
   ) u_leaf_q (
       .clk     (clk),
-      .en      (advance),
+      .en      (stage_en[ST_LEAF+1]),
       .num     (num_q[ST_LEAF][0].im),
       .diag    (grp_diag_q[ptr_q[ST_LEAF]][0]),
       .thr     (thr_q[0]),
@@ -581,24 +604,25 @@ module hsd_rotate
 
   // A PRIORI COSTS
   // Each level takes its layer's bytes from the output order by the group's
-  // order and gets its costs as it is sliced. They then travel with the RE
-  // to the output.
+  // order. The leaf gets its costs as it is sliced, every level above it a
+  // stage later, where its symbol cost is formed. They then travel with the
+  // RE to the output.
   always_ff @(posedge clk) begin
-    if (advance && valid_q[0]) begin
+    if (stage_load[1]) begin
       scale_q[1].mant <= nv_mant_nonzero;
       scale_q[1].shift <= COST_SHIFT_W'(nv_exp_q0) + COST_SHIFT_W'({sh_q0, 1'b0})
           + COST_SHIFT_W'(4) - COST_SHIFT_W'(tag_q[0].cfg.apr_frac);
     end
     for (int unsigned n = 2; n <= ST_SCALE_LAST; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         scale_q[n] <= scale_q[n-1];
       end
     end
   end
 
   for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_cost
-    localparam int unsigned ST_MAP = st_slice(k) - COST_LEAD;
-    localparam int unsigned ST_READY = st_slice(k);
+    localparam int unsigned ST_READY = k == 0 ? st_slice(k) : st_slice(k) + 1;
+    localparam int unsigned ST_MAP = ST_READY - COST_LEAD;
     level_apr_t apr;
     level_apr_t apr_q;
     level_cost_t cost_new;
@@ -624,15 +648,17 @@ module hsd_rotate
       end
     end
 
+    // The cost unit has one enable, so both its stages must lie after the
+    // path stage. This is why the top level's bytes are registered in it.
     always_ff @(posedge clk) begin
-      if (advance) begin
+      if (stage_en[ST_MAP+1]) begin
         apr_q <= apr;
       end
     end
 
     hsd_rotate_cost u_cost (
         .clk   (clk),
-        .en    (advance),
+        .en    (stage_en[ST_MAP+2]),
         .apr   (apr_q),
         .scale (scale_q[ST_MAP+1]),
         .cost  (cost_new),
@@ -640,25 +666,20 @@ module hsd_rotate
     );
 
     always_ff @(posedge clk) begin
-      if (advance && valid_q[ST_READY]) begin
+      if (stage_load[ST_READY+1]) begin
         cost_q[ST_READY+1]   <= cost_new;
         prefer_q[ST_READY+1] <= prefer_new;
       end
       for (int unsigned n = ST_READY + 2; n < ST_OUT; n++) begin
-        if (advance && valid_q[n-1]) begin
+        if (stage_load[n]) begin
           cost_q[n]   <= cost_q[n-1];
           prefer_q[n] <= prefer_q[n-1];
         end
       end
     end
 
-    if (k == 0) begin : g_leaf_level
-      assign level_cost[k]   = cost_new;
-      assign level_prefer[k] = prefer_new;
-    end else begin : g_upper_level
-      assign level_cost[k]   = cost_q[ST_READY+1];
-      assign level_prefer[k] = prefer_q[ST_READY+1];
-    end
+    assign level_cost[k]       = cost_new;
+    assign level_prefer[k]     = prefer_new;
     assign level_cost_out[k]   = cost_q[ST_OUT-1];
     assign level_prefer_out[k] = prefer_q[ST_OUT-1];
   end
@@ -676,21 +697,21 @@ module hsd_rotate
       .STEPS_PER_STAGE(RECIP_STEPS)
   ) u_recip (
       .clk (clk),
-      .en  (advance),
+      .en  (stage_en[ST_INVN:1]),
       .mant(nv_mant_q0),
       .invn(recip_invn)
   );
 
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_LSH-1]) begin
+    if (stage_load[ST_LSH]) begin
       lsh_q[ST_LSH] <= $signed(lsh_sum);
       clip_mant_q1  <= CLIP_MANT_W'(tag_q[0].cfg.clip) * CLIP_MANT_W'(nv_mant_nonzero);
       clip_exp_q1   <= 6'(nv_exp_q0) + 6'({sh_q0, 1'b0});
     end
-    if (advance && valid_q[ST_RCLIP-2]) begin
+    if (stage_load[ST_RCLIP-1]) begin
       scaled_q2 <= SCALED_W'(clip_mant_q1) << clip_exp_q1;
     end
-    if (advance && valid_q[ST_RCLIP-1]) begin
+    if (stage_load[ST_RCLIP]) begin
       if ((scaled_q2 >> (16 + 32'(tag_q[ST_RCLIP-1].cfg.frac))) > SCALED_W'(DMAX)) begin
         rclip_q[ST_RCLIP] <= DMAX;
       end else if ((scaled_q2 >> (16 + 32'(tag_q[ST_RCLIP-1].cfg.frac))) == '0) begin
@@ -699,21 +720,21 @@ module hsd_rotate
         rclip_q[ST_RCLIP] <= D_W'(scaled_q2 >> (16 + 32'(tag_q[ST_RCLIP-1].cfg.frac)));
       end
     end
-    if (advance && valid_q[ST_INVN]) begin
+    if (stage_load[ST_INVN+1]) begin
       invn_q[ST_INVN+1] <= recip_invn;
     end
     for (int unsigned n = ST_LSH + 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         lsh_q[n] <= lsh_q[n-1];
       end
     end
     for (int unsigned n = ST_RCLIP + 1; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         rclip_q[n] <= rclip_q[n-1];
       end
     end
     for (int unsigned n = ST_INVN + 2; n < ST_OUT; n++) begin
-      if (advance && valid_q[n-1]) begin
+      if (stage_load[n]) begin
         invn_q[n] <= invn_q[n-1];
       end
     end
@@ -737,7 +758,7 @@ module hsd_rotate
   // Levels above the RE's layers and every field of an erased RE leave as
   // zero, so no value from an unused queue entry reaches the dispatcher.
   always_ff @(posedge clk) begin
-    if (advance && valid_q[ST_OUT-1]) begin
+    if (stage_load[ST_OUT]) begin
       out_q.tag <= tag_q[ST_OUT-1];
       for (int unsigned k = 0; k < MAX_LAYERS; k++) begin
         if (k < tag_q[ST_OUT-1].cfg.layers && !tag_q[ST_OUT-1].erased) begin

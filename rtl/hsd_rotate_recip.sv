@@ -7,10 +7,10 @@ module hsd_rotate_recip
     localparam int unsigned STEP_STAGES = INVN_W / STEPS_PER_STAGE,
     localparam int unsigned LATENCY = STEP_STAGES + 1
 ) (
-    input  logic              clk,
-    input  logic              en,
-    input  logic [MANT_W-1:0] mant,
-    output logic [INVN_W-1:0] invn
+    input  logic               clk,
+    input  logic [LATENCY-1:0] en,    // one per register stage
+    input  logic [ MANT_W-1:0] mant,
+    output logic [ INVN_W-1:0] invn
 );
 
   localparam int unsigned REM_W = MANT_W + 1;
@@ -38,7 +38,7 @@ module hsd_rotate_recip
   end
 
   always_ff @(posedge clk) begin
-    if (en) begin
+    if (en[0]) begin
       divisor_q[0] <= mant_nonzero << (BL_W'(MANT_W) - mant_bits);
       rem_q[0] <= REM_W'(1) << (MANT_W - 1);
       quot_q[0] <= '0;
@@ -65,14 +65,14 @@ module hsd_rotate_recip
     end
 
     always_ff @(posedge clk) begin
-      if (en) begin
+      if (en[s]) begin
         quot_q[s] <= quot_step[STEPS_PER_STAGE];
       end
     end
 
     if (s < LATENCY - 1) begin : g_rem
       always_ff @(posedge clk) begin
-        if (en) begin
+        if (en[s]) begin
           divisor_q[s] <= divisor_q[s-1];
           rem_q[s] <= rem_step[STEPS_PER_STAGE];
         end

@@ -24,7 +24,6 @@ module hsd_rotate_chk
     input logic [ST_OUT:0]    valid_q,
     input re_tag_t            path_tag,
     input logic               path_wait,
-    input logic               advance,
     input logic               re_needs_grp,
     input logic     [PTR_W:0] grp_wr_ptr_q,
     input logic     [PTR_W:0] grp_use_ptr_q,
@@ -43,6 +42,7 @@ module hsd_rotate_chk
   logic out_apr_active;
   logic [MAX_BITS-1:0] out_bit_used;
   logic [MAX_BITS-1:0] out_cost_nonzero;
+  logic out_ready;
   logic path_fire;
   logic path_needed;
   logic path_legal;
@@ -74,6 +74,8 @@ module hsd_rotate_chk
 
   assign use_grp_id = grp_id_q[grp_use_ptr_q[PTR_W-1:0]];
   assign use_grp_layers = grp_layers_q[grp_use_ptr_q[PTR_W-1:0]];
+
+  assign out_ready = !rotate_dispatch_valid || dispatch_rotate_ready;
 
   // Look-ahead paths taken against path REs taken
   assign path_fire = la_rotate_valid && rotate_la_ready;
@@ -160,8 +162,21 @@ module hsd_rotate_chk
   path_symbols_legal :
   assert property (path_fire && !path_tag.erased |-> path_legal);
 
-  path_hold_stops_pipeline :
-  assert property (path_needed && !la_rotate_valid |-> path_wait && !advance && !rotate_ingest_ready);
+  path_hold_stops_front :
+  assert property (path_needed && !la_rotate_valid |-> path_wait && !rotate_ingest_ready);
+
+  path_hold_keeps_front :
+  assert property (path_wait |=> $stable(valid_q[ST_PATH:0]) && $stable(path_tag));
+
+  path_hold_leaves_bubble :
+  assert property (path_wait && out_ready |=> !valid_q[ST_PATH+1]);
+
+  // The stages after the path stage move whenever the output can, held path or not
+  stages_ahead_move_on :
+  assert property (out_ready |=> valid_q[ST_OUT:ST_PATH+2] == $past(valid_q[ST_OUT-1:ST_PATH+1]));
+
+  stages_ahead_held_by_output :
+  assert property (!out_ready |=> $stable(valid_q));
 
   path_pops_follow_takes :
   assert property (path_pops_q <= path_takes_q && path_takes_q - path_pops_q <= 16'(ST_PATH + 1));
@@ -174,6 +189,9 @@ module hsd_rotate_chk
 
   path_hold_output_cover :
   cover property (path_wait && rotate_dispatch_valid && dispatch_rotate_ready);
+
+  path_hold_ahead_cover :
+  cover property (path_wait && out_ready && valid_q[ST_OUT-1:ST_PATH+1] != '0);
 
   // GROUP MATCH
   re_matches_group :
@@ -245,7 +263,6 @@ bind hsd_rotate hsd_rotate_chk #(
     .valid_q              (valid_q),
     .path_tag             (tag_q[ST_PATH]),
     .path_wait            (path_wait),
-    .advance              (advance),
     .re_needs_grp         (re_needs_grp),
     .grp_wr_ptr_q         (grp_wr_ptr_q),
     .grp_use_ptr_q        (grp_use_ptr_q),

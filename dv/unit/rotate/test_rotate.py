@@ -18,6 +18,7 @@ NUM_ANT = hp.param("NUM_ANT")
 GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
 QMS = (2, 4, 6, 8)
 LATENCY_MAX = 16
+PATH_STAGE = 4
 RATE_CYCLES = 2
 COST_MAX = (1 << hp.param("COST_W")) - 1
 LLR_BYTES = hp.param("MAX_BITS")
@@ -924,7 +925,7 @@ async def soft_lookahead_descent(dut):
 
 @cocotb.test()
 async def path_hold(dut):
-    """A late path holds rotation, hard REs behind it included, and every RE still leaves once and in order."""
+    """A late path holds the stages up to the path stage, hard REs behind it included, while the REs ahead leave on time."""
     rng = random.Random(cocotb.RANDOM_SEED + 11)
     soft_rng = random.Random(cocotb.RANDOM_SEED + 21)
     groups, res = make_traffic(rng, 60, sizes=(2, 4, 6), erase_rate=0.1, soft_rng=soft_rng, soft_rate=0.6,
@@ -932,10 +933,61 @@ async def path_hold(dut):
     assert sum(1 for re in res if re.path) > 40, "too few REs take a path"
     harness = Harness(dut, rng, path_gap=0.8)
     await harness.start()
+    holds = set()
+    cocotb.start_soon(watch_holds(dut, harness, holds))
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups(groups))
     cocotb.start_soon(harness.drive_res(res))
     await harness.wait_done(len(res), 60 * len(res))
+
+    late = []
+    ahead = 0
+    for re, out_cycle in zip(res, harness.out_cycles):
+        expected = release_cycle(re.accepted, holds)
+        if out_cycle != expected:
+            late.append(f"seq {re.value['tag']['seq']} left at {out_cycle}, expected {expected}")
+        if any(re.accepted + PATH_STAGE < cycle < out_cycle and not hold_reaches(re.accepted, cycle, holds)
+               for cycle in holds):
+            ahead += 1
     held = sum(1 for latency in harness.latencies if latency > LATENCY_MAX)
-    dut._log.info("%d of %d REs held past %d cycles by a late path", held, len(res), LATENCY_MAX)
+    dut._log.info("%d hold cycles, %d of %d REs held past %d cycles, %d left on time ahead of a hold",
+                  len(holds), held, len(res), LATENCY_MAX, ahead)
     assert held > 0, "no RE was held by a late path"
+    assert ahead > 0, "no RE was ahead of a held one"
+    assert not late, f"{len(late)} REs off their cycle, first: " + " | ".join(late[:4])
+
+
+# PATH HOLD TIMING
+
+
+async def watch_holds(dut, harness, holds):
+    """Cycles in which rotation asks for a path that is not there, with the sink always ready."""
+    while True:
+        await ReadOnly()
+        if int(dut.rotate_la_ready.value) and not int(dut.la_rotate_valid.value):
+            holds.add(harness.cycle)
+        await RisingEdge(dut.clk)
+
+
+def stage_at(accepted, cycle, holds):
+    """Stage of an RE taken in cycle accepted, when a hold stops only the stages up to the path stage."""
+    stage = 0
+    for now in range(accepted + 1, cycle):
+        if not (now in holds and stage <= PATH_STAGE):
+            stage += 1
+    return stage
+
+
+def hold_reaches(accepted, cycle, holds):
+    return stage_at(accepted, cycle, holds) <= PATH_STAGE
+
+
+def release_cycle(accepted, holds):
+    """Output cycle of an RE: 16 cycles after it was taken, plus every hold while it sat at or before the path stage."""
+    cycle = accepted + 1
+    stage = 0
+    while stage < LATENCY_MAX - 1:
+        if not (cycle in holds and stage <= PATH_STAGE):
+            stage += 1
+        cycle += 1
+    return cycle
