@@ -18,6 +18,7 @@ NUM_ANT = hp.param("NUM_ANT")
 GRP_ENTRIES = hp.param("RSTORE_ENTRIES")
 QMS = (2, 4, 6, 8)
 LATENCY_MAX = 16
+PATH_STAGE = 4
 RATE_CYCLES = 2
 COST_MAX = (1 << hp.param("COST_W")) - 1
 LLR_BYTES = hp.param("MAX_BITS")
@@ -31,6 +32,7 @@ class Group:
     grp: int
     layers: int
     qm: int
+    H: list = None
     qr: object = None
     value: dict = None
     res: list = field(default_factory=list)
@@ -287,15 +289,15 @@ def searched_costs(group, re):
 
 
 def model_path(group, re):
-    """The look-ahead descent of the reference model, with zero a priori for a ZAPR RE."""
+    """The reference model's look-ahead path and the descent along it, with zero a priori for a ZAPR RE."""
     tag = re["tag"]
     cfg = tag["cfg"]
     qm = cfg["qm"]
-    qr = group.qr
+    y = [(ant["re"], ant["im"]) for ant in re["y"]]
+    above = hsd_lookahead.lookahead(group.H, y, re["nv"], group.layers, qm, group.qr.order, la_bytes(re["la"]),
+                                    cfg["apr_frac"], zapr=bool(tag["zapr"]))
     costs, prefer = searched_costs(group, re)
-    la = la_bytes(re["la"]) if not tag["zapr"] else [0] * LLR_BYTES
-    la_levels = [max(-127, la[qr.order[k] * qm + q]) for k in range(qr.layers) for q in range(qm)]
-    return hsd_lookahead.lookahead(qr, rotation_inputs(group, re), qm, la_levels, cfg["apr_frac"], costs, prefer)
+    return hsd_lookahead.along_path(group.qr, rotation_inputs(group, re), qm, above, costs, prefer)
 
 
 def choose_path(rng, group, re):
@@ -374,7 +376,7 @@ def make_traffic(rng, num_groups, sizes=(1, 2, 3, 4, 6, 12), layers=None, qm=Non
         size_l = layers or rng.randint(1, MAX_LAYERS)
         size_q = qm or rng.choice(QMS)
         H = random_h(rng, nrng, size_l, size_q)
-        group = Group(grp=number % GRP_ENTRIES, layers=size_l, qm=size_q)
+        group = Group(grp=number % GRP_ENTRIES, layers=size_l, qm=size_q, H=H)
         group.qr = model.qr_group(H, size_l, rng.randint(0, 1))
         group.value = group_value(rng, group.grp, group.qr, rng.random() < junk_rate)
         groups.append(group)
@@ -652,7 +654,7 @@ async def rclip_floor(dut):
     nv_m, nv_e = 1, 0
     nv = nv_e << 12 | nv_m
     H = [[(30000, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
-    group = Group(grp=0, layers=layers, qm=qm)
+    group = Group(grp=0, layers=layers, qm=qm, H=H)
     group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
     group.value = group_value(rng, group.grp, group.qr, False)
     assert group.qr.sh == 1
@@ -728,7 +730,7 @@ def tiny_group(rng, grp, layers, qm):
     """A group whose largest channel part is 1, so its exponent sh is 15."""
     H = [[(rng.choice([-1, 0, 1]), rng.choice([-1, 0, 1])) for _ in range(layers)] for _ in range(NUM_ANT)]
     H[0][0] = (1, 0)
-    group = Group(grp=grp, layers=layers, qm=qm)
+    group = Group(grp=grp, layers=layers, qm=qm, H=H)
     group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
     group.value = group_value(rng, grp, group.qr, False)
     return group, H
@@ -760,7 +762,7 @@ async def cost_extremes(dut):
             assert group.qr.sh == 15
         else:
             H = random_h(rng, nrng, layers, qm) if kind == "normal" else [[(8192, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
-            group = Group(grp=grp, layers=layers, qm=qm)
+            group = Group(grp=grp, layers=layers, qm=qm, H=H)
             group.qr = model.qr_group(H, layers, model.ORDER_NATURAL)
             group.value = group_value(rng, grp, group.qr, False)
             if kind == "half":
@@ -818,7 +820,7 @@ async def leaf_ties(dut):
     # so two amplitudes beside a midpoint differ by 8 |y - y_mid| in distance, which a cost can close exactly.
     for number, qm in enumerate((2, 4, 2, 4)):
         H = [[(8192, 0)], [(0, 0)], [(0, 0)], [(0, 0)]]
-        group = Group(grp=number, layers=1, qm=qm)
+        group = Group(grp=number, layers=1, qm=qm, H=H)
         group.qr = model.qr_group(H, 1, model.ORDER_NATURAL)
         group.value = group_value(rng, number, group.qr, False)
         sh = group.qr.sh
@@ -923,7 +925,7 @@ async def soft_lookahead_descent(dut):
 
 @cocotb.test()
 async def path_hold(dut):
-    """A late path holds rotation, hard REs behind it included, and every RE still leaves once and in order."""
+    """A late path holds the stages up to the path stage, hard REs behind it included, while the REs ahead leave on time."""
     rng = random.Random(cocotb.RANDOM_SEED + 11)
     soft_rng = random.Random(cocotb.RANDOM_SEED + 21)
     groups, res = make_traffic(rng, 60, sizes=(2, 4, 6), erase_rate=0.1, soft_rng=soft_rng, soft_rate=0.6,
@@ -931,10 +933,61 @@ async def path_hold(dut):
     assert sum(1 for re in res if re.path) > 40, "too few REs take a path"
     harness = Harness(dut, rng, path_gap=0.8)
     await harness.start()
+    holds = set()
+    cocotb.start_soon(watch_holds(dut, harness, holds))
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.drive_groups(groups))
     cocotb.start_soon(harness.drive_res(res))
     await harness.wait_done(len(res), 60 * len(res))
+
+    late = []
+    ahead = 0
+    for re, out_cycle in zip(res, harness.out_cycles):
+        expected = release_cycle(re.accepted, holds)
+        if out_cycle != expected:
+            late.append(f"seq {re.value['tag']['seq']} left at {out_cycle}, expected {expected}")
+        if any(re.accepted + PATH_STAGE < cycle < out_cycle and not hold_reaches(re.accepted, cycle, holds)
+               for cycle in holds):
+            ahead += 1
     held = sum(1 for latency in harness.latencies if latency > LATENCY_MAX)
-    dut._log.info("%d of %d REs held past %d cycles by a late path", held, len(res), LATENCY_MAX)
+    dut._log.info("%d hold cycles, %d of %d REs held past %d cycles, %d left on time ahead of a hold",
+                  len(holds), held, len(res), LATENCY_MAX, ahead)
     assert held > 0, "no RE was held by a late path"
+    assert ahead > 0, "no RE was ahead of a held one"
+    assert not late, f"{len(late)} REs off their cycle, first: " + " | ".join(late[:4])
+
+
+# PATH HOLD TIMING
+
+
+async def watch_holds(dut, harness, holds):
+    """Cycles in which rotation asks for a path that is not there, with the sink always ready."""
+    while True:
+        await ReadOnly()
+        if int(dut.rotate_la_ready.value) and not int(dut.la_rotate_valid.value):
+            holds.add(harness.cycle)
+        await RisingEdge(dut.clk)
+
+
+def stage_at(accepted, cycle, holds):
+    """Stage of an RE taken in cycle accepted, when a hold stops only the stages up to the path stage."""
+    stage = 0
+    for now in range(accepted + 1, cycle):
+        if not (now in holds and stage <= PATH_STAGE):
+            stage += 1
+    return stage
+
+
+def hold_reaches(accepted, cycle, holds):
+    return stage_at(accepted, cycle, holds) <= PATH_STAGE
+
+
+def release_cycle(accepted, holds):
+    """Output cycle of an RE: 16 cycles after it was taken, plus every hold while it sat at or before the path stage."""
+    cycle = accepted + 1
+    stage = 0
+    while stage < LATENCY_MAX - 1:
+        if not (cycle in holds and stage <= PATH_STAGE):
+            stage += 1
+        cycle += 1
+    return cycle
