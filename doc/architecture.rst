@@ -584,48 +584,50 @@ when allocations of different S meet here.
 The bound is ``4 C + 200``, so the margin is ``4 C + 9``. The worst case is
 191 cycles against 204 at C = 1, and with C = L a rank-2 RE keeps 17 cycles
 and a rank-4 RE 25. A soft RE in minimum-residual order also waits for its
-path (below) and keeps 6 and 14. An RE at the floor with ``A = L`` below its
+path (below) and keeps 13 and 21. An RE at the floor with ``A = L`` below its
 cap keeps its S set-up turns and needs ``187 + 4S`` cycles, but its cap is
 at least ``S + 1``, so a hard RE keeps at least 17 cycles and a soft RE in
-minimum-residual order 6. A larger cap moves F and the bound later while
+minimum-residual order 13. A larger cap moves F and the bound later while
 the path stays the same.
 
 A soft RE at L >= 2 also waits for its look-ahead path, which rotation
-takes in its stage 4, 5 cycles after it takes the RE. The table below gives
-the path of a group's first RE in cycles from its pilot beat, with QR idle
-and its outputs ready (QR takes the group one cycle after the pilot beat).
-A wait for QR moves every row by the same number of cycles. QR writes the
-record's channel part in cycle 8, ingest offers the pilot to the look-ahead
-unit when that record is in, the intake takes ``LA_PRE_LATENCY`` (14) cycles
-and the bundle waits for the order, and the chain takes
-``LA_CHAIN_LATENCY`` (28) cycles from the later of the bundle and the order
-to the path, which reaches rotation in the next cycle.
+takes in its stage 4, 5 cycles after it takes the RE. QR writes the
+record's channel part 8 cycles after the pilot beat and the order as the
+table gives. Ingest offers the pilot to the look-ahead unit once that
+record is in, the intake takes ``LA_PRE_LATENCY`` (14) cycles and the
+bundle waits for the order, and the chain takes ``LA_CHAIN_LATENCY`` (22)
+cycles from the later of the bundle and the order to the path, which
+reaches rotation in the next cycle. The table gives the path of a group's
+first RE in cycles from its pilot beat, with QR idle and its outputs ready,
+as the RTL gave them at L = 4, group 4, in the smallest-cap case below
+(read from the path handshake by a probe that is not part of the tests). A
+wait for QR moves every row by the same number of cycles.
 
 ==================== ============ =========== ============ ===========
 order mode           order known  path ready  path needed  path early
 ==================== ============ =========== ============ ===========
-natural              2            53          70           17
-sorted               36           65          70           5
-minimum-residual     85           114         103          -11
+natural              2            47          70           23
+sorted               36           58          70           12
+minimum-residual     85           107         103          -4
 ==================== ============ =========== ============ ===========
 
 Later REs of the group follow at least 2 cycles apart through both the
 look-ahead unit and rotation, so they keep the first RE's margin. In
-minimum-residual order the path comes 11 cycles after rotation needs it.
-While the RE in stage 4 waits, rotation holds its stages up to 4 and the
-REs ahead of it leave on time, so the RE and those behind it are 11 cycles
-later. For the second table this adds 11 cycles to a soft RE in
-minimum-residual order, 202 in all, which keeps 6 cycles below the bound at
-C = L = 2 and more at larger C. The directed tests of
+minimum-residual order the path comes 4 cycles after rotation needs it.
+While the RE in stage 4 waits, rotation holds that stage and the ones
+before it, and the REs ahead of it leave on time, so the RE and those
+behind it are 4 cycles later. For the second table this adds 4 cycles to a
+soft RE in minimum-residual order, 195 in all, which keeps 13 cycles below
+the bound at C = L = 2 and more at larger C. The directed tests of
 ``dv/top/test_latency_soft.py`` run the soft smallest-cap cases, cap = L at
 L = 2, 3 and 4, groups 4, 6 and 12, in each order mode.
 
 A soft RE whose a priori bytes come after its group has left QR finds W and
 the order there. Ingest offers it 3 cycles after its last a priori beat, and
-its path is ready 14 + 2 + 28 + 1 = 45 cycles after the offer, while
+its path is ready 14 + 2 + 22 + 1 = 39 cycles after the offer, while
 rotation takes it at once and needs the path 5 cycles later. Rotation holds
-it about 40 cycles, and its bound counts from that beat, so it needs about
-3 + 45 + 11 + 3 + 4 + 4 + 4 + 22 + 16 = 112 cycles of its 4 C + 200. REs
+it about 34 cycles, and its bound counts from that beat, so it needs about
+3 + 39 + 11 + 3 + 4 + 4 + 4 + 22 + 16 = 106 cycles of its 4 C + 200. REs
 behind it in order wait with it, and their bound counts from the same
 beat.
 

@@ -33,6 +33,9 @@ def slot_waits(alloc):
             if alloc.rx_cycle[index] < leave_cycle(alloc, index - ROB_SLOTS)]
 
 
+LOADED_GAP = 120  # cycles from the cap-512 allocation's last beat to the next flagged beat
+
+
 def early_cuts(alloc):
     """REs cut before their own finish-by time, which only the lower cap of a later allocation does."""
     own = 4 * alloc.desc.cap + FINISH_BY_MARGIN
@@ -113,7 +116,9 @@ async def cap_drop(dut, low_cap, group):
                      re_fn=scrambled(env, set(range(0, 12, 3))))
     second = env.make(Desc(nprb=2, layers=4, qm=4, group=group, avg=low_cap, cap=low_cap, alloc_num=5),
                       snr_db=15)
-    await env.run([first, second])
+    # The second allocation starts once the cap-512 REs are searching, because REs still waiting for their load
+    # take the lower cap in their trim and end on their grant, not cut.
+    await env.run([first, second], gap_cycles=LOADED_GAP)
     env.finish()
     lead = latencies(second)[:4]
     cut = early_cuts(first)
