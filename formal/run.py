@@ -14,6 +14,7 @@ JOBS = {
     "dispatch": ["prove", "total", "cover"],
     "bound": ["prove", "cover"],
     "arb": ["prove", "cover"],
+    "apr": ["prove", "cover"],
 }
 MUTANT_TASK = "catch"
 
@@ -91,6 +92,21 @@ MUTANTS = [
     ("arb", "rtl/hsd_llr_arb.sv",
      "grant_q <= win_valid_q && !grant_q;",
      "grant_q <= win_valid_q;"),
+    ("apr", "rtl/hsd_rob_apr.sv",
+     "assign read_go    = llr_apr_rd_en && !(dispatch_apr_wr_en && (write_bank == read_bank));",
+     "assign read_go    = llr_apr_rd_en;"),
+    ("apr", "rtl/hsd_rob_apr.sv",
+     "apr_llr_rd_retry <= llr_apr_rd_en && !read_go;",
+     "apr_llr_rd_retry <= 1'b0;"),
+    ("apr", "rtl/hsd_rob_apr.sv",
+     "assign apr_llr_rd_bytes = bank_bytes[read_bank_q];",
+     "assign apr_llr_rd_bytes = bank_bytes[~read_bank_q];"),
+    ("apr", "rtl/hsd_rob_apr.sv",
+     "assign bank_addr  = bank_write ? write_addr : read_addr;",
+     "assign bank_addr  = read_addr;"),
+    ("apr", "rtl/hsd_rob_apr.sv",
+     "apr_llr_rd_valid <= read_go;",
+     "apr_llr_rd_valid <= llr_apr_rd_en;"),
 ]
 
 

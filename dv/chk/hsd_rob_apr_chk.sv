@@ -68,6 +68,16 @@ module hsd_rob_apr_chk
   ) !== 1'b1) llr_apr_rd_en && !clash |=> apr_llr_rd_valid)
   else fail("a_read_served");
 
+  // The write of the cycle after a clash is on the other bank, so the read
+  // asked again is served.
+  a_retry_served :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(
+      rst_n
+  ) !== 1'b1) apr_llr_rd_retry && llr_apr_rd_en && llr_apr_rd_slot == $past(
+      llr_apr_rd_slot
+  ) |=> apr_llr_rd_valid)
+  else fail("a_retry_served");
+
   // A bank is enabled only for a write or a read on it, because every
   // access of a macro costs its power whether or not the data is used.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_enable
