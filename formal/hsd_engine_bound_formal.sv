@@ -100,14 +100,15 @@ module hsd_engine_bound_formal
     end
   end
 
-  // The proof covers hard REs. With soft input the costs and the extrinsic
-  // clip left the solver undecided after several minutes, so the soft
-  // side of the unit is checked in simulation by the engine checkers.
+  // The hard tasks hold soft input off, which keeps them fast for the planted
+  // faults. The soft tasks leave the soft flag, costs and preferred bits free.
+`ifndef BOUND_SOFT
   always_comb begin
     assume (!engine_bound_soft_s1);
     assume (engine_bound_cost_s1 == '0 && engine_bound_prefer_s1 == '0);
     assume (engine_bound_cost_s2 == '0 && engine_bound_prefer_s2 == '0);
   end
+`endif
 
   // TURN IN FLIGHT
   // Every input is free in every cycle. The harness keeps the switch and D

@@ -12,7 +12,7 @@ from pathlib import Path
 JOBS = {
     "rob": ["prove", "cover"],
     "dispatch": ["prove", "total", "cover"],
-    "bound": ["prove", "cover"],
+    "bound": ["prove", "soft", "cover"],
     "arb": ["prove", "cover"],
     "apr": ["prove", "cover"],
 }
@@ -20,7 +20,7 @@ MUTANT_TASK = "catch"
 
 # Start order of the tasks. The pool's total takes about half of all the
 # solver time, so it starts first.
-TASK_ORDER = {"total": 0, "prove": 1, "catch_empty": 2}
+TASK_ORDER = {"total": 0, "soft": 0, "prove": 1, "catch_empty": 2}
 
 # Planted faults, each applied to a copy of the RTL, that must make the proof
 # fail, with the bounded task that shows it when that is not catch. A fault
@@ -77,6 +77,10 @@ MUTANTS = [
     ("bound", "rtl/hsd_engine_bound.sv",
      "assign tail_s1 = !engine_bound_unlimited_s1 && !at_level_s1[0]",
      "assign tail_s1 = !engine_bound_unlimited_s1"),
+    ("bound", "rtl/hsd_engine_bound.sv",
+     "      if (tail_s1) begin\n        clip_s1[dim] = leaf_bound_ml_dist_s1;",
+     "      if (tail_s1 && !engine_bound_soft_s1) begin\n        clip_s1[dim] = leaf_bound_ml_dist_s1;",
+     "soft_catch"),
     ("arb", "rtl/hsd_llr_arb.sv",
      "assign arb_req_grant = win_q & {NUM_REQ{!grant_q}};",
      "assign arb_req_grant = win_q;"),
