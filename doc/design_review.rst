@@ -578,3 +578,132 @@ descent and went with it. The tests named below are in
      - ``test_latency_partial_hold``,
        ``test_latency_partial_hold_group4``,
        ``hold_counts_from_first_byte`` (``make unit-egress``)
+
+Review of the look-ahead unit
+-----------------------------
+
+The look-ahead metric moved out of rotation into a unit of its own
+(architecture note, Look-ahead), fed from QR's channel part and order and
+from ingest's release of settled soft REs. The plan's own review of this
+arrangement found LA1 to LA5 before the specification was written. One
+reviewer with no part in the design was then given the requirements and
+the specification alone, worked every rule that the look-ahead adds by hand
+and with a small script of the arithmetic, and reported LR1 to LR7. The
+reviewer found no case in which a latency or rate bound fails. The tests
+named below are in ``dv/top/test_latency_soft.py`` and
+``dv/top/test_soft_lookahead.py`` unless another file is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LA1
+     - The minimum-residual order is fixed 85 cycles after the pilot beat.
+       A chain of 32 cycles after it gave a soft RE at L = 4, cap 4,
+       group 12 its path at pilot + 117 against pilot + 105, past its
+       bound.
+     - high
+     - Only the chain follows the order (selection, rows, descent), in 22
+       cycles. The intake runs before. An RE whose grant ends at its first
+       leaf sets up level 0 alone. The timing budget per order mode is part
+       of the specification.
+     - the 27 smallest-cap cases ``test_soft_cap*``; engine unit test
+       ``setup_skip``
+   * - LA2
+     - Releasing a soft RE to the look-ahead and to rotation together put
+       the whole look-ahead after QR, about 41 cycles late, and about 10
+       cycles per soft RE.
+     - high
+     - Ingest releases a settled soft RE to the look-ahead unit on its own
+       port, independent of rotation, and paths wait in a FIFO.
+     - ingest unit tests ``la_release_before_rotation``,
+       ``la_hard_release_unchanged``; ``test_lookahead_line_rate_group4``
+   * - LA3
+     - Four records deadlocked QR at group 4 in minimum-residual order, or
+       slowed it to 7.5 cycles per RE.
+     - high
+     - Eight records, and a wait for a free record holds QR's acceptance
+       and never its pipeline.
+     - ``test_lookahead_records_full``; QR unit test
+       ``test_records_free_held_low``; look-ahead unit test
+       ``records_full``; formal task ``lookahead``
+   * - LA4
+     - A group whose last REs were erased never closed its record, so
+       later groups paired with the wrong channel or the block hung.
+     - high
+     - Every RE of a soft group with L >= 2 passes the unit in order, an
+       erased one as a token, and the group's last RE frees the record.
+     - ``test_lookahead_short_group``; look-ahead unit tests
+       ``erased_last_closes``, ``groups_without_record``
+   * - LA5
+     - ``z 2^sh`` reaches 2^48 with every H part at 1 LSB, sh = 15 and
+       full-scale y, past the study's widths, so the descent could pick the
+       far end of the constellation.
+     - low
+     - The widths are set for it (``Z`` 38 bits in chain units) and
+       nothing saturates.
+     - model test ``test_full_scale_matched_filter``; look-ahead unit test
+       ``full_scale_z``
+   * - LR1
+     - With every a priori LLR at zero a soft RE at L >= 2 starts from the
+       look-ahead's MMSE decision-feedback path, not the slice, so the
+       specification's "hard search node for node" did not hold; 4,203 of
+       20,000 random REs at L = 2 took another first path.
+     - medium
+     - The rule holds at L = 1 only. At L >= 2 the unlimited ML point and
+       LLRs still equal the hard search's.
+     - model test ``test_zero_apriori_is_an_mmse_descent``
+   * - LR2
+     - The hand-over condition "received vector and a priori bytes in"
+       never holds for an erased RE or one that runs with ZAPR, so such an
+       RE would never reach the unit and rotation would wait for its path
+       forever.
+     - medium
+     - Ingest hands over an RE once it is settled, which includes erased
+       and ZAPR REs.
+     - ingest unit test ``la_random_ready``; ``test_lookahead_short_group``
+   * - LR3
+     - Nothing said when a record's written flags clear or that the chain
+       reads G before the record is reused, so a group could take the last
+       owner's order, or a reused record could be rewritten under a chain
+       that still read it.
+     - medium
+     - The flags clear at the free, and the intake and chain read the
+       record only in the cycle they take an RE. The last RE frees the
+       record as its bundle enters the chain.
+     - look-ahead unit tests ``records_full``, ``late_min_residual_order``;
+       formal task ``lookahead``
+   * - LR4
+     - Hard cap-1 REs at group 12 right behind a soft group in
+       minimum-residual order wait with it for its path. At the at-most
+       figures of the specification the last takes 203 cycles against 204,
+       and no test ran the case.
+     - medium
+     - A directed test of the burst.
+     - ``test_latency.test_latency_cap1_behind_soft_group``
+   * - LR5
+     - The densest completion case under the soft admission limit was a
+       rank-1 burst, whose REs never wait for a path, and no test ran a
+       burst of 39 REs.
+     - low
+     - Soft REs at L = 1 keep the hard limit of 32, and a directed test runs
+       39 soft rank-2 REs.
+     - ``test_latency.test_latency_densest_burst_soft``
+   * - LR6
+     - The interface still gave an admission limit of 32 for every RE and
+       held a record until the group's a priori bytes were in.
+     - low
+     - Both corrected.
+     - interface note, Input stream and A priori stream
+   * - LR7
+     - Three figures of the latency budget were off.
+     - low
+     - Corrected: a soft RE in minimum-residual order keeps 13 cycles at
+       C = L = 2, the FIFO holds at most 40 paths, and the table's path
+       times are those of the RTL.
+     - architecture note, Rate and latency budget
