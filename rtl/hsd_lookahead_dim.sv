@@ -12,6 +12,7 @@ module hsd_lookahead_dim
     output la_var_t                    out_var
 );
 
+  localparam int unsigned BIT_INDEX_W = $clog2(LA_DIM_BITS);
   localparam int unsigned PROD_W = LA_TAU_W + LA_MU_W + 1;
   localparam int unsigned SQ_PROD_W = 2 * LA_MU_W;
   localparam int unsigned RHO_PROD_W = LA_RHO_W + LA_SQ_W;
@@ -57,8 +58,8 @@ module hsd_lookahead_dim
     rho_top = '0;
     for (int unsigned j = 0; j < LA_DIM_BITS; j++) begin
       if (j < int'(in_half)) begin
-        tau_top[j] = in_tau[int'(in_half)-1-j];
-        rho_top[j] = in_rho[int'(in_half)-1-j];
+        tau_top[j] = in_tau[BIT_INDEX_W'(int'(in_half)-1-j)];
+        rho_top[j] = in_rho[BIT_INDEX_W'(int'(in_half)-1-j)];
       end
     end
   end
