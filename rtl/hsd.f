@@ -33,6 +33,7 @@ hsd_lookahead_weight.sv
 hsd_lookahead_match.sv
 hsd_lookahead_pre.sv
 hsd_lookahead_conj.sv
+hsd_lookahead_term.sv
 hsd_lookahead_row.sv
 hsd_lookahead_metric.sv
 hsd_lookahead_choose.sv

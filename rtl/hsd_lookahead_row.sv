@@ -1,4 +1,4 @@
-// One row of the LDL^H elimination and its terms in the rows above, four register stages.
+// One row of the LDL^H elimination and its terms in the rows above.
 module hsd_lookahead_row
   import hsd_pkg::*;
   import hsd_lookahead_pkg::*;
@@ -18,34 +18,59 @@ module hsd_lookahead_row
     output la_red_t   [MAX_LAYERS-1:0]                 out_red
 );
 
-  // Row k's own values are read from the inputs in the first cycle; the
-  // rows above k ride along and take the row's terms in the last. A term is
-  // E(x) = rnd(sat(rnd(conj(N[k][m]) x, b - 2)) r, 19), which stands for
-  // conj(N[k][m]) x / d_k.
-  localparam int unsigned DEPTH = 4;
+  // A term is E(x) = rnd(sat(rnd(conj(N[k][m]) x, b - 2)) r, 19), which
+  // stands for conj(N[k][m]) x / d_k. Row k's own values are read in the
+  // cycle of in_valid and the cycle after, and the rows above k in the
+  // cycle after. The terms of row k + 1 run first and are out four cycles
+  // after in_valid, in time for the next row's pivot. The terms of the rows
+  // further up run a cycle later on the same multipliers and are out a
+  // cycle later, which the next row reads them in.
+  localparam int unsigned DEPTH = 5;
+  localparam int unsigned ST_NEAR = 3;  // terms of row k + 1 leave
+  localparam int unsigned ST_FAR = 4;  // terms of the rows above leave
+  localparam int unsigned NUM_UNITS = MAX_LAYERS - 1 - ROW;
+  localparam int unsigned RHS_UNITS = (MAX_LAYERS - 2 - ROW > 1) ? MAX_LAYERS - 2 - ROW : 1;
   localparam int unsigned BITS_W = $clog2(LA_DIAG_W + 1);
   localparam int unsigned PIVOT_W = LA_DIAG_W + 2;
-  localparam int unsigned NUM_PROD_W = 2 * LA_NUM_W + 2;
-  localparam int unsigned RED_PROD_W = LA_NUM_W + LA_RED_W + 2;
-  localparam int unsigned NUM_SCALED_W = LA_TERM_W + LA_RECIP_W + 1;
-  localparam int unsigned RED_SCALED_W = LA_RHS_TERM_W + LA_RECIP_W + 1;
 
   typedef logic signed [PIVOT_W-1:0] pivot_t;
-  typedef logic signed [LA_TERM_W-1:0] term_t;
-  typedef logic signed [LA_RHS_TERM_W-1:0] rhs_term_t;
-  typedef logic signed [NUM_SCALED_W-1:0] num_scaled_t;
-  typedef logic signed [RED_SCALED_W-1:0] red_scaled_t;
+
+  // Term n of the rows above k + 1, numbered by row m and then column j,
+  // coded as m MAX_LAYERS + j; j = m is the term of T_m. -1 if none.
+  function automatic int far_term(input int unsigned n);
+    int unsigned count;
+    count = 0;
+    for (int unsigned m = ROW + 2; m < MAX_LAYERS; m++) begin
+      for (int unsigned j = m; j < MAX_LAYERS; j++) begin
+        if (count == n) begin
+          return m * MAX_LAYERS + j;
+        end
+        count++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned far_index(input int unsigned m, input int unsigned j);
+    for (int unsigned n = 0; n < NUM_UNITS; n++) begin
+      if (far_term(n) == int'(m * MAX_LAYERS + j)) begin
+        return n;
+      end
+    end
+    return 0;
+  endfunction
 
   logic [DEPTH-1:1] valid_q;
+  logic second;
   pivot_t excess;
   logic [LA_DIAG_W-1:0] pivot;
   logic [LA_RECIP_W-1:0] recip;
   logic [BITS_W-1:0] bits;
   la_red_t solved;
 
-  la_schur_t [MAX_LAYERS-1:0] taken_q[1:DEPTH-1];
-  la_num_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] work_q[1:DEPTH-1];
-  la_red_t [MAX_LAYERS-1:0] red_q[1:DEPTH-1];
+  la_schur_t [MAX_LAYERS-1:0] taken_q[2:DEPTH-1];
+  la_num_t [MAX_LAYERS-1:0][MAX_LAYERS-1:0] work_q[2:DEPTH-1];
+  la_red_t [MAX_LAYERS-1:0] red_q[2:DEPTH-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,6 +79,8 @@ module hsd_lookahead_row
       valid_q <= {valid_q[DEPTH-2:1], in_valid};
     end
   end
+
+  assign second = valid_q[1];
 
   // PIVOT
   // The floor is QR's zero-diagonal threshold, so a layer with almost no
@@ -80,12 +107,12 @@ module hsd_lookahead_row
   // Every result below fits its width, so the terms are kept modulo that
   // width and the sums wrap back into range.
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      taken_q[1] <= in_taken;
-      work_q[1]  <= in_work;
-      red_q[1]   <= in_red;
+    if (valid_q[1]) begin
+      taken_q[2] <= in_taken;
+      work_q[2]  <= in_work;
+      red_q[2]   <= in_red;
     end
-    for (int unsigned n = 2; n < DEPTH; n++) begin
+    for (int unsigned n = 3; n < DEPTH; n++) begin
       if (valid_q[n-1]) begin
         taken_q[n] <= taken_q[n-1];
         work_q[n]  <= work_q[n-1];
@@ -94,145 +121,147 @@ module hsd_lookahead_row
     end
   end
 
-  // TERMS IN THE ROWS ABOVE
-  // Rows up to k leave zeros, which the next row never reads.
-  for (genvar m = 0; m <= ROW; m++) begin : g_done
-    assign out_taken[m] = '0;
-    assign out_red[m]   = '0;
-    for (genvar j = 0; j < MAX_LAYERS; j++) begin : g_column
-      assign out_work[m][j] = '0;
-    end
-  end
+  // TERMS OF T AND N
+  // Unit u forms the term of N[k+1][k+1+u] first (of T_(k+1) for u = 0) and
+  // then far term u, if there is one.
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
+    localparam int unsigned NEAR_ROW = ROW + 1;
+    localparam int unsigned NEAR_COLUMN = ROW + 1 + u;
+    localparam int FAR = far_term(u);
+    localparam int unsigned FAR_ROW = (FAR < 0) ? NEAR_ROW : FAR / MAX_LAYERS;
+    localparam int unsigned FAR_COLUMN = (FAR < 0) ? NEAR_COLUMN : FAR % MAX_LAYERS;
 
-  for (genvar m = ROW + 1; m < MAX_LAYERS; m++) begin : g_row
-    la_schur_t taken_next_q;
-    la_red_t red_next_q;
+    la_num_t   column;
+    la_num_t   value;
+    la_schur_t result_re;
+    la_schur_t result_im;
 
-    // T_m takes the real part of E(N[k][m]), whose imaginary part is zero.
+    assign column = (second && FAR >= 0) ? in_work[ROW][FAR_ROW] : in_work[ROW][NEAR_ROW];
+    assign value  = (second && FAR >= 0) ? in_work[ROW][FAR_COLUMN] : in_work[ROW][NEAR_COLUMN];
+
+    hsd_lookahead_term #(
+        .VALUE_W(LA_NUM_W),
+        .TERM_W (LA_TERM_W),
+        .OUT_W  (LA_NUM_W)
+    ) u_term (
+        .clk       (clk),
+        .product_en(in_valid || (second && FAR >= 0)),
+        .round_en  (valid_q[1] || valid_q[2]),
+        .scale_en  (valid_q[2] || valid_q[3]),
+        .in_column (column),
+        .in_re     (value.re),
+        .in_im     (value.im),
+        .in_bits   (bits),
+        .in_recip  (recip),
+        .out_re    (result_re),
+        .out_im    (result_im)
+    );
+
+    // A term of T keeps its sum in the real part, and the imaginary part
+    // stays unread, as does a far result that a row has no use for.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [NUM_PROD_W-1:0] taken_re;
-    logic signed [NUM_PROD_W-1:0] taken_im;
+    la_num_t near_q;
+    la_num_t far_q;
     /* verilator lint_on UNUSEDSIGNAL */
-    term_t taken_term_q;
-    num_scaled_t taken_scaled_q;
-
-    logic signed [RED_PROD_W-1:0] solve_re;
-    logic signed [RED_PROD_W-1:0] solve_im;
-    rhs_term_t [1:0] solve_term_q;
-    red_scaled_t [1:0] solve_scaled_q;
-
-    hsd_lookahead_conj #(
-        .VALUE_W(LA_NUM_W)
-    ) u_taken (
-        .clk      (clk),
-        .en       (in_valid),
-        .in_column(in_work[ROW][m]),
-        .in_re    (in_work[ROW][m].re),
-        .in_im    (in_work[ROW][m].im),
-        .out_re   (taken_re),
-        .out_im   (taken_im)
-    );
-
-    hsd_lookahead_conj #(
-        .VALUE_W(LA_RED_W)
-    ) u_solve (
-        .clk      (clk),
-        .en       (in_valid),
-        .in_column(in_work[ROW][m]),
-        .in_re    (solved.re),
-        .in_im    (solved.im),
-        .out_re   (solve_re),
-        .out_im   (solve_im)
-    );
 
     always_ff @(posedge clk) begin
-      if (valid_q[1]) begin
-        taken_term_q <= term_t'(round_sat(RED_PROD_W'(taken_re), bits, LA_TERM_W));
-        solve_term_q[0] <= rhs_term_t'(round_sat(solve_re, bits, LA_RHS_TERM_W));
-        solve_term_q[1] <= rhs_term_t'(round_sat(solve_im, bits, LA_RHS_TERM_W));
-      end
-      if (valid_q[2]) begin
-        taken_scaled_q <= num_scaled_t'(taken_term_q) * num_scaled_t'($signed({1'b0, recip}));
-        solve_scaled_q[0] <= red_scaled_t'(solve_term_q[0]) * red_scaled_t'($signed({1'b0, recip}));
-        solve_scaled_q[1] <= red_scaled_t'(solve_term_q[1]) * red_scaled_t'($signed({1'b0, recip}));
-      end
-      if (valid_q[DEPTH-1]) begin
-        taken_next_q <= taken_q[DEPTH-1][m] + la_schur_t'(scale_round(
-            RED_SCALED_W'(taken_scaled_q)
-        ));
-        red_next_q.re <= red_q[DEPTH-1][m].re - LA_RED_W'(scale_round(solve_scaled_q[0]));
-        red_next_q.im <= red_q[DEPTH-1][m].im - LA_RED_W'(scale_round(solve_scaled_q[1]));
-      end
-    end
-
-    assign out_taken[m] = taken_next_q;
-    assign out_red[m]   = red_next_q;
-
-    for (genvar j = 0; j <= m; j++) begin : g_left
-      assign out_work[m][j] = '0;
-    end
-
-    for (genvar j = m + 1; j < MAX_LAYERS; j++) begin : g_column
-      la_num_t work_next_q;
-      logic signed [NUM_PROD_W-1:0] term_re;
-      logic signed [NUM_PROD_W-1:0] term_im;
-      term_t [1:0] term_q;
-      num_scaled_t [1:0] scaled_q;
-
-      hsd_lookahead_conj #(
-          .VALUE_W(LA_NUM_W)
-      ) u_term (
-          .clk      (clk),
-          .en       (in_valid),
-          .in_column(in_work[ROW][m]),
-          .in_re    (in_work[ROW][j].re),
-          .in_im    (in_work[ROW][j].im),
-          .out_re   (term_re),
-          .out_im   (term_im)
-      );
-
-      always_ff @(posedge clk) begin
-        if (valid_q[1]) begin
-          term_q[0] <= term_t'(round_sat(RED_PROD_W'(term_re), bits, LA_TERM_W));
-          term_q[1] <= term_t'(round_sat(RED_PROD_W'(term_im), bits, LA_TERM_W));
-        end
-        if (valid_q[2]) begin
-          scaled_q[0] <= num_scaled_t'(term_q[0]) * num_scaled_t'($signed({1'b0, recip}));
-          scaled_q[1] <= num_scaled_t'(term_q[1]) * num_scaled_t'($signed({1'b0, recip}));
-        end
-        if (valid_q[DEPTH-1]) begin
-          work_next_q.re <= work_q[DEPTH-1][m][j].re - LA_NUM_W'(scale_round(
-              RED_SCALED_W'(scaled_q[0])
-          ));
-          work_next_q.im <= work_q[DEPTH-1][m][j].im - LA_NUM_W'(scale_round(
-              RED_SCALED_W'(scaled_q[1])
-          ));
+      if (valid_q[ST_NEAR]) begin
+        if (NEAR_COLUMN == NEAR_ROW) begin
+          near_q.re <= taken_q[ST_NEAR][NEAR_ROW] + result_re;
+          near_q.im <= '0;
+        end else begin
+          near_q.re <= work_q[ST_NEAR][NEAR_ROW][NEAR_COLUMN].re - result_re;
+          near_q.im <= work_q[ST_NEAR][NEAR_ROW][NEAR_COLUMN].im - result_im;
         end
       end
-
-      assign out_work[m][j] = work_next_q;
+      if (valid_q[ST_FAR] && FAR >= 0) begin
+        if (FAR_COLUMN == FAR_ROW) begin
+          far_q.re <= taken_q[ST_FAR][FAR_ROW] + result_re;
+          far_q.im <= '0;
+        end else begin
+          far_q.re <= work_q[ST_FAR][FAR_ROW][FAR_COLUMN].re - result_re;
+          far_q.im <= work_q[ST_FAR][FAR_ROW][FAR_COLUMN].im - result_im;
+        end
+      end
     end
   end
 
-  // sat_w(rnd(p, b - 2)), where b is at least 9 for a pivot at its floor
-  function automatic logic signed [RED_PROD_W-1:0] round_sat(
-      input logic signed [RED_PROD_W-1:0] product, input logic [BITS_W-1:0] pivot_bits,
-      input int unsigned width);
-    logic signed [RED_PROD_W-1:0] rounded;
-    logic [BITS_W-1:0] shift;
-    shift   = pivot_bits - BITS_W'(LA_TERM_LEAD);
-    rounded = (product + (RED_PROD_W'(1) <<< (shift - 1'b1))) >>> shift;
-    if (rounded > (RED_PROD_W'(1) <<< (width - 1)) - 1) begin
-      return (RED_PROD_W'(1) <<< (width - 1)) - 1;
-    end else if (rounded < -(RED_PROD_W'(1) <<< (width - 1))) begin
-      return -(RED_PROD_W'(1) <<< (width - 1));
-    end
-    return rounded;
-  endfunction
+  // TERMS OF V
+  // Unit w forms the term of V_(k+1) first (w = 0 only) and then that of
+  // V_(k+2+w), if that row exists.
+  for (genvar w = 0; w < RHS_UNITS; w++) begin : g_rhs_unit
+    localparam int unsigned NEAR_ROW = ROW + 1;
+    localparam int unsigned FAR_ROW = ROW + 2 + w;
+    localparam bit HAS_NEAR = (w == 0);
+    localparam bit HAS_FAR = (FAR_ROW < MAX_LAYERS);
+    localparam int unsigned FAR_INDEX = HAS_FAR ? FAR_ROW : NEAR_ROW;
 
-  // rnd(x, 19), the reciprocal's fraction and the lead of the first rounding
-  function automatic logic signed [RED_SCALED_W-1:0] scale_round(input red_scaled_t scaled);
-    return (scaled + (RED_SCALED_W'(1) <<< (LA_SCALE_SHIFT - 1))) >>> LA_SCALE_SHIFT;
-  endfunction
+    la_num_t column;
+    logic signed [LA_RED_W-1:0] result_re;
+    logic signed [LA_RED_W-1:0] result_im;
+
+    assign column = (second && HAS_FAR) ? in_work[ROW][FAR_INDEX] : in_work[ROW][NEAR_ROW];
+
+    hsd_lookahead_term #(
+        .VALUE_W(LA_RED_W),
+        .TERM_W (LA_RHS_TERM_W),
+        .OUT_W  (LA_RED_W)
+    ) u_term (
+        .clk       (clk),
+        .product_en((in_valid && HAS_NEAR) || (second && HAS_FAR)),
+        .round_en  (valid_q[1] || valid_q[2]),
+        .scale_en  (valid_q[2] || valid_q[3]),
+        .in_column (column),
+        .in_re     (solved.re),
+        .in_im     (solved.im),
+        .in_bits   (bits),
+        .in_recip  (recip),
+        .out_re    (result_re),
+        .out_im    (result_im)
+    );
+
+    // A unit without a near or a far term leaves that register unread.
+    /* verilator lint_off UNUSEDSIGNAL */
+    la_red_t near_q;
+    la_red_t far_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk) begin
+      if (valid_q[ST_NEAR] && HAS_NEAR) begin
+        near_q.re <= red_q[ST_NEAR][NEAR_ROW].re - result_re;
+        near_q.im <= red_q[ST_NEAR][NEAR_ROW].im - result_im;
+      end
+      if (valid_q[ST_FAR] && HAS_FAR) begin
+        far_q.re <= red_q[ST_FAR][FAR_INDEX].re - result_re;
+        far_q.im <= red_q[ST_FAR][FAR_INDEX].im - result_im;
+      end
+    end
+  end
+
+  // OUTPUTS
+  // Rows up to k and the entries left of the diagonal leave zeros, which
+  // the next row never reads. Row k + 1 takes its values from the near
+  // terms and every row above from the far ones.
+  for (genvar m = 0; m < MAX_LAYERS; m++) begin : g_out
+    if (m <= ROW) begin : g_done
+      assign out_taken[m] = '0;
+      assign out_red[m]   = '0;
+    end else if (m == ROW + 1) begin : g_near
+      assign out_taken[m] = g_unit[0].near_q.re;
+      assign out_red[m]   = g_rhs_unit[0].near_q;
+    end else begin : g_far
+      assign out_taken[m] = g_unit[far_index(m, m)].far_q.re;
+      assign out_red[m]   = g_rhs_unit[m-ROW-2].far_q;
+    end
+    for (genvar j = 0; j < MAX_LAYERS; j++) begin : g_column
+      if (m <= ROW || j <= m) begin : g_zero
+        assign out_work[m][j] = '0;
+      end else if (m == ROW + 1) begin : g_near
+        assign out_work[m][j] = g_unit[j-ROW-1].near_q;
+      end else begin : g_far
+        assign out_work[m][j] = g_unit[far_index(m, j)].far_q;
+      end
+    end
+  end
 
 endmodule

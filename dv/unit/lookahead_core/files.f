@@ -12,6 +12,7 @@ rtl/hsd_lookahead_weight.sv
 rtl/hsd_lookahead_match.sv
 rtl/hsd_lookahead_pre.sv
 rtl/hsd_lookahead_conj.sv
+rtl/hsd_lookahead_term.sv
 rtl/hsd_lookahead_row.sv
 rtl/hsd_lookahead_metric.sv
 rtl/hsd_lookahead_choose.sv
