@@ -642,6 +642,18 @@ Tests
        logged with its margin.
      - densest burst without a stall, completions faster than the LLR
        unit takes them
+   * - ``latency.test_latency_densest_burst_soft``
+     - the same with 39 soft rank-2 64-QAM REs at group 12 in
+       minimum-residual order, whose trees run past 96 nodes in the model
+       with their own a priori bytes, which are all taken before the
+       received vectors. The cap-512 REs take natural order and the burst
+       starts 100 cycles after their last beat. The first 39 burst REs
+       must arrive within 44 cycles, 39 or 40 burst REs must be in before
+       the earliest free context, each of the 39 must wait at least 163
+       cycles for it, every cap-512 RE must end CUT and each of the 39
+       must end trimmed or CUT. No output may stall, and every RE is
+       timed.
+     - densest case of the completion path at the soft admission limit
    * - ``latency.test_latency_cap2_burst``,
        ``latency.test_latency_cap2_burst_soft``
      - 72 cap-512 REs as in ``test_latency_cut_burst_rank1`` hold every
@@ -674,6 +686,21 @@ Tests
        REs within 36 cycles) and at group 4 (within 116 cycles)
      - latency of the densest rank-1 bursts for rotation and for QR, group
        rule of admission at group 4
+   * - ``latency.test_latency_cap1_behind_soft_group``
+     - a soft rank-2 QPSK group of 4 in minimum-residual order with
+       AVG = CAP = 2 and its a priori bytes taken first, then a rank-1 QPSK
+       allocation at group 12 with cap 1 sent right behind it. The hard
+       pilots must be taken at most 6 and 20 cycles after the soft pilot,
+       and all 24 hard REs before the soft group's first path is taken and
+       before its first LLR byte leaves, so 64 LLR bytes are held against
+       the cap-1 limit of 64. Rotation must want the soft group's first
+       path in a cycle before it is offered, which the test reads on the
+       nets ``la_rotate_valid`` and ``rotate_la_ready`` of ``hsd_top``
+       because no port shows it. The soft allocation is one PRB, so its
+       first two groups go 400 cycles ahead and must have left before the
+       third. No output may stall, and every RE is timed.
+     - hard cap-1 REs held in rotation behind a look-ahead path that
+       comes late
    * - ``latency.test_latency_partial_hold``,
        ``latency.test_latency_partial_hold_group4``
      - one PRB of rank-1 QPSK in minimum-residual order with AVG = CAP = 1

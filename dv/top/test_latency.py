@@ -4,8 +4,8 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from hsd_env import (KIND_RX, REG_CTRL, REG_STATUS, Alloc, Beat, Desc, Env, apply_view, bounded, decode_status, detect,
-                     env_int, now, stream_beats)
+from hsd_env import (KIND_RX, REG_CTRL, REG_STATUS, Alloc, Beat, Desc, Env, apply_view, apr_stream_beats, bounded,
+                     decode_status, detect, env_int, has_port, now, stream_beats)
 
 ENGINE_CONTEXTS = 64
 RELEASE_WAITS = 2  # the block leaves reset at the third rising edge after rst_n rises
@@ -15,6 +15,8 @@ STALL_CYCLES = 400
 DRAWS = 8  # draws of 12 REs on one channel before it is given up
 WAITING = 31  # REs that may wait between ingest and dispatch
 LINE_RATE_WAIT = 129  # 31 waiting REs at 4.186 cycles each
+WAITING_SOFT = 39  # the same behind a soft RE at L >= 2
+LINE_RATE_WAIT_SOFT = 163
 QR_SPACING = 16  # cycles between groups taken by QR
 
 Sample = namedtuple("Sample", "offered taken stalled llr_stalled")
@@ -43,27 +45,31 @@ def rank1(env, number, cap=4, nprb=2, nsym=2):
     return env.make(desc, snr_db=20)
 
 
-def stubborn(env, number, layers, qm, cap, nprb, snr_db=0):
+def stubborn(env, number, layers, qm, cap, nprb, snr_db=0, soft=False, order=2):
     """REs without a radius and with AVG = CAP whose search the model does not finish within the cap, so every one
     searches until its grant or its finish-by time ends it. Each RE is drawn again on its group's channel until it
     qualifies, because at 0 dB about half of the 4-layer 16-QAM REs at cap 512 and most 2-layer 64-QAM REs at
-    cap 96 exhaust their tree in time."""
-    desc = Desc(nprb=nprb, nsym=1, layers=layers, qm=qm, group=12, order=2, radius=0, frac=3, clip=127, avg=cap,
-                cap=cap, alloc_num=number)
+    cap 96 exhaust their tree in time. A soft RE qualifies with its own a priori bytes."""
+    desc = Desc(nprb=nprb, nsym=1, layers=layers, qm=qm, group=12, order=order, radius=0, frac=3, clip=127, avg=cap,
+                cap=cap, alloc_num=number, soft=soft)
     source = env.source
     scale, _ = source.scale(desc, snr_db)
     one = replace(desc, nprb=1)
     res = []
+    apriori = []
     while len(res) < desc.num_re:
         channel = source.channel(desc, scale)
         group = []
         for _ in range(DRAWS):
-            for re_rec in source.make(one, snr_db, channel_fn=lambda sym, index, drawn: channel).res:
-                pilot = group[0].y if group else re_rec.y
-                if detect(desc, (channel, re_rec.y, re_rec.nv), pilot, node_limit=cap).res.ending != "done":
-                    group.append(re_rec)
+            made = source.make(one, snr_db, channel_fn=lambda sym, index, drawn: channel)
+            for position, re_rec in enumerate(made.res):
+                la = made.la[position] if soft else None
+                pilot = group[0][0].y if group else re_rec.y
+                if detect(desc, (channel, re_rec.y, re_rec.nv), pilot, node_limit=cap, la=la).res.ending != "done":
+                    group.append((re_rec, la))
             if len(group) >= desc.group:
-                res.extend(group[:desc.group])
+                res.extend(re_rec for re_rec, _ in group[:desc.group])
+                apriori.extend(la for _, la in group[:desc.group])
                 break
 
     for index, re_rec in enumerate(res):
@@ -72,6 +78,9 @@ def stubborn(env, number, layers, qm, cap, nprb, snr_db=0):
     alloc = Alloc(desc=desc, res=res, snr_db=snr_db)
     alloc.beats = stream_beats(desc, res)
     alloc.used = [(re_rec.H, re_rec.y, re_rec.nv) for re_rec in res]
+    if soft:
+        alloc.la = apriori
+        alloc.apr_beats = apr_stream_beats(desc, apriori)
     return alloc
 
 
@@ -497,59 +506,94 @@ async def test_latency_stall_stamps(dut):
     await bounded(dut, body(), 60_000)
 
 
+async def densest_burst(dut, soft):
+    """Runs the densest burst of the first latency table behind 64 busy cap-512 contexts: as many rank-2 64-QAM
+    REs at group 12 with AVG = CAP = 96 as the admission limit lets wait, whose trees run past 96 nodes in the
+    model. Sinks are always ready, so every RE is held to 4 C + 200 cycles."""
+    waiting = WAITING_SOFT if soft else WAITING
+    line_rate_wait = LINE_RATE_WAIT_SOFT if soft else LINE_RATE_WAIT
+    env = Env(dut)
+    await env.start()
+    samples = {}
+    env.spawn(watch_ports(env, samples))
+    early = stubborn(env, 1, layers=4, qm=4, cap=512, nprb=6, order=0 if soft else 2)
+    cut_last_group(early, ENGINE_CONTEXTS % early.desc.group)
+    burst = stubborn(env, 2, layers=2, qm=6, cap=96, nprb=4 if soft else 3, soft=soft)
+    view = apply_view([early, burst], early.beats + burst.beats)
+    assert view.short == 1 and not burst.erased, "the stream errors are not as planned"
+    assert len(searched(early)) == ENGINE_CONTEXTS, f"{len(searched(early))} searched REs ahead of the burst"
+
+    await env.submit(early)
+    await env.submit(burst)
+    decoder = env.spawn(env.send_apr(burst)) if soft else None
+    await env.send(early)
+
+    # Burst once the early REs have all been loaded, because a broadcast in the cycle before a load would trim that
+    # RE's grant. Behind the soft burst the early REs take natural order, whose QR is 33 cycles shorter, so the
+    # burst can start sooner and its 39th RE still waits the line-rate time of 39. In minimum-residual order the
+    # last early REs load about 125 cycles after their beats, too late for both.
+    await ClockCycles(dut.clk, 100 if soft else 144)
+    await env.send(burst)
+    if decoder is not None:
+        await decoder
+    await env.drain()
+    env.sb.check_all()
+
+    dense = list(range(waiting))
+    arrivals = [burst.rx_cycle[index] for index in dense]
+    span = arrivals[-1] - arrivals[0]
+    earliest_cut = min(early.rx_cycle.values()) + finish_by(burst.desc)
+    wait = earliest_cut - arrivals[-1]
+    at_once = sum(cycle < earliest_cut for cycle in burst.rx_cycle.values())
+    stalled = sum(sample.stalled for sample in samples.values())
+    ended = trimmed_or_cut(burst, dense)
+    early_ends = [index for index in searched(early) if not early.stat[index]["cut"]]
+    grants = sorted(burst.stat[index]["grant"] for index in dense)
+    late_apr = [index for index in range(burst.desc.num_re)
+                if soft and burst.apr_settle[index] >= burst.rx_cycle[index]]
+    first = min(early.rx_cycle.values())
+    dut._log.info(f"from the first cap-512 received vector: last cap-512 beat {early.beat_cycles[-1] - first}, "
+                  f"burst flagged beat {burst.first_cycle - first}, burst REs {arrivals[0] - first} to "
+                  f"{max(burst.rx_cycle.values()) - first}, earliest cut {earliest_cut - first}, a priori beats "
+                  f"{[cycle - first for cycle in burst.apr_beat_cycles][-4:]}")
+    dut._log.info(f"{len(dense)} burst REs arrived within {span} cycles, each waiting at least {wait} cycles "
+                  f"for a context; {len(ended)} trimmed or cut with grants {grants[0]} to {grants[-1]}; "
+                  f"{stalled} stalled output cycles; {at_once} burst REs in before the earliest cut")
+    log_latency(env, early, "cap-512 allocation")
+    log_latency(env, burst, "dense burst", dense)
+    log_latency(env, burst, "cap-96 allocation")
+    env.finish()
+
+    assert span <= (44 if soft else 40), f"the burst took {span} cycles to arrive"
+    assert not late_apr, f"a priori bytes of REs {late_apr[:8]} came in after their received vectors"
+    assert not early_ends, "early REs ended before their finish-by time: " + describe(early, early_ends[:8])
+    assert wait >= line_rate_wait, f"the burst REs waited only {wait} cycles"
+    if soft:
+        # Admission counts the REs waiting before it takes one, so a 40th may join 39.
+        assert waiting <= at_once <= waiting + 1, f"{at_once} burst REs waited between ingest and dispatch at once"
+    assert len(ended) == len(dense), "burst REs neither trimmed nor cut: " + \
+        describe(burst, [index for index in dense if index not in ended][:8])
+    assert stalled == 0, f"an output stalled in {stalled} cycles"
+    check_timed(env, [early, burst])
+
+
 @cocotb.test()
 async def test_latency_densest_burst(dut):
     """Densest burst without a stall: 31 rank-2 64-QAM REs at group 12 with AVG = CAP = 96 arrive within about
     34 cycles while all 64 contexts hold cap-512 REs of an earlier 4-layer 16-QAM allocation, whose last group is
     cut short to leave exactly 64 searched REs. The burst REs wait at least 129 cycles for a context, are trimmed
     or cut, and their trees are larger than their grants, so they end together near their finish-by times, faster
-    than the LLR unit takes them. Sinks are always ready, so every RE is held to 4 C + 200 cycles."""
-    async def body():
-        env = Env(dut)
-        await env.start()
-        samples = {}
-        env.spawn(watch_ports(env, samples))
-        early = stubborn(env, 1, layers=4, qm=4, cap=512, nprb=6)
-        cut_last_group(early, ENGINE_CONTEXTS % early.desc.group)
-        burst = stubborn(env, 2, layers=2, qm=6, cap=96, nprb=3)
-        view = apply_view([early, burst], early.beats + burst.beats)
-        assert view.short == 1 and not burst.erased, "the stream errors are not as planned"
-        assert len(searched(early)) == ENGINE_CONTEXTS, f"{len(searched(early))} searched REs ahead of the burst"
+    than the LLR unit takes them."""
+    await bounded(dut, densest_burst(dut, soft=False), 60_000)
 
-        await env.submit(early)
-        await env.submit(burst)
-        await env.send(early)
 
-        # Burst once the early REs have all been loaded. The last of them loads about 128 cycles after the first
-        # beat, and a broadcast in the cycle before its load would trim its grant, so the burst leaves room.
-        await ClockCycles(dut.clk, 144)
-        await env.send(burst)
-        await env.drain()
-        env.finish()
-
-        dense = list(range(WAITING))
-        arrivals = [burst.rx_cycle[index] for index in dense]
-        span = arrivals[-1] - arrivals[0]
-        earliest_cut = min(early.rx_cycle.values()) + finish_by(burst.desc)
-        wait = earliest_cut - arrivals[-1]
-        stalled = sum(sample.stalled for sample in samples.values())
-        ended = trimmed_or_cut(burst, dense)
-        early_ends = [index for index in searched(early) if not early.stat[index]["cut"]]
-        grants = sorted(burst.stat[index]["grant"] for index in dense)
-        dut._log.info(f"{len(dense)} burst REs arrived within {span} cycles, each waiting at least {wait} cycles "
-                      f"for a context; {len(ended)} trimmed or cut with grants {grants[0]} to {grants[-1]}; "
-                      f"{stalled} stalled output cycles")
-        assert span <= 40, f"the burst took {span} cycles to arrive"
-        assert not early_ends, "early REs ended before their finish-by time: " + describe(early, early_ends[:8])
-        assert wait >= LINE_RATE_WAIT, f"the burst REs waited only {wait} cycles"
-        assert len(ended) == len(dense), "burst REs neither trimmed nor cut: " + \
-            describe(burst, [index for index in dense if index not in ended][:8])
-        assert stalled == 0, f"an output stalled in {stalled} cycles"
-        log_latency(env, early, "cap-512 allocation")
-        log_latency(env, burst, "dense burst", dense)
-        log_latency(env, burst, "cap-96 allocation")
-        check_timed(env, [early, burst])
-    await bounded(dut, body(), 60_000)
+@cocotb.test()
+async def test_latency_densest_burst_soft(dut):
+    """The densest burst at the soft admission limit: 39 soft rank-2 64-QAM REs at group 12 in minimum-residual
+    order arrive within 44 cycles, three groups of 12 and three REs of a fourth, with their a priori bytes in
+    first. All 39 wait between ingest and dispatch at once, at least the 163 cycles that 39 REs take at line
+    rate, and are trimmed or cut behind the 64 busy contexts, so they end together near their finish-by times."""
+    await bounded(dut, densest_burst(dut, soft=True), 60_000)
 
 
 # SMALLEST CAPS
@@ -700,6 +744,95 @@ async def test_latency_cap1_burst_group4(dut):
         span = await burst_behind_cut(dut, layers=1, group=4)
         assert span <= qr_paced(4), f"the burst took {span} cycles to arrive"
     await bounded(dut, body(), 60_000)
+
+
+# HARD REs BEHIND A SOFT GROUP
+SOFT_HEAD_DRAIN = 400  # idle cycles after the second soft group, in which the first two groups leave
+
+
+async def watch_paths(env, taken, missing):
+    """Records every cycle in which rotation takes a look-ahead path and every cycle in which it wants one that the
+    look-ahead unit does not offer yet."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.rotate_la_ready.value):
+            (taken if int(dut.la_rotate_valid.value) else missing).append(now())
+
+
+@cocotb.test()
+async def test_latency_cap1_behind_soft_group(dut):
+    """Hard cap-1 REs behind a soft group that waits for its look-ahead path. A soft rank-2 QPSK group of 4 in
+    minimum-residual order with AVG = CAP = 2 and its a priori bytes in first has its pilot at cycle 0, and a hard
+    rank-1 QPSK allocation at group 12 with cap 1 follows at the input rate that the admission rules allow, its
+    two pilots at about cycles 5 and 18. The soft RE's path comes after rotation wants it, and rotation holds
+    every hard RE behind it. The 4 soft and 24 hard REs hold 64 LLR bytes, the byte limit of cap 1. The soft
+    allocation is one PRB, so its first two groups are sent 400 cycles ahead and leave before the third. Sinks are
+    always ready, and every RE is held to 4 C + 200 cycles of its later last beat."""
+    async def body():
+        # No port shows the path hand-over, so the test reads the two nets of hsd_top between the look-ahead unit
+        # and rotation.
+        assert has_port(dut, "la_rotate_valid") and has_port(dut, "rotate_la_ready"), \
+            "hsd_top has no nets la_rotate_valid and rotate_la_ready, so the path hand-over cannot be seen"
+        env = Env(dut)
+        await env.start()
+        samples = {}
+        taken, missing = [], []
+        env.spawn(watch_ports(env, samples))
+        env.spawn(watch_paths(env, taken, missing))
+        soft = smallest_cap(env, 1, layers=2, group=4, soft=True, nprb=1)
+        rank1_cap1 = smallest_cap(env, 2, layers=1, group=12, nprb=2)
+        await env.submit(soft)
+        await env.submit(rank1_cap1)
+        await env.send_apr(soft)
+        head = list(range(2 * soft.desc.group, soft.desc.num_re))
+        await env.send(soft, pause_after={2 * (soft.desc.layers + soft.desc.group) - 1: SOFT_HEAD_DRAIN})
+        await env.send(rank1_cap1)
+        await env.drain()
+        env.sb.check_all()
+
+        # Shape of the case
+        pilot = soft.rx_cycle[head[0]]
+        group = rank1_cap1.desc.group
+        pilots = [rank1_cap1.rx_cycle[index] - pilot for index in (0, group)]
+        head_bytes = head[0] * soft.desc.re_bytes
+        ahead_left = soft.llr_cycles[head_bytes - 1] - pilot
+        head_leaves = soft.llr_cycles[head_bytes] - pilot
+        last_hard = max(rank1_cap1.rx_cycle.values()) - pilot
+        late_apr = [index for index in range(soft.desc.num_re) if soft.apr_settle[index] >= soft.rx_cycle[index]]
+        complete = len(taken) == soft.desc.num_re
+        head_taken = taken[head[0]:] if complete else []
+        ahead_taken = taken[head[0] - 1] if complete else None
+        first_wait = [cycle - pilot for cycle in missing if complete and ahead_taken < cycle < head_taken[0]]
+        group_wait = [cycle for cycle in missing if complete and ahead_taken < cycle]
+        queued = [index for index in range(rank1_cap1.desc.num_re)
+                  if complete and rank1_cap1.rx_cycle[index] < head_taken[0]]
+        held_back = sum(sample.offered and not sample.taken for cycle, sample in samples.items()
+                        if rank1_cap1.first_cycle <= cycle <= pilot + last_hard)
+        stalled = sum(sample.stalled for sample in samples.values())
+        env.log.info(f"soft pilot at cycle 0, hard pilots at {pilots}, last hard RE at {last_hard}, "
+                     f"{held_back} cycles with a hard received vector held back; first two soft groups out by "
+                     f"{ahead_left}, soft group out from {head_leaves}; {len(taken)} paths taken, the soft group's "
+                     f"at {[cycle - pilot for cycle in head_taken]}, its first RE waited {len(first_wait)} cycles "
+                     f"for its path from {first_wait[:1]} and the group {len(group_wait)}; {len(queued)} hard REs "
+                     f"in before the first path came")
+        log_latency(env, soft, "soft group ahead", head)
+        log_latency(env, rank1_cap1, "cap-1 allocation")
+        log_latency(env, rank1_cap1, "second cap-1 group", list(range(group, 2 * group)))
+        log_latency(env, rank1_cap1, "last RE of the second cap-1 group", [2 * group - 1])
+        env.finish()
+
+        assert not late_apr, f"a priori bytes of REs {late_apr} came in after their received vectors"
+        assert ahead_left < 0, "the first two soft groups had not left when the third came"
+        assert len(taken) == soft.desc.num_re, f"rotation took {len(taken)} paths, {soft.desc.num_re} expected"
+        assert first_wait, "the soft group's path was there before rotation wanted it"
+        assert pilots[0] <= 6 and pilots[1] <= 20, f"hard pilots at {pilots} cycles after the soft pilot"
+        assert last_hard < head_leaves, "hard REs arrived after the soft group began to leave, below 64 bytes"
+        assert len(queued) == rank1_cap1.desc.num_re, \
+            f"only {len(queued)} hard REs were in before the soft group's path, so few waited behind it"
+        assert stalled == 0, f"an output stalled in {stalled} cycles"
+        check_timed(env, [soft, rank1_cap1])
+    await bounded(dut, body(), 20_000)
 
 
 # PARTIAL BEAT HOLD
