@@ -375,11 +375,40 @@ rob      cover bmc         12    full                     4 of 4 reached
 dispatch prove k-induction 10    POOL_MAX 512 to 4,095    pass
 dispatch total k-induction 1     POOL_MAX 512 to 4,095    pass
 dispatch cover bmc         30    POOL_MAX 512 to 4,095    17 of 17 reached
-bound    prove k-induction 4     full                     pass
+bound    prove k-induction 4     full, hard REs           pass
+bound    soft  k-induction 4     full, hard and soft REs  pass
 bound    cover bmc         6     full                     4 of 4 reached
 arb      prove k-induction 4     4 requesters, 4-bit ages pass
 arb      cover bmc         8     4 requesters, 4-bit ages 5 of 5 reached
+apr      prove k-induction 4     full                     pass
+apr      cover bmc         10    full                     3 of 3 reached
 ======== ===== =========== ===== ======================== ================
+
+The a priori RAM's harness (``formal/hsd_rob_apr_formal.sv``) tracks one
+slot, picked freely during reset, with the bytes last written to it, and
+plays the dispatcher and the LLR unit as the architecture note describes
+them: writes in consecutive cycles go to consecutive slots, and the LLR unit
+asks again for the same slot in the cycle after a retry. It proves that a
+read that meets a write on its bank is retried (``a_write_wins_bank``),
+that the read asked again is served (``a_retry_served``), that any other
+read is served in the next cycle (``a_read_served``), that a read answers
+once and only when asked, and that a served read of the slot returns the
+bytes last written to it (``a_read_data``, with the stored word as the
+invariant ``h_word_kept``). Each has a concurrent twin in the a priori RAM's
+checker. That an erased RE's entry is zeros is the dispatcher's rule,
+which its checker asserts in simulation (``a_apr_write_bytes``: the entry is
+zero for an erased RE and the RE's bytes otherwise). Five planted faults on copies of the RTL,
+each a deliberate test bug, are caught by the bounded task: a read that
+ignores the bank clash, a retry that never rises, the other bank's data, a
+write at the read's address and an answer to every request.
+
+The bound unit's hard tasks hold its soft inputs off, which keeps them
+fast for the planted faults. The soft task leaves the soft flag, the costs
+and the preferred bits free and proves the same properties with Bitwuzla in
+about six minutes, where Yices had not finished after 25 minutes and ABC's
+PDR after 25 either. A planted fault that gives a soft RE in its tail the
+extrinsic radius in place of D is caught by the soft bounded task and not
+by the hard one.
 
 Every formal property is listed below with its proof and its concurrent twin
 in the bound checker. A k-induction proof holds at every depth, and the depth
@@ -588,14 +617,18 @@ Soft input
 ----------
 
 The model's soft mode is the same search as its hard mode with the costs
-and preferred bits of the detection algorithm note, and with every a priori
-LLR at zero it gives the hard search turn for turn (``test_soft_model.py``).
-Its unlimited soft search was checked against exhaustive enumeration of the
-integer metric with costs, and its a posteriori LLRs against floating-point
-max-log with a priori. ``hsd_lookahead.py`` and ``test_lookahead.py`` hold
-the integer look-ahead of the study, and ``soft_model.full_metric_path`` the
-withdrawn full-metric descent (study note, Full-metric descent). The block
-uses neither.
+and preferred bits of the detection algorithm note, and from the slice
+descent with every a priori LLR at zero it gives the hard search turn for
+turn (``test_soft_model.py``). Its unlimited soft search was checked against
+exhaustive enumeration of the integer metric with costs, and its a
+posteriori LLRs against floating-point max-log with a priori.
+``hsd_lookahead.py`` is the bit-true look-ahead of the block (detection
+algorithm note, Look-ahead), and ``soft_model.detect_lookahead`` runs a soft
+RE from its path, as the scoreboard does. ``test_lookahead.py`` checks the
+integer path against the floating-point estimator on the study's eight
+draws (16,125 of 16,128 REs agree, the rest near ties) and the widths on
+extreme inputs. ``soft_model.full_metric_path`` keeps the withdrawn
+full-metric descent (study note, Full-metric descent).
 
 * Unit tests: the engine testbench runs soft REs against the model's search
   (zero costs, whole trees, grants, tails, every radius code with bits that
@@ -623,20 +656,22 @@ uses neither.
   throughput, latency, exactness and budgeted accuracy at reduced size in
   ``make test``, and ``test_soft_*`` the same at full size in ``make measure
   HSD_FULL=1``, whose figures on the final RTL are in the README.
-  ``test_reduced_soft_ber``, ``test_soft_ber`` and the rotation test
-  ``soft_lookahead_descent`` are known failures.
+* Look-ahead: the unit testbenches of the look-ahead unit and of its
+  datapath (``dv/unit/lookahead``, ``dv/unit/lookahead_core``) run against
+  ``hsd_lookahead.py``, and the top-level modules ``test_latency_soft.py``
+  (the 27 soft smallest-cap cases) and ``test_soft_lookahead.py`` (late a
+  priori in every order mode, hard REs unchanged by soft a priori, a soft
+  group cut short, a full record store and the line rate at group 4) run
+  the block with it.
 
-The formal tasks were not extended to soft input. The pool's harness drives
+The a priori RAM has a formal task of its own (``apr``), and the bound
+unit's proof has a soft task beside its hard one (Formal proofs). The pool's harness drives
 ``ingest_cap_seq``, the sequence number that matches a cap broadcast to its
 REs, as a free input, which the solver had already treated as free while the
 port was left undriven. It also wires the dispatcher's a priori write port
 out to nets of its own, which no property reads. Every task passed with
-that harness in the CI run on the final RTL. The bound unit's proof
-now holds its soft inputs off (soft flag, costs and preferred bits at zero),
-because with them free the solver had not decided the base case after five
-minutes, so it covers hard REs only, and the engine checkers cover the soft
-side in simulation. The a priori RAM's bank rule and the ingest window are
-checked by assertions in simulation only.
+that harness in the CI run on the final RTL. The ingest window is checked
+by assertions in simulation only.
 
 Coverage
 --------

@@ -28,6 +28,7 @@ module hsd_dispatch_chk
     input pool_credit_t                   llr_dispatch_credit,
     input logic                           dispatch_apr_wr_en,
     input logic         [     SLOT_W-1:0] dispatch_apr_wr_slot,
+    input llr_bytes_t                     dispatch_apr_wr_bytes,
     input time_t                          ingest_now
 );
 
@@ -605,8 +606,11 @@ module hsd_dispatch_chk
     end
   end
 
+  llr_bytes_t reserve_bytes_q;  // the bytes the entry must get
+
   always_ff @(posedge clk) begin
     reserve_slot_q <= rotate_dispatch_re.tag.seq[SLOT_W-1:0];
+    reserve_bytes_q <= rotate_dispatch_re.tag.erased ? '0 : rotate_dispatch_re.la;
     if (dispatch_apr_wr_en) begin
       written_slot_q <= dispatch_apr_wr_slot;
     end
@@ -621,6 +625,12 @@ module hsd_dispatch_chk
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
       dispatch_apr_wr_en |-> dispatch_apr_wr_slot == reserve_slot_q)
   else fail("a_apr_write_slot");
+
+  // An erased RE leaves zeros in the a priori RAM
+  a_apr_write_bytes :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
+      dispatch_apr_wr_en |-> dispatch_apr_wr_bytes == reserve_bytes_q)
+  else fail("a_apr_write_bytes");
 
   a_apr_slots_in_order :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || $sampled(rst_n) !== 1'b1)
@@ -659,5 +669,6 @@ bind hsd_dispatch hsd_dispatch_chk u_hsd_dispatch_chk (
     .llr_dispatch_credit        (llr_dispatch_credit),
     .dispatch_apr_wr_en         (dispatch_apr_wr_en),
     .dispatch_apr_wr_slot       (dispatch_apr_wr_slot),
+    .dispatch_apr_wr_bytes      (dispatch_apr_wr_bytes),
     .ingest_now                 (ingest_now)
 );

@@ -417,8 +417,8 @@ def cost_tables(costs, prefer, qm, layers):
 
 
 def first_descent(qr, rot, qm, la_level, frac_a, costs, prefer):
-    # First descent of a soft RE, one symbol per level: the slice of every level above the leaf and the soft
-    # leaf. hsd_lookahead.lookahead_path takes the same arguments and gives the look-ahead descent.
+    # Slice descent of a soft RE, one symbol per level: the slice of every level above the leaf and the soft
+    # leaf. The block gives a soft RE at L >= 2 the look-ahead path instead (hsd_lookahead.first_path).
     del la_level, frac_a
     side = 1 << (qm // 2)
     amps = amplitudes(qm)
