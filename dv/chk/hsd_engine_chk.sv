@@ -212,6 +212,9 @@ module hsd_engine_chk
   skip_ends_at_first_leaf :
   assert property (turn4 && skip_turn4 |-> finish4);
 
+  skip_cover :
+  cover property (turn4 && skip_turn4 && finish4);
+
   // A soft leaf has the smallest full cost of its level, so no counter-symbol is closer
   for (genvar q = 0; q < LEVEL_BITS; q++) begin : g_soft_leaf
     soft_leaf_nearest :

@@ -155,6 +155,16 @@ module hsd_qr_chk
   orders_meet_cover :
   cover property (la_mr_now && la_sorted_pend && la_natural_pend);
 
+  // An order reaches the look-ahead unit in every mode
+  la_natural_order_cover :
+  cover property (la_natural_now);
+
+  la_sorted_order_cover :
+  cover property (la_sorted_now);
+
+  la_min_residual_order_cover :
+  cover property (la_mr_now);
+
 endmodule
 
 bind hsd_qr hsd_qr_chk #(
