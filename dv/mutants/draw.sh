@@ -14,9 +14,12 @@ shift 3
 table=dv/mutants/mutants.tsv
 
 # The engine's sub-units are units of their own. The rest of the engine is its
-# top level and the small helpers that it and the sub-units share.
+# top level and the small helpers that it and the sub-units share. The
+# look-ahead is split the same way into its framing with the shared helpers,
+# its intake and its chain.
 engine_parts="bound enum level turn done topup"
 units="alloc_ctrl ingest qr rotate rstore dispatch engine $(printf 'engine_%s ' $engine_parts)leaf llr rob rob_apr egress"
+units="$units lookahead lookahead_pre lookahead_chain"
 
 files_of() {
   case $1 in
@@ -25,6 +28,12 @@ files_of() {
     engine_*) echo "rtl/hsd_$1.sv" ;;
     rob) echo rtl/hsd_rob.sv ;;
     rob_apr) echo rtl/hsd_rob_apr.sv ;;
+    lookahead) echo rtl/hsd_lookahead.sv rtl/hsd_lookahead_pkg.sv rtl/hsd_lookahead_delay.sv \
+      rtl/hsd_lookahead_recip.sv rtl/hsd_lookahead_recip_rom.sv ;;
+    lookahead_pre) echo rtl/hsd_lookahead_pre.sv rtl/hsd_lookahead_dim.sv rtl/hsd_lookahead_weight.sv \
+      rtl/hsd_lookahead_match.sv rtl/hsd_lookahead_moment_rom.sv ;;
+    lookahead_chain) echo rtl/hsd_lookahead_chain.sv rtl/hsd_lookahead_row.sv rtl/hsd_lookahead_conj.sv \
+      rtl/hsd_lookahead_metric.sv rtl/hsd_lookahead_choose.sv ;;
     *) echo rtl/hsd_"$1".sv rtl/hsd_"$1"_*.sv ;;
   esac
 }
@@ -57,7 +66,8 @@ next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed "s/^
 # Each unit's own testbench, where it has one
 test_of() {
   case $1 in
-    alloc_ctrl | ingest | qr | rotate | rstore | dispatch | engine | llr | rob | rob_apr | egress) echo "unit-$1" ;;
+    alloc_ctrl | ingest | qr | rotate | rstore | dispatch | engine | llr | rob | rob_apr | egress | lookahead) echo "unit-$1" ;;
+    lookahead_pre | lookahead_chain) echo "unit-lookahead_core" ;;
     leaf | engine_*) echo "unit-engine" ;;
   esac
 }
