@@ -924,6 +924,39 @@ async def soft_lookahead_descent(dut):
 
 
 @cocotb.test()
+async def path_levels_above_layers(dut):
+    """Symbols in a path entry's levels at and above L change nothing, because rotation never reads them."""
+    rng = random.Random(cocotb.RANDOM_SEED + 13)
+    soft_rng = random.Random(cocotb.RANDOM_SEED + 23)
+    groups = []
+    res = []
+    for layers in range(2, MAX_LAYERS):
+        for qm in QMS:
+            part_groups, part_res = make_traffic(rng, 3, sizes=(4, 6), layers=layers, qm=qm, soft_rng=soft_rng,
+                                                 soft_rate=1.0)
+            groups += part_groups
+            res += part_res
+
+    # Every amplitude is odd, so each filled level differs from the zeros of a clean entry
+    filled = 0
+    for re in res:
+        if re.path is None or re.value["tag"]["erased"]:
+            continue
+        amps = model.amplitudes(re.value["tag"]["cfg"]["qm"])
+        for k in range(re.group.layers, MAX_LAYERS):
+            re.path["path"][k - 1] = {"i": rng.choice(amps), "q": rng.choice(amps)}
+        filled += 1
+    assert filled >= 40, f"only {filled} entries carry symbols above L"
+
+    harness = Harness(dut, rng, in_gap=0.1, qr_gap=0.2, out_stall=0.2, path_gap=0.3)
+    await harness.start()
+    cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.drive_groups(groups))
+    cocotb.start_soon(harness.drive_res(res))
+    await harness.wait_done(len(res), 40 * len(res))
+
+
+@cocotb.test()
 async def path_hold(dut):
     """A late path holds the stages up to the path stage, hard REs behind it included, while the REs ahead leave on time."""
     rng = random.Random(cocotb.RANDOM_SEED + 11)
