@@ -59,3 +59,14 @@ bind hsd_lookahead_chain hsd_lookahead_pipe_chk #(
     .in_valid (frame_chain_valid),
     .out_valid(chain_frame_valid)
 );
+
+// The matched filter is a pipeline of its own inside the intake, so a stray
+// output after reset would go unseen at the intake's ports.
+bind hsd_lookahead_pre hsd_lookahead_pipe_chk #(
+    .LATENCY(ST_MATCH - 1)
+) u_match_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (valid_q[1]),
+    .out_valid(match_valid)
+);
