@@ -665,14 +665,14 @@ branches (2,193 of 2,219), with all 55 cover points hit.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 73 one-line faults, drawn with ``shuf``
-from a fixed seed, 38 in control logic and 35 in data. The first 30 were
+``dv/mutants/mutants.tsv`` holds 87 one-line faults, drawn with ``shuf``
+from a fixed seed, 45 in control logic and 42 in data. The first 30 were
 drawn across the units together, and later draws take a given number of rows
-in control and in data logic from each unit named, the engine's sub-units and
-the a priori RAM counting as units. A draw with ``SINCE`` set takes only
-lines changed since that revision. Each row names its unit's own testbench
-where the unit has one, and is applied to a copy of the tree and run against
-that test. These are deliberate test bugs and never touch the product. A
+in control and in data logic from each unit named. The engine's sub-units,
+the a priori RAM and the look-ahead's framing, intake and chain count as
+units. A draw with ``SINCE`` set takes only lines changed since that
+revision. Each row names its unit's own testbench where the unit has one,
+and is applied to a copy of the tree and run against that test. These are deliberate test bugs and never touch the product. A
 survivor gets a new test, or is proved equivalent (``equivalent.txt``), or is
 waived with its reason (``waived.txt``, at most two). When the mutated line
 lies in a function of its arguments alone, the proof first compares the
@@ -681,8 +681,8 @@ build, it matches the signals of the RTL and the mutant by name and proves
 every pair equal by induction with the Yosys equivalence passes, and falls
 back to eqy when a pair is left unproved.
 
-Of the 73 rows, ``equivalent.txt`` lists two (M53 and M71) and
-``waived.txt`` two (M31 and M60), the most allowed. The other 69 are
+Of the 87 rows, ``equivalent.txt`` lists two (M53 and M71) and
+``waived.txt`` two (M31 and M60), the most allowed. The other 83 are
 expected to be killed by their tests, which ``make mutants`` checks on every
 run.
 
@@ -717,10 +717,22 @@ A row leaves the table only when it does not build or its line is gone.
   withdrawn, their lines went, and M83 to M90 left with them.
 * M95 and M96 were drawn on the lines of egress changed by the hold from the
   first byte, one in control and one in data logic.
+* The split of rotation's advance into a front and a back advance removed
+  the line of M66, and M97 was drawn in its place.
+* M98 to M112 were drawn on the lines changed by the look-ahead work, four
+  from the look-ahead's framing and two each from its intake and chain, QR,
+  ingest and rotation. M104 does not elaborate, so it left, and M112 was
+  drawn in its place.
 
 In the CI run on the final RTL every one of M91 to M96 was killed by its
 unit testbench (``unit-ingest`` and ``unit-egress``), and the table gave 69
 killed, M53 and M71 equivalent and M31 and M60 waived of 73 rows.
+
+On the integrated block with the look-ahead, the table gave 83 killed, M53
+and M71 equivalent and M31 and M60 waived of 87 rows, in 285 s of wall time
+with three mutants at once (``run.py --jobs 3``, which is ``make mutants``
+with its number of jobs). Of the new rows, M103 and M111 survived the first
+run and are now killed (below), and M104 did not build.
 
 M43 to M62, the eleven QR rows and the remapped rows M09, M10, M14, M17 and
 M42 were first run with ``run.py --jobs 2``. All were killed but M10, M31,
@@ -762,6 +774,10 @@ M71   enum       survived ``unit-engine``, proved equivalent by comparing the
 M77   rob_apr    survived ``unit-rob_apr``, because a read with both banks
                  enabled returns the same data, then the a priori RAM's
                  checker gained ``a_bank_enable_asked``
+M103  intake     survived ``unit-lookahead_core``, now killed by the pipeline
+                 checker bound to the matched filter
+M111  rotate     survived ``unit-rotate``, now killed by
+                 ``path_levels_above_layers`` in ``test_rotate.py``
 ===== ========== ===============================================================
 
 M11 inverts the reset branch of the engine's stage-2 flops, so no context
@@ -800,6 +816,20 @@ Both are equivalent only under an invariant of the whole engine, which the
 induction over matched signals does not find, and each unit differs from its
 mutant with its inputs free. M44 was resolved by taking the unread forcing
 out of the leaf processor, and M60 is waived.
+
+M111 lets rotation read level L of a look-ahead path entry. Rotation must
+ignore the levels at and above L, which the look-ahead leaves unspecified,
+but the rotation testbench gave zeros there. ``path_levels_above_layers``
+runs soft REs at L = 2 and 3 in every modulation with random symbols at
+those levels and expects the model's output unchanged.
+
+M103 resets the matched filter's second-phase flag high, so the filter puts
+out one stray value two cycles after reset. The intake's delay buffer takes
+it and reads it back with no RE to use it, and the intake's ports do not
+show it, but the filter's own output does. ``hsd_lookahead_pipe_chk`` is now
+also bound to the matched filter, with the intake's stage of its output, and
+its assertion that nothing leaves a pipeline before its latency has passed
+since reset kills the mutant.
 
 M31 is waived. The remainder of the reciprocal estimate is never zero,
 because no diagonal divides the numerator exactly except a power of two,
