@@ -757,7 +757,9 @@ A row leaves the table only when it does not build or its line is gone.
 * M98 to M112 were drawn on the lines changed by the look-ahead work, four
   from the look-ahead's framing and two each from its intake and chain, QR,
   ingest and rotation. M104 does not elaborate, so it left, and M112 was
-  drawn in its place.
+  drawn in its place. A later change of the chain's rows removed the line of
+  M105, and M113 was drawn in its place and is killed by
+  ``unit-lookahead_core``.
 
 In the CI run on the final RTL every one of M91 to M96 was killed by its
 unit testbench (``unit-ingest`` and ``unit-egress``), and the table gave 69
