@@ -18,12 +18,17 @@ and latency never depend on the channel.
                   |
    s_axis    +----v---+  H columns   +------+  W, R, order  +----------+
    --------->| ingest |------------->|  QR  |-------------->| rotation |
-             +----+---+              +--+---+               +----+-----+
-                  |  y, noise variance  | R                 ^    | yh, first descent, scale
-                  +---------------------|-------------------+    v
-                                   +----v----+   R     +-----------------+
-                                   | R store |-------->|   dispatcher    |
-                                   +---------+         |  + budget pool  |
+             +-+--+---+              +-+--+-+               +-+--+-----+
+               |  |        H, G, order |  | R         paths   ^ ^  | yh, first descent, scale
+               |  |   +------------+   |  |                   | |  |
+               |  +-->| look-ahead |<--+  |                   | |  |
+               |      +-----+------+      |                   | |  |
+               |            +-------------|-------------------|-+  |
+               |  y, noise variance       |                   |    v
+               +--------------------------|-------------------+
+                                     +----v----+   R   +-----------------+
+                                     | R store |------>|   dispatcher    |
+                                     +---------+       |  + budget pool  |
                                                        +--------+--------+
                                                                 | load bus, cap broadcast
                                                        +--------v--------+
@@ -52,6 +57,8 @@ Allocation control          ``hsd_alloc_ctrl`` 1         16 descriptors in flops
 Ingest                      ``hsd_ingest``     1         64-RE staging RAM, column staging
 QR and ordering             ``hsd_qr``         1         the order search's row and record delay lines in
                                                          1R1W register files, the rest in flops
+Look-ahead                  ``hsd_lookahead``  1         eight group records in flops, 64 bundles in 1R1W
+                                                         RAM, a 64-entry path FIFO
 Rotation                    ``hsd_rotate``     1         W FIFO of four groups
 R store                     ``hsd_rstore``     1         16 entries, 1R1W RAM
 Dispatcher and budget pool  ``hsd_dispatch``   1         pool registers
