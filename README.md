@@ -80,22 +80,32 @@ on the channel.
   of 128 bits with the RE's hard bits.
 - Soft input per allocation: a priori LLRs on a second AXI4-Stream port
   (`s_axis_apr`) with its own match, skip, close and beat-index checks and
-  a 64-RE window, staged in ingest and joined to each RE. Rotation slices a
-  soft RE's first descent as for a hard RE and adds the a priori costs, and
-  the descent ends in a leaf chosen on the full metric. The search adds an
-  a priori cost per decided bit and keeps lower bounds for every column and
-  row it skips. The LLR unit forms the unclipped a posteriori LLR and sends
-  it or the extrinsic LLR, with the clip radius moved by each bit's cost.
-  Ingest stamps REs on a time base of its own that also stops while the
-  decoder is late, so REs queued behind are not cut for its delay beyond
-  one or two nodes (Known issues). The look-ahead metric is not in the block.
+  a 64-RE window, staged in ingest and joined to each RE. The search adds
+  an a priori cost per decided bit and keeps lower bounds for every column
+  and row it skips, and a soft RE's leaf is chosen on the full metric. The
+  LLR unit forms the unclipped a posteriori LLR and sends it or the
+  extrinsic LLR, with the clip radius moved by each bit's cost. Ingest
+  stamps REs on a time base of its own that also stops while the decoder is
+  late, so REs queued behind are not cut for its delay.
+- Look-ahead unit for soft REs of two or more layers: the first descent
+  above the leaf follows the look-ahead metric of the second reference
+  document, the linear MMSE estimate of the undecided layers with each RE's
+  own a priori means and variances. QR hands each soft group's channel and
+  Gram matrix to one of eight records at the group's start and its order
+  once fixed, ingest hands over each soft RE once it is settled, the unit
+  forms the order-free part (intake, 14 cycles) before the order is known
+  and a square-root-free LDL^H and the descent after it (chain, 22 cycles),
+  one RE every 2 cycles, and rotation forms the centres and partial
+  distances along the path. An RE whose grant ends at its first leaf sets
+  up level 0 alone, and the dispatcher's trim counts the set-up turns an
+  RE will take.
 
 The interface is specified in `doc/interface.rst`, the arithmetic in
 `doc/algorithm.rst`, the units in `doc/architecture.rst`, the review of the
 plan in `doc/design_review.rst` and the verification in
 `doc/verification.rst` and `doc/test_plan.rst`. `doc/soft_input_study.rst`
-is the model study behind soft input, with the integer look-ahead descent
-and the full-metric descent that the block does not have.
+is the model study behind soft input and the look-ahead, with the
+full-metric descent that the block does not have.
 
 ## Release
 
@@ -107,15 +117,18 @@ block, layout unit by unit with the proofs of the routed netlists, and the
 gate-level tests. Since then finished REs reach the LLR unit oldest first,
 and soft input has been added.
 
-Soft input is not part of a release. The look-ahead metric is not built,
-and the soft budgeted-accuracy target is missed after two attempts (Known
-issues). Since release 1.0 ingest also admits a group's first RE only after
-QR has taken every group ahead, and egress counts its partial-beat hold from
-the beat's first byte, because directed tests showed REs at the smallest
-caps leaving past their latency bound. Hard allocations give the same
-measured figures as the RTL before soft input with the oldest-first
-arbiter. The runs of the figures below are named
-with each of them, and the known issues are listed at the end.
+Soft input is not part of a release. The look-ahead unit is in the block
+and every other target of soft input is met, but its budgeted-accuracy
+target is missed (Known issues), and the layout and gate-level runs have
+not been repeated on the block with the look-ahead unit. Since release 1.0
+ingest also admits a group's first RE only after QR has taken every group
+ahead, egress counts its partial-beat hold from the beat's first byte, an
+RE whose grant ends at its first leaf sets up level 0 alone, and the
+dispatcher trims each grant a cycle ahead in its load register, counting
+the set-up turns, because directed tests showed REs at the smallest caps
+leaving past their latency bound and grants left untrimmed after a cap
+broadcast. The runs of the figures below are named with each of them, and
+the known issues are listed at the end.
 
 ## Use
 
@@ -332,58 +345,19 @@ moved into register files, one engine took 137,738 cells, 15,669 flops and
 Each line is a missed target, a feature not built yet or a weakness found by
 a probe, with its reason.
 
-- The soft budgeted-accuracy target is missed after two attempts. Soft REs
-  take the slice descent of a hard RE with the a priori costs and a leaf on
-  the full metric, and reach 4.030e-3 against 8.267e-4 unlimited (4.87 x,
-  extrinsic MI 0.9408 against 0.9893, `make measure HSD_FULL=1`,
-  `test_soft_ber`). The look-ahead metric of the second reference document
-  is not in the block: its integer arithmetic is fixed in
-  `doc/soft_input_study.rst` and modelled in `dv/model/hsd_lookahead.py`,
-  and rotation was built with it, but it took 79 more stages and ten times
-  rotation's area, which breaks the throughput and latency targets. The
-  second attempt chose every level of the first descent on the full metric
-  and reached 1.80 x, the best figure (1.488e-3 against 8.267e-4 in the same
-  run on that RTL), but its four more cycles in rotation pushed the
-  sustained rate with soft input at group 12 to 4.219 and 4.193 cycles per
-  RE at reduced size (`make test`, `test_reduced_soft_throughput`), so it
-  was withdrawn (study note, Full-metric descent). A look-ahead that fits
-  needs a change of the architecture with its own review. The rotation
-  test `soft_lookahead_descent` (`make unit-rotate`) checks the look-ahead
-  path and fails, and `test_soft_ber` (`make measure`) and
-  `test_reduced_soft_ber` (`make test`) fail on the target. All three are
-  listed in `dv/known_failures.txt`.
-- `test_latency_stall_stamps` (`make top-latency`, listed in
-  `dv/known_failures.txt`) fails its grant check. An RE that waits at the
-  dispatcher for a context while a cap broadcast lowers its finish-by time
-  keeps the grant formed before the broadcast (GRANT 512 in the test, where
-  the engine cut it at 30 nodes). The engine still ends it at the lowered
-  finish-by time, so its latency holds (421 against 456 cycles), but the
-  rest of its average budget does not go back to the pool at dispatch and
-  its status shows the untrimmed grant (algorithm note, Budget pool). The
-  grant is formed when the RE enters the dispatcher's load register, and
-  only its finish-by time follows a later broadcast.
-- `test_decoder_stall` (`make top-soft`, listed in `dv/known_failures.txt`)
-  fails its check that no RE is cut. After a decoder stall of 1,000 cycles
-  every RE behind it leaves within its bound (worst 401 cycles against 456),
-  but eleven REs released together after the stall (nine hard, two soft)
-  end at their finish-by time 1 or 2 nodes short of a trimmed grant,
-  because the trim at dispatch does not count the set-up turns of a loaded
-  context.
-  Counting them trims more 4-layer REs below their average budget and broke
-  `test_budget_modes`, so it was not taken.
-- A trim of the grant at the load in the dispatcher, from the finish-by
-  time in force then and counting the set-up turns, made
-  `test_decoder_stall` and `test_latency_stall_stamps` pass, but each load
-  then waited a cycle for its grant, which cost the sustained rate (4.196
-  and 4.215 cycles per RE at 20 dB, group 4 and 12, in
-  `test_reduced_throughput` of `make test`), so it was withdrawn and both
-  tests stay known failures.
-- The dispatcher trims a grant by the turns that fit before the finish-by
-  time as seen at dispatch, and the engine cuts by its own turn timing, so a
-  trimmed RE can end cut one or two nodes below its grant. A soft RE with
-  two or more layers spends L set-up turns where a hard RE spends L - 1,
-  because the engine also sets up level 1 before the first leaf. The
-  engine's top-up reach counts it, but the dispatcher's trim does not.
+- The soft budgeted-accuracy target is missed. With the look-ahead unit a
+  soft RE's budgeted a posteriori BER is 1.219e-3 against 8.267e-4
+  unlimited, 1.47 x against 1.15 x (extrinsic MI 0.9857 budgeted, 0.9901
+  unlimited, `make measure HSD_FULL=1`, `test_soft_ber`, listed in
+  `dv/known_failures.txt`). This is the best figure of three designs: the
+  slice descent gave 4.87 x and a first descent on the full metric 1.80 x,
+  and a look-ahead built inside rotation did not fit its rate and latency
+  (study note). The model's approximate schedule of the engines and the
+  pool puts the same look-ahead at 1.00 x on this draw and 1.07 x pooled
+  over eight draws (`python soft_study.py` in `dv/model`), so the RTL's own
+  distribution of nodes costs the rest, and it has not been traced to its
+  REs. At reduced size `test_reduced_soft_ber` (`make test`) meets the
+  target at 1.00 x.
 - The budgeted-accuracy target is met on its measurement (1.14 x, `make
   measure HSD_FULL=1`) with little room, and it depends on the stimulus. The
   model's approximate schedule of the engines and the pool (`python
@@ -405,13 +379,14 @@ a probe, with its reason.
   cap, and every RE behind them waits in the reorder buffer (architecture
   note, Latency at high SNR).
 - REs at the smallest caps (C = A = L) reach their engine after their
-  finish-by time and take their set-up turns and first leaf after it. The
-  architecture note bounds their path at 187 + 4S cycles, 13 cycles inside
-  the bound at cap 1, but not the arbiter wait when allocations of
-  different set-up turns meet there, nor rotation's backlog in a burst of
-  group-12 groups, which the directed tests measure instead (architecture
-  note, Rate and latency budget). The closest, `test_latency_cap1_burst`
-  (`make top-latency`), leaves 190 cycles after its beat against 204.
+  finish-by time, set up level 0 alone and take their first leaf after it.
+  The architecture note bounds their path at 191 cycles, 13 inside the
+  bound at cap 1, and a soft RE in minimum-residual order at 195, because
+  its look-ahead path comes 4 cycles after rotation wants it. It does not
+  bound the arbiter wait when allocations of different set-up turns meet
+  there, nor rotation's backlog in a burst of group-12 groups, which the
+  directed tests measure instead (architecture note, Rate and latency
+  budget).
 - The whole block meets 384 MHz in synthesis with +69 ps (`make synth`, at
   high effort), less than the 130 ps each unit keeps. Synthesis builds the
   engine once for its sixteen places and gives its output ports an
@@ -429,8 +404,18 @@ a probe, with its reason.
   context's leaf state is held in place with two views of the next
   context's state. The platform has no clock-gate cell, so the held state
   still sees every clock edge, and the saving is in data switching only.
-  Rotation holds 33,078 flops, twice as many as before, for the 32 costs
-  of each RE in its pipeline.
+  Rotation holds 32,565 flops, twice as many as before soft input, for the
+  32 costs of each RE in its pipeline.
+- The look-ahead unit takes 412,370 cells, 52,959 flops and 62,086 um2 in
+  its own synthesis (`make synth-unit UNIT=hsd_lookahead`), twice
+  rotation's 202,175 cells and 29,073 um2. Its chain forms three LDL^H rows
+  and the descent for every soft RE at one RE every 2 cycles, and its
+  bundles wait for the order in 24 register-file tiles.
+- A soft RE whose a priori bytes come after its group has left QR waits
+  about 39 cycles for its look-ahead path, and rotation holds it and every
+  RE behind it for about 34 of them. Their bounds count from that a priori
+  beat, and the architecture note puts the RE at about 106 cycles of its
+  4 C + 200.
 - QR holds 92,117 flops. The order tree's Schur-complement buffers (about
   15,000 flops) stay in flops, because each is read at two or three short
   delays, where a register file would cost more area than it saves. The
@@ -448,17 +433,14 @@ a probe, with its reason.
   exactness runs of `make measure` met the target.
 - With the adaptive radius and one sphere over all bits, every new ML point
   sets the sphere itself, so RADIUS 2 and 3 give the same results.
-- A loaded hard RE spends L - 1 set-up turns (one at L = 1) and one
-  completion turn that count no nodes, so an RE at grant 64 and 4 layers
-  takes 65 turns of the 67 that line rate leaves.
+- A loaded hard RE spends L - 1 set-up turns (one at L = 1), a soft RE L,
+  and one completion turn, which count no nodes, so an RE at grant 64 and 4
+  layers takes 65 or 66 turns of the 67 that line rate leaves. Only an RE
+  whose grant ends at its first leaf sets up level 0 alone.
 - While the time base is stopped by an output stall, a searching context's
   reach grows by one every turn, so a top-up served during a stall can run
   past the reach after it, and the RE then ends cut with lent nodes unused
   (design review, Review of the completion order).
-- The formal proof of the engine's bound unit holds the unit's soft inputs
-  off, so it covers hard REs only. With them free the solver had not
-  decided the base case after five minutes (`make formal`). No formal task
-  covers the a priori stream or the a priori RAM.
 - The engine's extrinsic spheres treat a sphere radius of exactly DMAX as no
   radius, which only a first leaf at DMAX can give.
 - Layout covers each unit, not the block, and the logic of `hsd_top`
@@ -466,14 +448,19 @@ a probe, with its reason.
   (input, Gram products, delay lines and output) is laid out only in the
   whole-unit run of `make pnr-hsd_qr`, which is not part of `make pnr`.
   QR's parts and the R store were laid out on the RTL of release 1.0 and
-  not again with soft input (Layout). The flow stops before the GDS merge.
+  not again with soft input (Layout). The look-ahead unit has not been laid
+  out, and QR, ingest, rotation, the engine and the dispatcher changed with
+  it and were not laid out again. The flow stops before the GDS merge.
 - The layout constraints give every input port a minimum delay that leaves
   out the clock-tree latency a neighbour's register would also see, so the
   router pads every port-capturing register with hold buffers (about 38,400
   in the engine's run of `make pnr-hsd_engine`, and the LLR unit nearly
   doubles its cells).
 - The gate-level runs use a build with two engines, because the full netlist
-  took more than 16 GB in the simulator. They send no a priori bytes.
+  took more than 16 GB in the simulator. `make gate` now also runs a soft
+  smoke test with a priori bytes (`test_smoke.test_soft`), which passes on
+  the RTL in `make test`, but the gate-level runs have not been repeated on
+  the block with the look-ahead unit.
 - The QR testbench's check of a group that leaves early was not shown on an
   RTL fault. Each fault that moved a group earlier also broke its data or
   delayed later groups, which other checks caught first (verification note,
@@ -485,8 +472,4 @@ a probe, with its reason.
 - The scoreboard replays an RE that ended on its grant or was cut in the
   model at the design's own node count, so for such REs the node count and
   the ending are not checked against an independent figure (their LLRs and
-  hard bits are). Several review tests log the property their description
-  names and rely on the scoreboard's checks instead of asserting it
-  (`test_dr1_pool_ceiling`, `test_dr2_slot_wait`, `test_dr3_cap_broadcast`,
-  `test_dr9_budget_above_supply`, `test_dr13_fast_admission`,
-  `test_lower_cap_after_cap512`, `test_pool_borrowing_hard_res`).
+  hard bits are).
