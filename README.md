@@ -261,9 +261,11 @@ of 0.5 bits per bit. `make measure HSD_FULL=1` ran as three simulations with
 `COCOTB_TEST_FILTER` set to `test_throughput|test_latency$`, to
 `test_soft_throughput|test_soft_latency` and to
 `test_exactness|test_budgeted_ber|test_soft_exactness|test_soft_ber`, each
-with its own `BUILD`, and its hard figures equal those of the RTL before
-soft input with the oldest-first arbiter to the last digit. `make test` checks
-the same targets at reduced sizes.
+with its own `BUILD`, on the final RTL (in four simulations, the last two
+filters split between `test_exactness|test_budgeted_ber` and
+`test_soft_exactness|test_soft_ber`). Its hard figures equal those of the
+RTL before soft input with the oldest-first arbiter to the last digit.
+`make test` checks the same targets at reduced sizes.
 
 | figure | target | measured | run |
 | --- | --- | --- | --- |
@@ -277,18 +279,19 @@ the same targets at reduced sizes.
 | hard decisions off the exhaustive ML point, unlimited, radius none (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | LLRs within one LSB of floating-point max-log, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
 | raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 9.094e-3 against 7.957e-3 (1.14 x), 8 REs differ | `make measure HSD_FULL=1` |
-| soft input, sustained cycles per RE, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.125 / 4.129 / 4.006 | `make measure HSD_FULL=1` |
-| soft input, sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.132 / 4.132 / 3.800 | `make measure HSD_FULL=1` |
-| soft input, worst RE latency from the later of its last beats on the two streams, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 546 / 664 / 2,189 cycles | `make measure HSD_FULL=1` |
-| soft input, worst RE latency, same, group 12 | at most 2,248 cycles | 548 / 656 / 2,188 cycles | `make measure HSD_FULL=1` |
+| soft input, sustained cycles per RE, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.125 / 4.126 / 4.000 | `make measure HSD_FULL=1` |
+| soft input, sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.125 / 4.125 / 3.119 | `make measure HSD_FULL=1` |
+| soft input, worst RE latency from the later of its last beats on the two streams, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 581 / 684 / 2,189 cycles | `make measure HSD_FULL=1` |
+| soft input, worst RE latency, same, group 12 | at most 2,248 cycles | 590 / 660 / 1,906 cycles | `make measure HSD_FULL=1` |
 | soft input, hard decisions off the exhaustive a posteriori point of the quantized inputs and costs, unlimited, radius none, no clipping (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | soft input, a posteriori LLRs within one LSB of floating-point max-log with a priori, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
-| soft input, a posteriori raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 4.030e-3 against 8.267e-4 (4.87 x), missed; extrinsic MI 0.9408 budgeted, 0.9893 unlimited | `make measure HSD_FULL=1` (`test_soft_ber`) |
+| soft input, a posteriori raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 1.219e-3 against 8.267e-4 (1.47 x), missed; extrinsic MI 0.9857 budgeted, 0.9901 unlimited | `make measure HSD_FULL=1` (`test_soft_ber`) |
+| soft input, every RE within 4 C + 200 cycles at the smallest caps, cap = L at L = 2, 3 and 4, groups 4, 6 and 12, every order mode | no RE later | no RE later in the 27 cases | `make top-latency_soft` |
 | QR rate, 4 layers, every order mode | one group per 16 cycles | one group per 16 cycles | `make unit-qr` |
 | QR latency from the pilot beat, natural and sorted / minimum residual | as stated in `doc/architecture.rst` | 64 / 97 cycles | `make unit-qr` |
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
-| every unit alone at the slow corner, 2.604 ns (table below) | slack at least 130 ps | +133 to +1,073 ps | `make synth-unit UNIT=name` |
-| whole block at the slow corner, 2.604 ns | slack at least 0 | +69 ps at high effort, 6,886,044 cells, 556,515 flops, 1,168,661 um2 | `make synth` |
+| every unit alone at the slow corner, 2.604 ns (table below) | slack at least 130 ps | +136 to +1,073 ps | `make synth-unit UNIT=name` |
+| whole block at the slow corner, 2.604 ns | slack at least 0 | +69 ps at high effort, 7,243,876 cells, 608,640 flops, 1,227,686 um2 | `make synth` |
 | every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | all 16 met, worst setup +75.9 ps, worst hold +8.6 ps (Layout); QR whole met too | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
 | routed units proved equal to their RTL | every unit | all 16 proved, and QR whole under the same key (Layout) | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
 | synthesized block passes a top-level test | passes | both smoke tests pass on a build with two engines | `make gate` |
@@ -298,7 +301,8 @@ the same targets at reduced sizes.
 
 The soft rows at reduced size in `make test` (12 of 52 PRBs, 48 REs per
 exactness case, 384 REs for the BER) are checks of the same targets, and
-`test_reduced_soft_ber` fails on the BER target as the full run does.
+`test_reduced_soft_ber` meets the BER target there (8.681e-4 against
+8.681e-4), where the full run misses it.
 Before the budget rule gained its tail, the hard BER run gave 1.385e-2
 (1.74 x), and before tightened pruning, skipping, the adaptive radius and
 minimum-residual order it gave 4.2 x.
@@ -312,25 +316,24 @@ memory macros).
 | unit | cells | flops | area um2 | slack | worst path |
 | --- | --- | --- | --- | --- | --- |
 | `hsd_alloc_ctrl` | 11,204 | 3,004 | 1,665 | +291 ps | `re_valid_q1` to `nodes_total_q` |
-| `hsd_ingest` | 17,692 | 3,610 | 4,559 | +154 ps | `ctrl_ingest_soft_lead_last` to `s_axis_apr_tready` |
-| `hsd_qr` | 736,618 | 92,117 | 110,890 | +153 ps | `u_select.best_rec_q` to `u_select.u_wchain.hm_re_q` |
-| `hsd_rotate` | 202,918 | 33,078 | 29,258 | +154 ps | the product of W and y |
+| `hsd_ingest` | 22,244 | 4,687 | 5,229 | +172 ps | `open_bytes_q` to `s_axis_apr_tready` |
+| `hsd_qr` | 738,604 | 92,177 | 110,600 | +173 ps | `u_tree.g_sib[1].u_level2.g_cols.sq_q` to `u_tree.g_sib[1].u_level2.s_out` |
+| `hsd_lookahead` | 412,370 | 52,959 | 62,086 | +156 ps | a delay register file's read to `u_chain.g_level[2].g_below.metric_i_q` |
+| `hsd_rotate` | 202,175 | 32,565 | 29,073 | +180 ps | `y_q0` to `prod_q1`, the product of W and y |
 | `hsd_rstore` | 423 | 17 | 1,414 | +1,073 ps | `qr_rstore_entry` to `rstore_qr_ready` (ports) |
-| `hsd_dispatch` | 15,937 | 4,514 | 2,319 | +133 ps | `engine_dispatch_ready[1]` to `dispatch_rstore_rd_grp[0]` |
-| `hsd_engine` | 389,718 | 25,742 | 64,123 | +173 ps | into the leaf's counter registers |
+| `hsd_dispatch` | 16,147 | 4,497 | 2,337 | +136 ps | `engine_dispatch_topup_req[1]` to `dispatch_engine_topup_nodes[2]` |
+| `hsd_engine` | 389,317 | 25,747 | 64,110 | +166 ps | `qm2` to the leaf's counter registers |
 | `hsd_llr` | 73,874 | 6,744 | see note | +155 ps | `hold_phase_q0` to `lane_delta_q1` |
 | `hsd_rob` | 2,519 | 523 | see note | +978 ps | see note |
 | `hsd_rob_apr` | 298 | 3 | see note | +848 ps | see note |
 | `hsd_egress` | 15,040 | 3,888 | 2,222 | +150 ps | `stage_count_q[3]` to `stage_data_q[161]` |
-| whole block, high effort | 6,886,044 | 556,515 | 1,168,661 | +69 ps | an engine's `u_topup.topup_req_q` to its output port `engine_dispatch_topup_req` |
+| whole block, high effort | 7,243,876 | 608,640 | 1,227,686 | +69 ps | an engine's `u_topup.topup_req_q` to its output port `engine_dispatch_topup_req` |
 
-The rows of ingest, the dispatcher and egress and the whole block are from
-runs on the final RTL but for a comment of the package. The rows of
-allocation control, rotation, the engine, the LLR unit, the reorder buffer
-and its a priori RAM are from the runs of these units with soft input, each
-on its own branch before the units were joined, and these units have not
-changed since; "see note" marks a figure that the run's summary did not
-give. QR and the R store did not change. The whole block took 8 minutes.
+The rows of ingest, QR, the look-ahead unit, rotation, the dispatcher, the
+engine and the whole block are from runs on the final RTL. The other rows
+are from earlier runs of units that have not changed since; "see note"
+marks a figure that the run's summary did not give. The whole block took
+16 minutes on a machine shared with other runs.
 Its worst path ends at an output port of the engine, which synthesis builds
 once and gives an estimated share of the period, and the next paths inside
 an engine keep about +100 ps. The whole block is built with high effort
@@ -396,7 +399,7 @@ a probe, with its reason.
   an engine keep about +100 ps. Before soft input the block kept +78 ps,
   and at the default effort it had missed by 26 ps (architecture note,
   Timing).
-- One engine holds 25,742 flops and 389,718 cells in its own synthesis,
+- One engine holds 25,747 flops and 389,317 cells in its own synthesis,
   above the 16,000 flops it was sized for and twice its area before soft
   input, most of it in the row bounds' masked minima and the leaf's half
   minima over the full cost of every level. The level lists are written
