@@ -550,12 +550,13 @@ case we know without a stall is 39 soft rank-2 REs at group 12 that arrive in 44
 cycles, three groups of 12 and three REs of a fourth with two column beats
 before each group, and are all trimmed behind 64 busy contexts. The last of
 them waits 2 x 38 - 44 + 3 = 35 cycles, where the 3 is the turn grid, so 76
-of the 80 cycles are used. Each further RE adds a cycle until the fourth
+of the 80 cycles are used. A 40th RE can be admitted as the 39th leaves,
+and its 2 x 39 - 45 + 3 = 36 cycles use 77. Each further RE adds a cycle until the fourth
 group is full, so the same case fits the 80 cycles up to a limit of 44 REs.
 ``test_latency_densest_burst`` runs this case with the 31 REs of the hard
 limit, and the other directed tests of ``dv/top/test_latency.py`` run the
-other cases of the review. The case with 39 soft REs has no directed test
-yet.
+other cases of the review. ``test_latency_densest_burst_soft`` runs the
+case with 39 soft REs, whose worst took 554 cycles against 584.
 
 At the smallest caps an RE can reach its engine after its finish-by time.
 A load with at most ``S + 1`` turns left before F gets the grant floor of L
@@ -644,7 +645,7 @@ does not bound that wait, and the group-12 bursts below measure it. The
 bursts run behind 64 contexts that a cap broadcast cuts, so their REs load
 after F with the grant L. The worst latencies in cycles were measured on
 the RTL (``make top-latency``). The partial-beat cases
-send the pilot of a rank-1 allocation at cap 1, RE 1 108 cycles later and
+send the pilot of a rank-1 allocation at cap 1, RE 1 100 cycles later and
 REs 2 to 11 every 15 cycles, one cycle less than the hold, so a hold that
 restarted at every appended RE would keep the pilot's beat waiting for all
 of them.
@@ -659,6 +660,7 @@ directed test                              L, cap     group  worst    bound
 ``test_latency_cap2_burst_group4``         2, 2       4      168      208
 ``test_latency_cap4_burst_group4``         4, 4       4      166      216
 ``test_latency_cap4_burst_group4_soft``    4, 4 soft  4      166      216
+``test_latency_cap1_behind_soft_group``    1, 1       12     185      204
 ``test_latency_partial_hold``              1, 1       12     158      204
 ``test_latency_partial_hold_group4``       1, 1       4      158      204
 ========================================== ========== ====== ======== ======
@@ -669,12 +671,34 @@ the 191 cycles of the second table, and the group-4 figures stay within it
 even when the rotation wait is taken as 3 cycles in place of 11. Before the
 set-up skip the soft rank-2 case took 182 cycles, the hard rank-4 case 174
 and the soft rank-4 case 178, which is the ``4 (S - 1)`` cycles of the
-set-up turns above level 0.
+set-up turns above level 0. In ``test_latency_cap1_behind_soft_group`` a
+hard cap-1 allocation at group 12 follows a soft rank-2 group in
+minimum-residual order at once, and its REs wait with the soft group for
+its look-ahead path (design review LR4).
+
+The soft smallest-cap cases of ``dv/top/test_latency_soft.py`` run a burst
+of 36 soft QPSK REs with AVG = CAP = L behind 64 cut contexts, as
+``test_latency_cap2_burst_soft`` does. Their worst latencies in cycles
+(``make top-latency_soft``), with natural and sorted order alike:
+
+=========== ================= ================= ================= ======
+L = cap     group 4           group 6           group 12          bound
+            nat./sort./res.   nat./sort./res.   nat./sort./res.
+=========== ================= ================= ================= ======
+2           132 / 132 / 168   140 / 140 / 176   142 / 142 / 178   208
+3           142 / 142 / 178   139 / 139 / 175   139 / 139 / 175   212
+4           130 / 130 / 166   132 / 132 / 168   136 / 136 / 172   216
+=========== ================= ================= ================= ======
+
+Minimum-residual order takes about 36 cycles more than the other two,
+because a soft RE's path waits for the order at 85 cycles after the pilot
+and QR leaves such a group 33 cycles later than a natural or sorted one.
+Every case keeps at least 30 cycles below its bound.
 
 The two partial-beat cases pass as well. Egress holds a partial beat for at
-most 16 cycles from its first byte (interface note, LLR stream), so the
-pilot's beat leaves with the pilot alone, 158 cycles after its received
-vector at both group sizes, and RE 1 follows 174 cycles after the pilot.
+most 16 cycles from its first byte (interface note, LLR stream). RE 1 comes
+100 cycles after the pilot and joins the pilot's partial beat, which leaves
+158 cycles after the pilot's received vector at both group sizes.
 
 Latency at high SNR
 -------------------
