@@ -893,6 +893,10 @@ so ``dv/gate`` gives each one the behaviour of the RAM wrapper it stands
 for. The full block took more than 16 GB in the simulator and was stopped,
 so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``),
 which ``make gate-netlist`` synthesizes before ``make gate`` runs.
+``test_smoke`` holds a soft test (``test_soft``) beside its two hard ones,
+which sends a priori bytes at every rank in both output modes. It runs on
+the RTL in ``make test``, and the gate-level runs have not been repeated on
+the block with the look-ahead unit.
 
 ``test_reset_x`` holds ``rst_n`` low for four cycles, checks that ready,
 ``pready`` and both ``tvalid`` are low in reset and until the block has left
@@ -903,36 +907,23 @@ the RTL too, also from unknown values, with ``make rtl-reset_x``.
 Known failures
 --------------
 
-``dv/known_failures.txt`` lists five tests, which are also in the README's
+``dv/known_failures.txt`` lists one test, which is also in the README's
 known issues. ``make test``, ``make measure``, ``make coverage`` and the
 other targets that run top-level modules read the list, so a listed failure
 does not fail them, and the results check reports a listed test that passes.
-``make unit-NAME`` does not read it, so ``make unit-rotate`` fails on
-``soft_lookahead_descent``.
+``make unit-NAME`` does not read it.
 
 ============================= ================= ==============================================
 test                          target            reason
 ============================= ================= ==============================================
-``test_latency_stall_stamps`` ``top-latency``   An RE that waits at the dispatcher for a
-                                                context while a cap broadcast lowers its
-                                                finish-by time keeps the grant formed before
-                                                the broadcast, so 65 held REs show an
-                                                untrimmed grant where at most 64 can.
-``test_decoder_stall``        ``top-soft``      Eleven REs (nine hard, two soft) released
-                                                together after the decoder stall end at
-                                                their finish-by time 1
-                                                or 2 nodes short of a trimmed grant, because
-                                                the trim at dispatch does not count the
-                                                set-up turns of a loaded context.
-``test_reduced_soft_ber``     ``top-targets``   Soft REs take the slice descent with the soft
-                                                leaf, because the study's look-ahead descent
-                                                and the full-metric descent both lengthened
-                                                rotation past what the rate target allows,
-                                                and their budgeted a posteriori BER is 3.25
-                                                times that of unlimited search against 1.15
-                                                (2.821e-3 against 8.681e-4 over 384 REs).
-``test_soft_ber``             ``measure``       The same miss at full size, 4.87 times
-                                                (``make measure HSD_FULL=1``, README).
-``soft_lookahead_descent``    ``unit-rotate``   The test checks the study's look-ahead
-                                                descent, which is not in rotation.
+``test_soft_ber``             ``measure``       With the look-ahead unit the budgeted a
+                                                posteriori BER at full size is 1.47 times
+                                                that of unlimited search against 1.15
+                                                (1.219e-3 against 8.267e-4 over 2,016 REs,
+                                                ``make measure HSD_FULL=1``, README).
 ============================= ================= ==============================================
+
+The four tests listed before the look-ahead unit and the set-up skip now
+pass: ``test_reduced_soft_ber`` (1.00 times at reduced size),
+``soft_lookahead_descent`` in the rotation testbench, and the dispatcher's
+grant checks of ``test_latency_stall_stamps`` and ``test_decoder_stall``.
