@@ -14,6 +14,7 @@ JOBS = {
     "dispatch": ["prove", "total", "cover"],
     "bound": ["prove", "cover"],
     "arb": ["prove", "cover"],
+    "lookahead": ["bmc", "cover"],
 }
 MUTANT_TASK = "catch"
 
@@ -91,6 +92,27 @@ MUTANTS = [
     ("arb", "rtl/hsd_llr_arb.sv",
      "grant_q <= win_valid_q && !grant_q;",
      "grant_q <= win_valid_q;"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "free_q <= held_next < HELD_W'(RECORDS);",
+     "free_q <= held_next <= HELD_W'(RECORDS);"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "assign rec_close = in_take && ingest_la_re.tag.last_in_group;",
+     "assign rec_close = in_take && (ingest_la_re.tag.last_in_group || ingest_la_re.tag.erased);"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "if (rec_close && intake_rec_q == LA_REC_W'(r)) begin",
+     "if (1'b0) begin"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "assign head_needs_ord = !head.token || head.last;",
+     "assign head_needs_ord = !head.token;"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "assign head_order = ord_ok_q[head.rec] ? ord_q[head.rec] : qr_la_ord.order;",
+     "assign head_order = ord_q[head.rec];"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "unit_count_q < (ENTRY_W + 1)'(ENTRIES)",
+     "unit_count_q <= (ENTRY_W + 1)'(ENTRIES)"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "chain_valid && path_count_q == '0 && !read_pend_q && !out_valid_q;",
+     "chain_valid && path_count_q == '0 && !read_pend_q;"),
 ]
 
 
