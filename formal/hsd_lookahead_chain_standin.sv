@@ -2,7 +2,9 @@
 module hsd_lookahead_chain
   import hsd_pkg::*;
   import hsd_lookahead_pkg::*;
-(
+#(
+    parameter int unsigned LATENCY = LA_CHAIN_LATENCY
+) (
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        frame_chain_valid,
@@ -15,11 +17,6 @@ module hsd_lookahead_chain
 );
 
   localparam int unsigned ID_W = AMP_W;
-
-  // The unit takes a path whenever the chain's valid comes and never counts
-  // the chain's cycles, so the stand-in is shorter than LA_CHAIN_LATENCY to
-  // let the bounded check see many paths leave.
-  localparam int unsigned LATENCY = 3;
 
   // The path of a searched RE holds, level by level, the identities that the
   // intake saw (channel word, diagonal) and that the chain sees (G above the

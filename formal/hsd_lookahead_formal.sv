@@ -24,6 +24,16 @@ module hsd_lookahead_formal
   localparam int unsigned ID_W = AMP_W;
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = ENTRY_W + 2;
+
+  // The unit takes a path whenever the chain's valid comes and never counts
+  // the chain's cycles, so the check of a path FIFO fault runs with a
+  // shorter chain to reach its paths sooner.
+`ifdef HSD_FORMAL_SHORT_CHAIN
+  localparam int unsigned CHAIN_STAGES = 3;
+  defparam u_dut.u_chain.LATENCY = CHAIN_STAGES;
+`else
+  localparam int unsigned CHAIN_STAGES = LA_CHAIN_LATENCY;
+`endif
   localparam int unsigned HELD_W = $clog2(RECORDS + 1);
 
   // RESET
@@ -78,6 +88,7 @@ module hsd_lookahead_formal
   logic [ID_W-1:0] chain_closed_q;
   logic [ENTRIES-1:0] erased_q;
   logic [ENTRIES-1:0] last_q;
+  logic [ENTRIES-1:0][ID_W-1:0] grp_q;
 
   assign in_fire = ingest_la_valid && la_ingest_ready;
   assign out_fire = la_rotate_valid && rotate_la_ready;
@@ -127,7 +138,9 @@ module hsd_lookahead_formal
     if (!rst_n) begin
       erased_q <= '0;
       last_q   <= '0;
+      grp_q    <= '0;
     end else if (in_fire) begin
+      grp_q[in_count_q[ENTRY_W-1:0]]    <= closed_q;
       erased_q[in_count_q[ENTRY_W-1:0]] <= ingest_la_re.tag.erased;
       last_q[in_count_q[ENTRY_W-1:0]]   <= ingest_la_re.tag.last_in_group;
     end
@@ -247,9 +260,24 @@ module hsd_lookahead_formal
     end
   end
 
+  // Path of a searched RE as the stand-ins build it
+  function automatic la_path_t identity_path(input logic [COUNT_W-1:0] k, input logic [ID_W-1:0] id);
+    la_path_t path;
+    path = '0;
+    path.seq = SEQ_W'(k);
+    path.path[1].i = amp_t'(id);
+    path.path[1].q = amp_t'(id);
+    path.path[2].i = amp_t'(id);
+    path.path[2].q = amp_t'(id);
+    path.path[3].i = amp_t'(id);
+    path.path[3].q = amp_t'({1'b1, id[3:0]});
+    return path;
+  endfunction
+
   // TRACKED RE
-  // One searched RE, picked freely when it is taken, with its group's
-  // identity. Its path must carry that identity from every read of its record.
+  // One searched RE at a time, picked freely when it is taken, with its
+  // group's identity. Its path must carry that identity from every read of
+  // its record. Once the path has left, another RE can be picked.
   logic tracked_q;
   logic [COUNT_W-1:0] track_seq_q;
   logic [ID_W-1:0] track_id_q;
@@ -261,6 +289,8 @@ module hsd_lookahead_formal
       tracked_q   <= 1'b0;
       track_seq_q <= '0;
       track_id_q  <= '0;
+    end else if (track_out) begin
+      tracked_q <= 1'b0;
     end else if (pick && in_fire && !ingest_la_re.tag.erased && !tracked_q) begin
       tracked_q   <= 1'b1;
       track_seq_q <= in_count_q;
@@ -268,16 +298,7 @@ module hsd_lookahead_formal
     end
   end
 
-  always_comb begin
-    track_path = '0;
-    track_path.seq = SEQ_W'(track_seq_q);
-    track_path.path[1].i = amp_t'(track_id_q);
-    track_path.path[1].q = amp_t'(track_id_q);
-    track_path.path[2].i = amp_t'(track_id_q);
-    track_path.path[2].q = amp_t'(track_id_q);
-    track_path.path[3].i = amp_t'(track_id_q);
-    track_path.path[3].q = amp_t'({1'b1, track_id_q[3:0]});
-  end
+  assign track_path = identity_path(track_seq_q, track_id_q);
 
   assign track_out = out_fire && tracked_q && la_rotate_path.seq == SEQ_W'(track_seq_q);
 
@@ -359,6 +380,235 @@ module hsd_lookahead_formal
       c_path_stored : cover (u_dut.path_count_q != '0);
       c_unit_full : cover (ingest_la_valid && in_flight == COUNT_W'(ENTRIES));
       c_tracked_out : cover (track_out);
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // Every RE in the unit sits between two of the counts below, in order, so
+  // each stage and entry can be matched with the RE that it holds.
+  localparam int unsigned PRE_STAGES = LA_PRE_LATENCY;
+  localparam int unsigned PRE_QUEUE = 2 ** $clog2(LA_PRE_LATENCY / 2 + 1);
+  localparam int unsigned PRE_W = $clog2(PRE_QUEUE);
+  localparam int unsigned WIDE_W = COUNT_W + 2;
+
+  logic [COUNT_W-1:0] due_count_q;
+  logic [COUNT_W-1:0] chain_out_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_count_q       <= '0;
+      chain_out_count_q <= '0;
+    end else begin
+      due_count_q       <= due_count_q + COUNT_W'(u_dut.pre_due);
+      chain_out_count_q <= chain_out_count_q + COUNT_W'(u_dut.chain_valid);
+    end
+  end
+
+  // Expected contents of the RE with number k
+  function automatic la_path_t expected_path(input logic [COUNT_W-1:0] k,
+                                             input logic [ENTRIES-1:0] erased,
+                                             input logic [ENTRIES-1:0][ID_W-1:0] grp);
+    la_path_t path;
+    path = identity_path(k, grp[k[ENTRY_W-1:0]]);
+    if (erased[k[ENTRY_W-1:0]]) begin
+      path.path = '0;
+    end
+    return path;
+  endfunction
+
+  function automatic logic bundle_ok(input la_bundle_t word, input logic [COUNT_W-1:0] k,
+                                     input logic [ENTRIES-1:0] erased,
+                                     input logic [ENTRIES-1:0][ID_W-1:0] grp);
+    logic [ID_W-1:0] id;
+    id = grp[k[ENTRY_W-1:0]];
+    if (word.seq != SEQ_W'(k)) return 1'b0;
+    if (erased[k[ENTRY_W-1:0]]) begin
+      return word.z[0].re[ID_W-1:0] == '0 && word.z[0].im[ID_W-1:0] == '0 && word.qm == '0;
+    end
+    return word.z[0].re[ID_W-1:0] == id && word.z[0].im[ID_W-1:0] == id && word.qm == id[3:0];
+  endfunction
+
+  logic [COUNT_W-1:0] at_intake;
+  logic [COUNT_W-1:0] at_buffer;
+  logic [COUNT_W-1:0] at_chain;
+  logic [COUNT_W-1:0] at_fifo;
+  logic [ID_W-1:0] open_groups;  // taken and not yet closed at the chain
+  logic [ID_W-1:0] intake_groups;  // closed at the intake, not at the chain
+
+  assign at_intake = in_count_q - due_count_q;
+  assign at_buffer = due_count_q - chain_count_q;
+  assign at_chain = chain_count_q - chain_out_count_q;
+  assign at_fifo = chain_out_count_q - out_count_q;
+  assign open_groups = takes_q - chain_closed_q;
+  assign intake_groups = closed_q - chain_closed_q;
+
+  logic h_counts;
+  logic h_pre;
+  logic h_queue;
+  logic h_buffer;
+  logic h_chain;
+  logic h_fifo;
+  logic h_records;
+  logic h_groups;
+
+  always_comb begin
+    logic [COUNT_W-1:0] k;
+    logic [COUNT_W-1:0] j;
+    logic [ID_W-1:0] g;
+    la_bundle_t word;
+
+    // Counts
+    h_counts = WIDE_W'(at_intake) + WIDE_W'(at_buffer) + WIDE_W'(at_chain) + WIDE_W'(at_fifo)
+               == WIDE_W'(in_flight)
+               && in_flight <= COUNT_W'(ENTRIES)
+               && u_dut.unit_count_q == (ENTRY_W + 1)'(in_flight)
+               && u_dut.took_q == u_dut.due_q[0] && took_q == u_dut.due_q[0]
+               && (first_q || u_dut.run_q)
+               && u_dut.intake_rec_q == LA_REC_W'(closed_q % RECORDS);
+
+    // Intake delay line and its stand-in, oldest at the top
+    h_pre = (u_dut.due_q[PRE_STAGES-1:1] & u_dut.due_q[PRE_STAGES-2:0]) == '0;
+    k = due_count_q;
+    for (int s = PRE_STAGES - 1; s >= 0; s--) begin
+      if (u_dut.due_q[s]) begin
+        if (u_dut.u_pre.valid_q[s] != !erased_q[k[ENTRY_W-1:0]]) h_pre = 1'b0;
+        if (u_dut.u_pre.carry_q[s].seq != SEQ_W'(k)) h_pre = 1'b0;
+        if (!erased_q[k[ENTRY_W-1:0]]
+            && (u_dut.u_pre.carry_q[s].channel != grp_q[k[ENTRY_W-1:0]]
+                || u_dut.u_pre.carry_q[s].diag != grp_q[k[ENTRY_W-1:0]]
+                || u_dut.u_pre.carry_q[s].sh != grp_q[k[ENTRY_W-1:0]][3:0])) h_pre = 1'b0;
+        k = k + 1'b1;
+      end else if (u_dut.u_pre.valid_q[s]) begin
+        h_pre = 1'b0;
+      end
+    end
+    if (k != in_count_q) h_pre = 1'b0;
+
+    // Control queue beside the intake
+    h_queue = u_dut.pre_rd_q == PRE_W'(due_count_q)
+              && u_dut.pre_wr_q == PRE_W'(in_count_q);
+    for (int e = 0; e < PRE_QUEUE; e++) begin
+      j = COUNT_W'((e - int'(due_count_q)) % PRE_QUEUE);
+      k = due_count_q + j;
+      if (j < at_intake) begin
+        if (u_dut.pre_ctl_q[e].seq != SEQ_W'(k)
+            || u_dut.pre_ctl_q[e].ticket.token != erased_q[k[ENTRY_W-1:0]]
+            || u_dut.pre_ctl_q[e].ticket.last != last_q[k[ENTRY_W-1:0]]
+            || u_dut.pre_ctl_q[e].ticket.rec != LA_REC_W'(grp_q[k[ENTRY_W-1:0]] % RECORDS))
+          h_queue = 1'b0;
+      end
+    end
+
+    // Bundle buffer, entry k mod ENTRIES holds RE k
+    h_buffer = u_dut.buf_wr_q == ENTRY_W'(due_count_q) && u_dut.buf_rd_q == ENTRY_W'(chain_count_q)
+               && u_dut.buf_count_q == (ENTRY_W + 1)'(at_buffer)
+               && u_dut.issued_q == u_dut.u_chain.valid_q[0]
+               && (!u_dut.head_ready_q || at_buffer != '0);
+    for (int e = 0; e < ENTRIES; e++) begin
+      j = COUNT_W'((e - int'(chain_count_q)) % ENTRIES);
+      k = chain_count_q + j;
+      word = u_dut.u_bundle.g_model.mem[e];
+      if (j < at_buffer) begin
+        if (u_dut.ticket_q[e].token != erased_q[e] || u_dut.ticket_q[e].last != last_q[e]
+            || u_dut.ticket_q[e].rec != LA_REC_W'(grp_q[e] % RECORDS)
+            || !bundle_ok(word, k, erased_q, grp_q))
+          h_buffer = 1'b0;
+      end
+    end
+    if (u_dut.head_ready_q && !bundle_ok(u_dut.buf_rdata, chain_count_q, erased_q, grp_q))
+      h_buffer = 1'b0;
+
+    // Chain stand-in, oldest at the top
+    h_chain = CHAIN_STAGES < 2
+              || (u_dut.u_chain.valid_q[CHAIN_STAGES-1:1] & u_dut.u_chain.valid_q[CHAIN_STAGES-2:0]) == '0;
+    k = chain_out_count_q;
+    for (int s = CHAIN_STAGES - 1; s >= 0; s--) begin
+      if (u_dut.u_chain.valid_q[s]) begin
+        if (u_dut.u_chain.path_q[s] != expected_path(k, erased_q, grp_q)) h_chain = 1'b0;
+        k = k + 1'b1;
+      end
+    end
+    if (k != chain_count_q) h_chain = 1'b0;
+
+    // Path FIFO: the output register, a read in flight, then the stored paths
+    h_fifo = WIDE_W'(at_fifo) == WIDE_W'(u_dut.path_count_q) + WIDE_W'(u_dut.read_pend_q)
+                                + WIDE_W'(u_dut.out_valid_q)
+             && !(u_dut.read_pend_q && u_dut.out_valid_q)
+             && u_dut.path_wr_q - u_dut.path_rd_q == ENTRY_W'(u_dut.path_count_q)
+             && (!u_dut.out_valid_q || u_dut.out_q == expected_path(out_count_q, erased_q, grp_q))
+             && (!u_dut.read_pend_q
+                 || u_dut.path_rdata == expected_path(out_count_q, erased_q, grp_q));
+    for (int e = 0; e < ENTRIES; e++) begin
+      j = COUNT_W'(e);
+      k = out_count_q + COUNT_W'(u_dut.out_valid_q) + COUNT_W'(u_dut.read_pend_q) + j;
+      if (j < COUNT_W'(u_dut.path_count_q)
+          && u_dut.u_path.g_model.mem[ENTRY_W'(u_dut.path_rd_q + ENTRY_W'(e))]
+             != expected_path(k, erased_q, grp_q))
+        h_fifo = 1'b0;
+    end
+
+    // Records: the open groups hold consecutive records
+    h_records = open_groups <= ID_W'(RECORDS) && intake_groups <= open_groups
+                && u_dut.held_q == HELD_W'(open_groups) && held == HELD_W'(open_groups)
+                && u_dut.free_q == (!first_q && open_groups < ID_W'(RECORDS));
+    for (int unsigned rr = 0; rr < RECORDS; rr++) begin
+      g = chain_closed_q + ID_W'((rr - chain_closed_q) % RECORDS);
+      if (in_use_q[rr] != ((g - chain_closed_q) < open_groups)) h_records = 1'b0;
+      if (in_use_q[rr] && rec_id_q[rr] != g) h_records = 1'b0;
+      if (channel_due_q[rr] != (in_use_q[rr] && !channel_done_q[rr])) h_records = 1'b0;
+      if (order_due_q[rr] != (in_use_q[rr] && !order_done_q[rr])) h_records = 1'b0;
+      if (in_use_q[rr] && (g - chain_closed_q) < intake_groups && !channel_done_q[rr]) h_records = 1'b0;
+      if (u_dut.chan_ok_q[rr]
+          != (in_use_q[rr] && channel_done_q[rr] && !((g - chain_closed_q) < intake_groups)))
+        h_records = 1'b0;
+      if (u_dut.ord_ok_q[rr] != (in_use_q[rr] && order_done_q[rr])) h_records = 1'b0;
+      if (in_use_q[rr] && channel_done_q[rr]
+          && (u_dut.sh_q[rr] != g[3:0] || u_dut.h_q[rr][0][0].re[ID_W-1:0] != g
+              || u_dut.gram_q[rr].diag[0][ID_W-1:0] != g
+              || u_dut.gram_q[rr].upper[0].re != LA_GC_W'(g)))
+        h_records = 1'b0;
+      if (in_use_q[rr] && order_done_q[rr]
+          && $bits(order_t)'(u_dut.ord_q[rr]) % (1 << ID_W) != 32'(g))
+        h_records = 1'b0;
+    end
+
+    // Groups of the REs in the unit, and the track
+    h_groups = in_flight == '0 ? chain_closed_q == closed_q : 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      j = COUNT_W'(e);
+      k = out_count_q + j;
+      if (j < in_flight) begin
+        if (j + 1'b1 < in_flight) begin
+          if (grp_q[ENTRY_W'(k + 1'b1)] != grp_q[k[ENTRY_W-1:0]] + ID_W'(last_q[k[ENTRY_W-1:0]]))
+            h_groups = 1'b0;
+        end else if (grp_q[k[ENTRY_W-1:0]] + ID_W'(last_q[k[ENTRY_W-1:0]]) != closed_q) begin
+          h_groups = 1'b0;
+        end
+        if (k == chain_count_q && grp_q[k[ENTRY_W-1:0]] != chain_closed_q) h_groups = 1'b0;
+        if ((k - out_count_q) >= (chain_count_q - out_count_q)
+            && (!erased_q[k[ENTRY_W-1:0]] || last_q[k[ENTRY_W-1:0]])
+            && !((grp_q[k[ENTRY_W-1:0]] - chain_closed_q) < open_groups
+                 && channel_done_q[grp_q[k[ENTRY_W-1:0]] % RECORDS]))
+          h_groups = 1'b0;
+      end
+    end
+    if (chain_count_q == in_count_q && chain_closed_q != closed_q) h_groups = 1'b0;
+    if (tracked_q
+        && !((track_seq_q - out_count_q) < in_flight && !erased_q[track_seq_q[ENTRY_W-1:0]]
+             && grp_q[track_seq_q[ENTRY_W-1:0]] == track_id_q))
+      h_groups = 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      h_count_order : assert (h_counts);
+      h_intake_line : assert (h_pre);
+      h_intake_queue : assert (h_queue);
+      h_bundle_buffer : assert (h_buffer);
+      h_chain_line : assert (h_chain);
+      h_path_fifo : assert (h_fifo);
+      h_record_state : assert (h_records);
+      h_re_groups : assert (h_groups);
     end
   end
 

@@ -1,29 +1,34 @@
 [tasks]
-bmc
-cover
-catch
+prove main
+cover main
+catch main
+catch_fifo
 
 [options]
-bmc: mode bmc
+prove: mode prove
 cover: mode cover
 catch: mode bmc
-bmc: depth 36
-cover: depth 36
-catch: depth 32
+catch_fifo: mode bmc
+prove: depth 2
+cover: depth 56
+catch: depth 24
+catch_fifo: depth 30
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 catch: abc bmc3
+catch_fifo: abc bmc3
 
 [script]
-read_slang hsd_pkg.sv hsd_lookahead_pkg.sv hsd_ram_1r1w.sv hsd_lookahead_pre_standin.sv hsd_lookahead_chain_standin.sv hsd_lookahead.sv hsd_lookahead_formal.sv --top hsd_lookahead_formal
+main: read_slang hsd_pkg.sv hsd_lookahead_pkg.sv hsd_ram_1r1w.sv hsd_lookahead_pre_standin.sv hsd_lookahead_chain_standin.sv hsd_lookahead.sv hsd_lookahead_formal.sv --top hsd_lookahead_formal
+catch_fifo: read_slang -D HSD_FORMAL_SHORT_CHAIN hsd_pkg.sv hsd_lookahead_pkg.sv hsd_ram_1r1w.sv hsd_lookahead_pre_standin.sv hsd_lookahead_chain_standin.sv hsd_lookahead.sv hsd_lookahead_formal.sv --top hsd_lookahead_formal
 prep -top hsd_lookahead_formal
 opt -full
 opt_mem
 opt_clean
-cover: memory_map
-cover: opt -full
+memory_map
+opt -full
 
 [files]
 rtl/hsd_pkg.sv

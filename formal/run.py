@@ -14,7 +14,7 @@ JOBS = {
     "dispatch": ["prove", "total", "cover"],
     "bound": ["prove", "cover"],
     "arb": ["prove", "cover"],
-    "lookahead": ["bmc", "cover"],
+    "lookahead": ["prove", "cover"],
 }
 MUTANT_TASK = "catch"
 
@@ -25,7 +25,9 @@ TASK_ORDER = {"total": 0, "prove": 1, "catch_empty": 2}
 # Planted faults, each applied to a copy of the RTL, that must make the proof
 # fail, with the bounded task that shows it when that is not catch. A fault
 # seen only near an empty pool needs more than 20 steps from reset at a
-# ceiling of 512, so catch_empty checks the last step alone.
+# ceiling of 512, so catch_empty checks the last step alone. A fault of the
+# look-ahead's path FIFO shows only once paths leave the chain, so
+# catch_fifo checks it with a shorter stand-in chain.
 MUTANTS = [
     ("rob", "rtl/hsd_rob.sv",
      "&& !(llr_rob_valid && (write_bank == read_bank));",
@@ -112,7 +114,8 @@ MUTANTS = [
      "unit_count_q <= (ENTRY_W + 1)'(ENTRIES)"),
     ("lookahead", "rtl/hsd_lookahead.sv",
      "chain_valid && path_count_q == '0 && !read_pend_q && !out_valid_q;",
-     "chain_valid && path_count_q == '0 && !read_pend_q;"),
+     "chain_valid && path_count_q == '0 && !read_pend_q;",
+     "catch_fifo"),
 ]
 
 
