@@ -30,7 +30,8 @@ target       what it runs                                          how it fails
 ``measure``  the requirements' figures (``HSD_FULL=1`` full size)  any target missed whose test is
                                                                    not listed as known
 ``formal``   SymbiYosys proofs of the reorder buffer, the pool,    a proof that does not pass
-             the tail rule's tests and the completion arbiter
+             the tail rule's tests, the completion arbiter and
+             the look-ahead unit's order
 ``coverage`` the same cocotb tests on Verilator with coverage      below 90% lines or branches
 ``mutants``  planted faults on copies of the RTL                   a mutant that survives
 ``pnr``      layout of every unit at both corners, and its proof   a missed figure or proof, an
@@ -330,19 +331,21 @@ every RE. What they state of an engine, a need of at most ``C - g`` for the
 context that asks, is checked in simulation by the engine checker's
 ``topup_request_rule``. Properties named ``h_`` are induction invariants.
 
-======== ===== =========== ===== ======================== ================
-unit     task  method      depth size                     result
-======== ===== =========== ===== ======================== ================
-rob      prove k-induction 4     full                     pass
-rob      cover bmc         12    full                     4 of 4 reached
-dispatch prove k-induction 10    POOL_MAX 512 to 4,095    pass
-dispatch total k-induction 1     POOL_MAX 512 to 4,095    pass
-dispatch cover bmc         30    POOL_MAX 512 to 4,095    17 of 17 reached
-bound    prove k-induction 4     full                     pass
-bound    cover bmc         6     full                     4 of 4 reached
-arb      prove k-induction 4     4 requesters, 4-bit ages pass
-arb      cover bmc         8     4 requesters, 4-bit ages 5 of 5 reached
-======== ===== =========== ===== ======================== ================
+========= ===== =========== ===== ======================== ================
+unit      task  method      depth size                     result
+========= ===== =========== ===== ======================== ================
+rob       prove k-induction 4     full                     pass
+rob       cover bmc         12    full                     4 of 4 reached
+dispatch  prove k-induction 10    POOL_MAX 512 to 4,095    pass
+dispatch  total k-induction 1     POOL_MAX 512 to 4,095    pass
+dispatch  cover bmc         30    POOL_MAX 512 to 4,095    17 of 17 reached
+bound     prove k-induction 4     full                     pass
+bound     cover bmc         6     full                     4 of 4 reached
+arb       prove k-induction 4     4 requesters, 4-bit ages pass
+arb       cover bmc         8     4 requesters, 4-bit ages 5 of 5 reached
+lookahead prove k-induction 2     2 records, 4 entries     pass
+lookahead cover bmc         56    2 records, 4 entries     8 of 8 reached
+========= ===== =========== ===== ======================== ================
 
 Every formal property is listed below with its proof and its concurrent twin
 in the bound checker. A k-induction proof holds at every depth, and the depth
@@ -464,6 +467,44 @@ than half the range
 ``c_oldest_overtaken``      bmc 8, step 3     ``c_oldest_overtaken``
 ``c_full_wait``             bmc 8, step 4     ``c_full_wait``
 ``c_all_offers``            bmc 8, step 2     none
+lookahead: QR takes only    assumption        ``take_only_when_free``
+while ``la_qr_free`` high
+lookahead: each part of a   assumption        ``channel_written_once``     and ``order_written_once``
+take written once, later
+lookahead: offer held until assumption        ``re_held_until_ready``
+taken
+lookahead: n-th RE carries  assumption        none                         a device of the harness, the unit only
+sequence number n                                                          carries the number
+``a_quiet_after_reset``     k-induction 2     ``nothing_moves_in_reset``   the twin covers reset, not the cycle after
+``a_no_path_in_reset``      k-induction 2     ``nothing_moves_in_reset``
+``a_free_exact``            k-induction 2     missing                      ``records_full_means_wait`` holds one
+                                                                           direction
+``a_take_free_record``      k-induction 2     ``take_of_free_record``
+``a_intake_after_channel``  k-induction 2     see notes                    ``pair_with_written_channel``
+``a_chain_after_order``     k-induction 2     missing                      ``free_after_both_writes`` holds it for
+                                                                           the last RE
+``a_token_passes``          k-induction 2     missing
+``a_re_passes``             k-induction 2     missing
+``a_chain_in_order``        k-induction 2     missing
+``a_chain_token``           k-induction 2     missing
+``a_chain_pairs``           k-induction 2     none                         identities of the stand-ins, the unit
+                                                                           testbench compares paths with the model
+``a_path_in_order``         k-induction 2     ``path_in_order``
+``a_path_of_re``            k-induction 2     missing
+``a_token_path_zero``       k-induction 2     ``path_zero_above_layers``
+``a_track_path``            k-induction 2     none                         tracked RE, a device of the harness
+``a_path_held``             k-induction 2     ``path_held_until_ready``
+``a_within_depth``          k-induction 2     ``unit_within_depth``
+``h_count_order`` to        k-induction 2     none                         eight invariants on the unit's stages,
+``h_re_groups``                                                            its records and the harness
+``c_token_without_record``  bmc 56, step 2    none
+``c_records_full``          bmc 56, step 4    ``qr_waits_cover``
+``c_unit_full``             bmc 56, step 9    ``unit_full_cover``
+``c_order_at_issue``        bmc 56, step 20   none
+``c_erased_last_closes``    bmc 56, step 20   ``erased_last_cover``        the twin covers the intake
+``c_record_reused``         bmc 56, step 21   none
+``c_tracked_out``           bmc 56, step 51   none
+``c_path_stored``           bmc 56, step 52   none
 =========================== ================= ============================ ==========================================
 
 The tail rule is proved on the bound unit alone. Every input is free in
@@ -511,7 +552,75 @@ test plan reads the third rule of the completion order. The checker
 ``hsd_llr_arb_chk`` carries every property and assumption as a concurrent
 twin.
 
-``make formal`` also plants twenty-one faults in copies of the RTL, and each
+The look-ahead unit's order is proved on the unit at two records and four
+entries (its parameters ``RECORDS`` and ``ENTRIES``), by k-induction of
+length 2 with Bitwuzla. The intake and the chain are replaced by stand-ins
+with the same ports and latencies (``hsd_lookahead_pre_standin.sv`` and
+``hsd_lookahead_chain_standin.sv`` in ``formal/``), which carry identities
+instead of arithmetic. Both stand-ins also reset their data, which the real
+pipelines do not.
+
+QR writes its take's number modulo 32 into the exponent, the first channel
+word, the first diagonal entry, the entry of G above it and the order. The
+intake's stand-in copies what it reads of the record into the bundle. The
+chain's stand-in puts into a searched RE's path the sequence number, the
+identities read at the intake and those of G and the order read at the
+chain. A token's path is zero. The harness plays QR, ingest and rotation:
+
+* QR takes a record only while ``la_qr_free`` is high, the n-th take takes
+  record n mod ``RECORDS``, and each take's channel part and order are
+  written once, in any later cycle and in any order across records.
+* Ingest offers REs in order and holds an offer until it is taken. The n-th
+  RE taken carries sequence number n modulo 16, which tells apart every RE
+  that the unit can hold. Any RE can be erased or last in its group, so a run
+  of erased REs without a last RE stands for a group that never reached QR.
+* Rotation's ready is free in every cycle.
+
+The harness counts groups by their last RE, so the group of an RE that
+needs a record is the number of last REs ahead of it, and that group's take
+has the same number. A record is in use from its take until its group's last
+RE enters the chain. The properties require that:
+
+* ``la_qr_free`` is low in reset and in the cycle after it, and from then on
+  high exactly when fewer than ``RECORDS`` records are in use, and a take
+  never finds its record in use (``a_free_exact``, ``a_take_free_record``);
+* an RE that needs a record is taken only once its own take's channel part
+  is written, and reaches the chain only with its own take's order written
+  before or in that cycle (``a_intake_after_channel``,
+  ``a_chain_after_order``);
+* an erased RE that is not last is taken whenever the unit has room, whatever
+  the records hold, and so is an RE whose channel part is in
+  (``a_token_passes``, ``a_re_passes``);
+* REs reach the chain in order, each with its own token flag and, when
+  searched, every identity of its own take (``a_chain_in_order``,
+  ``a_chain_token``, ``a_chain_pairs``);
+* paths leave in order, one for each RE taken, held while rotation waits and
+  zero for a token, and the unit never holds more than ``ENTRIES`` REs
+  (``a_path_in_order``, ``a_path_of_re``, ``a_path_held``,
+  ``a_token_path_zero``, ``a_within_depth``);
+* the path of a searched RE, picked freely when it is taken, carries its own
+  take's identity from every read of its record (``a_track_path``).
+
+The induction rests on eight invariants. The harness counts the REs at each
+boundary of the unit (taken, out of the intake, into the chain, out of the
+chain, taken by rotation), and each invariant matches every stage of the
+intake's delay line and its stand-in, every entry of the control queue, the
+bundle buffer and the path FIFO, every stage of the chain's stand-in, the
+output register and the reads in flight with the RE that it holds, and the
+flags and contents of every record with the groups in use. The proof took
+56 s. Yices in smtbmc had not finished the same induction step after ten
+minutes, and ABC's pdr without the invariants had proved 3 of the 17
+assertions after four. The cover task reaches every cover within 56 steps
+from reset. Both records are taken, freed and taken again, the unit fills its
+four entries, an erased last RE closes its group, an order comes in the cycle
+of its RE's issue and the first path leaves at step 51.
+
+Eight of the properties have no twin in ``hsd_lookahead_chk`` yet (table
+above), so simulation does not check them. The identities of
+``a_chain_pairs`` and ``a_track_path`` exist only in the stand-ins. In
+simulation the unit testbench compares every path with the model instead.
+
+``make formal`` also plants twenty-eight faults in copies of the RTL, and each
 must fail: a read clash compared with ``!=``, a free that clears every slot,
 a top-up that leaves P unchanged, a top-up sized before the completion and
 the dispatch, a top-up from an empty pool, two engines served at once, a
@@ -522,7 +631,12 @@ radius that keeps the clip radius, a switch one node late, a pending test
 that ignores the radius, a switch of the leaf level, and in the arbiter a
 grant in two cycles in a row, a grant to the youngest offer, equal ages won
 by the higher requester, ages compared without the wrap and no further
-grant while offers wait. Each fault runs as a
+grant while offers wait, and in the look-ahead unit a free flag one record
+late, tokens that move the intake to the next record, a channel that stays
+open after its group's last RE, an erased last RE that goes to the chain
+without its order, an order written in the cycle of issue that is not taken
+from QR, a limit of the unit one RE high and a path that passes the output
+register while it holds. Each fault runs as a
 bounded check from reset (task ``catch``) to the depth of its proof, so it
 counts as caught only with a trace from reset, never by a failed induction
 step alone, which may start from an unreachable state. Two faults, the
@@ -533,7 +647,15 @@ pass step 10 in four minutes, so their task ``catch_empty`` checks the
 assertions at step 23 alone, and finds each fault there in about 90 s. The
 other faults fail within ten steps. The arbiter's task ``catch`` runs to
 depth 6, past its proof's 4, because the fault that stops further grants
-shows only at step 4. The trim limit beyond L and C, the cap
+shows only at step 4. The look-ahead's task ``catch`` runs ABC's bmc3 to
+depth 24, and its faults fail at steps 3 to 20. The path that passes the
+output register shows only once two paths have left the chain, after step
+51, so its task ``catch_fifo`` runs with a chain stand-in of 3 cycles, which
+the unit cannot tell from the real one because it counts none of the
+chain's cycles. It fails at step 24. The faults of the free flag, the limit,
+the late order and the stale order fail on ``a_free_exact``,
+``a_within_depth``, ``a_chain_after_order`` and ``a_chain_pairs``, and the
+other three on the invariants first. The trim limit beyond L and C, the cap
 table and the order in which engines are served are left to simulation.
 
 Four deliberate test bugs were planted in copies to show new twins, never in
@@ -589,7 +711,8 @@ uses neither.
   ``test_reduced_soft_ber``, ``test_soft_ber`` and the rotation test
   ``soft_lookahead_descent`` are known failures.
 
-The formal tasks were not extended to soft input. The pool's harness drives
+Apart from the look-ahead unit's order, the formal tasks were not extended
+to soft input. The pool's harness drives
 ``ingest_cap_seq``, the sequence number that matches a cap broadcast to its
 REs, as a free input, which the solver had already treated as free while the
 port was left undriven. It also wires the dispatcher's a priori write port
