@@ -356,7 +356,12 @@ passing, together with the planted
 faults below, all caught, in 18 minutes with two solvers at once (the make
 variable ``FORMAL_SOLVERS``, one per core unless set) on a machine shared
 with other jobs. The run of ``total`` took 1,016 s of that, the dispatcher's
-``prove`` 282 s and each task of the arbiter about 1 s. An assumption is a
+``prove`` 282 s and each task of the arbiter about 1 s. With the look-ahead's
+two tasks and seven faults added, ``make formal`` ran all eleven tasks,
+passing, and caught all twenty-eight faults in 9 minutes 50 s with two
+solvers, on the RTL with the look-ahead unit. Of that, ``total`` took 371 s,
+the dispatcher's ``prove`` 85 s, the look-ahead's ``prove`` 49 s and its
+``cover`` 18 s. An assumption is a
 property of the unit's environment, and its twin checks that environment in
 simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
@@ -607,8 +612,8 @@ chain, taken by rotation), and each invariant matches every stage of the
 intake's delay line and its stand-in, every entry of the control queue, the
 bundle buffer and the path FIFO, every stage of the chain's stand-in, the
 output register and the reads in flight with the RE that it holds, and the
-flags and contents of every record with the groups in use. The proof took
-56 s. Yices in smtbmc had not finished the same induction step after ten
+flags and contents of every record with the groups in use. The proof takes
+under a minute. Yices in smtbmc had not finished the same induction step after ten
 minutes, and ABC's pdr without the invariants had proved 3 of the 17
 assertions after four. The cover task reaches every cover within 56 steps
 from reset. Both records are taken, freed and taken again, the unit fills its
