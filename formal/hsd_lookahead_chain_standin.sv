@@ -48,10 +48,10 @@ module hsd_lookahead_chain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
-      path_q <= '0;
+      path_q  <= '0;
     end else begin
       valid_q <= {valid_q[LATENCY-2:0], frame_chain_valid};
-      path_q <= {path_q[LATENCY-2:0], path_in};
+      path_q  <= {path_q[LATENCY-2:0], path_in};
     end
   end
 

@@ -90,9 +90,9 @@ module hsd_lookahead_formal
   logic [ENTRIES-1:0] last_q;
   logic [ENTRIES-1:0][ID_W-1:0] grp_q;
 
-  assign in_fire = ingest_la_valid && la_ingest_ready;
-  assign out_fire = la_rotate_valid && rotate_la_ready;
-  assign in_needs = !ingest_la_re.tag.erased || ingest_la_re.tag.last_in_group;
+  assign in_fire   = ingest_la_valid && la_ingest_ready;
+  assign out_fire  = la_rotate_valid && rotate_la_ready;
+  assign in_needs  = !ingest_la_re.tag.erased || ingest_la_re.tag.last_in_group;
   assign in_flight = in_count_q - out_count_q;
 
   // Chain input, at the stand-in's ports
@@ -226,8 +226,8 @@ module hsd_lookahead_formal
   logic [ID_W-1:0] ord_id;
   logic [$bits(order_t)-1:0] ord_bits;
 
-  assign grp_id = rec_id_q[qr_la_grp.rec];
-  assign ord_id = rec_id_q[qr_la_ord.rec];
+  assign grp_id   = rec_id_q[qr_la_grp.rec];
+  assign ord_id   = rec_id_q[qr_la_ord.rec];
   assign ord_bits = qr_la_ord.order;
 
   always_ff @(posedge clk) begin
@@ -261,7 +261,8 @@ module hsd_lookahead_formal
   end
 
   // Path of a searched RE as the stand-ins build it
-  function automatic la_path_t identity_path(input logic [COUNT_W-1:0] k, input logic [ID_W-1:0] id);
+  function automatic la_path_t identity_path(input logic [COUNT_W-1:0] k,
+                                             input logic [ID_W-1:0] id);
     la_path_t path;
     path = '0;
     path.seq = SEQ_W'(k);
@@ -300,7 +301,7 @@ module hsd_lookahead_formal
 
   assign track_path = identity_path(track_seq_q, track_id_q);
 
-  assign track_out = out_fire && tracked_q && la_rotate_path.seq == SEQ_W'(track_seq_q);
+  assign track_out  = out_fire && tracked_q && la_rotate_path.seq == SEQ_W'(track_seq_q);
 
   // Output of the cycle before
   logic held_out_q;
@@ -375,8 +376,7 @@ module hsd_lookahead_formal
       c_record_reused : cover (qr_la_take && takes_q >= ID_W'(RECORDS));
       c_token_without_record : cover (in_fire && ingest_la_re.tag.erased && closed_q == takes_q);
       c_erased_last_closes : cover (chain_valid && chain_erased && chain_last);
-      c_order_at_issue :
-      cover (chain_valid && !chain_erased && !order_done_q[chain_rec]);
+      c_order_at_issue : cover (chain_valid && !chain_erased && !order_done_q[chain_rec]);
       c_path_stored : cover (u_dut.path_count_q != '0);
       c_unit_full : cover (ingest_la_valid && in_flight == COUNT_W'(ENTRIES));
       c_tracked_out : cover (track_out);
@@ -476,7 +476,8 @@ module hsd_lookahead_formal
         if (!erased_q[k[ENTRY_W-1:0]]
             && (u_dut.u_pre.carry_q[s].channel != grp_q[k[ENTRY_W-1:0]]
                 || u_dut.u_pre.carry_q[s].diag != grp_q[k[ENTRY_W-1:0]]
-                || u_dut.u_pre.carry_q[s].sh != grp_q[k[ENTRY_W-1:0]][3:0])) h_pre = 1'b0;
+                || u_dut.u_pre.carry_q[s].sh != grp_q[k[ENTRY_W-1:0]][3:0]))
+          h_pre = 1'b0;
         k = k + 1'b1;
       end else if (u_dut.u_pre.valid_q[s]) begin
         h_pre = 1'b0;
@@ -485,8 +486,7 @@ module hsd_lookahead_formal
     if (k != in_count_q) h_pre = 1'b0;
 
     // Control queue beside the intake
-    h_queue = u_dut.pre_rd_q == PRE_W'(due_count_q)
-              && u_dut.pre_wr_q == PRE_W'(in_count_q);
+    h_queue = u_dut.pre_rd_q == PRE_W'(due_count_q) && u_dut.pre_wr_q == PRE_W'(in_count_q);
     for (int e = 0; e < PRE_QUEUE; e++) begin
       j = COUNT_W'((e - int'(due_count_q)) % PRE_QUEUE);
       k = due_count_q + j;
@@ -511,7 +511,9 @@ module hsd_lookahead_formal
       if (j < at_buffer) begin
         if (u_dut.ticket_q[e].token != erased_q[e] || u_dut.ticket_q[e].last != last_q[e]
             || u_dut.ticket_q[e].rec != LA_REC_W'(grp_q[e] % RECORDS)
-            || !bundle_ok(word, k, erased_q, grp_q))
+            || !bundle_ok(
+                word, k, erased_q, grp_q
+            ))
           h_buffer = 1'b0;
       end
     end
@@ -536,14 +538,15 @@ module hsd_lookahead_formal
              && !(u_dut.read_pend_q && u_dut.out_valid_q)
              && u_dut.path_wr_q - u_dut.path_rd_q == ENTRY_W'(u_dut.path_count_q)
              && (!u_dut.out_valid_q || u_dut.out_q == expected_path(out_count_q, erased_q, grp_q))
-             && (!u_dut.read_pend_q
-                 || u_dut.path_rdata == expected_path(out_count_q, erased_q, grp_q));
+        && (!u_dut.read_pend_q || u_dut.path_rdata == expected_path(out_count_q, erased_q, grp_q));
     for (int e = 0; e < ENTRIES; e++) begin
       j = COUNT_W'(e);
       k = out_count_q + COUNT_W'(u_dut.out_valid_q) + COUNT_W'(u_dut.read_pend_q) + j;
       if (j < COUNT_W'(u_dut.path_count_q)
           && u_dut.u_path.g_model.mem[ENTRY_W'(u_dut.path_rd_q + ENTRY_W'(e))]
-             != expected_path(k, erased_q, grp_q))
+             != expected_path(
+              k, erased_q, grp_q
+          ))
         h_fifo = 1'b0;
     end
 
@@ -557,7 +560,8 @@ module hsd_lookahead_formal
       if (in_use_q[rr] && rec_id_q[rr] != g) h_records = 1'b0;
       if (channel_due_q[rr] != (in_use_q[rr] && !channel_done_q[rr])) h_records = 1'b0;
       if (order_due_q[rr] != (in_use_q[rr] && !order_done_q[rr])) h_records = 1'b0;
-      if (in_use_q[rr] && (g - chain_closed_q) < intake_groups && !channel_done_q[rr]) h_records = 1'b0;
+      if (in_use_q[rr] && (g - chain_closed_q) < intake_groups && !channel_done_q[rr])
+        h_records = 1'b0;
       if (u_dut.chan_ok_q[rr]
           != (in_use_q[rr] && channel_done_q[rr] && !((g - chain_closed_q) < intake_groups)))
         h_records = 1'b0;
@@ -567,8 +571,9 @@ module hsd_lookahead_formal
               || u_dut.gram_q[rr].diag[0][ID_W-1:0] != g
               || u_dut.gram_q[rr].upper[0].re != LA_GC_W'(g)))
         h_records = 1'b0;
-      if (in_use_q[rr] && order_done_q[rr]
-          && $bits(order_t)'(u_dut.ord_q[rr]) % (1 << ID_W) != 32'(g))
+      if (in_use_q[rr] && order_done_q[rr] && $bits(
+              order_t
+          )'(u_dut.ord_q[rr]) % (1 << ID_W) != 32'(g))
         h_records = 1'b0;
     end
 
@@ -579,7 +584,7 @@ module hsd_lookahead_formal
       k = out_count_q + j;
       if (j < in_flight) begin
         if (j + 1'b1 < in_flight) begin
-          if (grp_q[ENTRY_W'(k + 1'b1)] != grp_q[k[ENTRY_W-1:0]] + ID_W'(last_q[k[ENTRY_W-1:0]]))
+          if (grp_q[ENTRY_W'(k+1'b1)] != grp_q[k[ENTRY_W-1:0]] + ID_W'(last_q[k[ENTRY_W-1:0]]))
             h_groups = 1'b0;
         end else if (grp_q[k[ENTRY_W-1:0]] + ID_W'(last_q[k[ENTRY_W-1:0]]) != closed_q) begin
           h_groups = 1'b0;

@@ -49,11 +49,11 @@ module hsd_lookahead_pre
 
 
   always_comb begin
-    pre_frame_bundle          = '0;
-    pre_frame_bundle.seq      = carry_q[LA_PRE_LATENCY-1].seq;
-    pre_frame_bundle.qm       = carry_q[LA_PRE_LATENCY-1].sh;
-    pre_frame_bundle.z[0].re  = LA_Z_W'(carry_q[LA_PRE_LATENCY-1].channel);
-    pre_frame_bundle.z[0].im  = LA_Z_W'(carry_q[LA_PRE_LATENCY-1].diag);
+    pre_frame_bundle         = '0;
+    pre_frame_bundle.seq     = carry_q[LA_PRE_LATENCY-1].seq;
+    pre_frame_bundle.qm      = carry_q[LA_PRE_LATENCY-1].sh;
+    pre_frame_bundle.z[0].re = LA_Z_W'(carry_q[LA_PRE_LATENCY-1].channel);
+    pre_frame_bundle.z[0].im = LA_Z_W'(carry_q[LA_PRE_LATENCY-1].diag);
   end
 
   assign pre_frame_valid = valid_q[LA_PRE_LATENCY-1];
