@@ -482,11 +482,11 @@ lookahead: n-th RE carries  assumption        none                         a dev
 sequence number n                                                          carries the number
 ``a_quiet_after_reset``     k-induction 2     ``nothing_moves_in_reset``   the twin covers reset, not the cycle after
 ``a_no_path_in_reset``      k-induction 2     ``nothing_moves_in_reset``
-``a_free_exact``            k-induction 2     missing                      ``records_full_means_wait`` holds one
+``a_free_exact``            k-induction 2     partial                      ``records_full_means_wait`` holds one
                                                                            direction
 ``a_take_free_record``      k-induction 2     ``take_of_free_record``
 ``a_intake_after_channel``  k-induction 2     see notes                    ``pair_with_written_channel``
-``a_chain_after_order``     k-induction 2     missing                      ``free_after_both_writes`` holds it for
+``a_chain_after_order``     k-induction 2     partial                      ``free_after_both_writes`` holds it for
                                                                            the last RE
 ``a_token_passes``          k-induction 2     missing
 ``a_re_passes``             k-induction 2     missing
@@ -620,8 +620,9 @@ from reset. Both records are taken, freed and taken again, the unit fills its
 four entries, an erased last RE closes its group, an order comes in the cycle
 of its RE's issue and the first path leaves at step 51.
 
-Eight of the properties have no twin in ``hsd_lookahead_chk`` yet (table
-above), so simulation does not check them. The identities of
+Five of the properties have no twin in ``hsd_lookahead_chk`` yet, and three
+have a twin that covers only part of them (table above), so simulation does
+not check them in full. The identities of
 ``a_chain_pairs`` and ``a_track_path`` exist only in the stand-ins. In
 simulation the unit testbench compares every path with the model instead.
 
