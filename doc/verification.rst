@@ -613,9 +613,9 @@ intake's delay line and its stand-in, every entry of the control queue, the
 bundle buffer and the path FIFO, every stage of the chain's stand-in, the
 output register and the reads in flight with the RE that it holds, and the
 flags and contents of every record with the groups in use. The proof takes
-under a minute. Yices in smtbmc had not finished the same induction step after ten
-minutes, and ABC's pdr without the invariants had proved 3 of the 17
-assertions after four. The cover task reaches every cover within 56 steps
+under a minute. Yices in smtbmc had not finished the same induction step
+after ten minutes, and ABC's pdr without the invariants had proved 3 of the
+17 assertions after four. The cover task reaches every cover within 56 steps
 from reset. Both records are taken, freed and taken again, the unit fills its
 four entries, an erased last RE closes its group, an order comes in the cycle
 of its RE's issue and the first path leaves at step 51.
