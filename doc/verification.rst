@@ -358,10 +358,10 @@ variable ``FORMAL_SOLVERS``, one per core unless set) on a machine shared
 with other jobs. The run of ``total`` took 1,016 s of that, the dispatcher's
 ``prove`` 282 s and each task of the arbiter about 1 s. With the look-ahead's
 two tasks and seven faults added, ``make formal`` ran all eleven tasks,
-passing, and caught all twenty-eight faults in 9 minutes 50 s with two
-solvers, on the RTL with the look-ahead unit. Of that, ``total`` took 371 s,
-the dispatcher's ``prove`` 85 s, the look-ahead's ``prove`` 49 s and its
-``cover`` 18 s. An assumption is a
+passing, and caught all twenty-eight faults in 8 minutes 41 s with two
+solvers, on the RTL with the look-ahead unit. Of that, ``total`` took 365 s,
+the dispatcher's ``prove`` 66 s, the look-ahead's ``prove`` 42 s and its
+``cover`` 14 s. An assumption is a
 property of the unit's environment, and its twin checks that environment in
 simulation. The twins of
 the reorder buffer run in ``make unit-rob``, those of the pool in
