@@ -15,6 +15,7 @@ JOBS = {
     "bound": ["prove", "soft", "cover"],
     "arb": ["prove", "cover"],
     "apr": ["prove", "cover"],
+    "lookahead": ["prove", "cover"],
 }
 MUTANT_TASK = "catch"
 
@@ -25,7 +26,9 @@ TASK_ORDER = {"total": 0, "soft": 0, "prove": 1, "catch_empty": 2}
 # Planted faults, each applied to a copy of the RTL, that must make the proof
 # fail, with the bounded task that shows it when that is not catch. A fault
 # seen only near an empty pool needs more than 20 steps from reset at a
-# ceiling of 512, so catch_empty checks the last step alone.
+# ceiling of 512, so catch_empty checks the last step alone. A fault of the
+# look-ahead's path FIFO shows only once paths leave the chain, so
+# catch_fifo checks it with a shorter stand-in chain.
 MUTANTS = [
     ("rob", "rtl/hsd_rob.sv",
      "&& !(llr_rob_valid && (write_bank == read_bank));",
@@ -111,6 +114,28 @@ MUTANTS = [
     ("apr", "rtl/hsd_rob_apr.sv",
      "apr_llr_rd_valid <= read_go;",
      "apr_llr_rd_valid <= llr_apr_rd_en;"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "free_q <= held_next < HELD_W'(RECORDS);",
+     "free_q <= held_next <= HELD_W'(RECORDS);"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "assign rec_close = in_take && ingest_la_re.tag.last_in_group;",
+     "assign rec_close = in_take && (ingest_la_re.tag.last_in_group || ingest_la_re.tag.erased);"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "if (rec_close && intake_rec_q == LA_REC_W'(r)) begin",
+     "if (1'b0) begin"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "assign head_needs_ord = !head.token || head.last;",
+     "assign head_needs_ord = !head.token;"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "assign head_order = ord_ok_q[head.rec] ? ord_q[head.rec] : qr_la_ord.order;",
+     "assign head_order = ord_q[head.rec];"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "unit_count_q < (ENTRY_W + 1)'(ENTRIES)",
+     "unit_count_q <= (ENTRY_W + 1)'(ENTRIES)"),
+    ("lookahead", "rtl/hsd_lookahead.sv",
+     "chain_valid && path_count_q == '0 && !read_pend_q && !out_valid_q;",
+     "chain_valid && path_count_q == '0 && !read_pend_q;",
+     "catch_fifo"),
 ]
 
 
