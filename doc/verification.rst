@@ -114,6 +114,15 @@ beside it.
   112 s and coverage 887 s, and lint 275 s and formal 567 s beside. The
   steps used 133 minutes of processor time, so two idle cores need at least
   67 minutes. A run at commit 4c34dab a little earlier took 1,839 s.
+* On the block with the look-ahead unit (commit 881f30c), ``.ci/run`` in a
+  fresh clone with an empty ``HOME`` passed in 1,793 s (29 minutes 53 s),
+  with test 786 s, mutants 109 s and coverage 872 s, and lint 305 s and
+  formal 815 s beside, while a full-size soak ran on the same machine for
+  its first 7 minutes. ``make test`` gave 655 passed and none failed, the
+  mutants 87 of 87 as expected, every formal task and all 34 planted faults
+  as expected, and coverage 99.0% of lines and 98.8% of branches with all
+  104 cover points hit. The steps used 163 minutes of processor time, so
+  two idle cores need at least 82 minutes.
 
 Unit testbenches
 ----------------

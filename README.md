@@ -296,8 +296,10 @@ RTL before soft input with the oldest-first arbiter to the last digit.
 | routed units proved equal to their RTL | every unit | all 16 proved, and QR whole under the same key (Layout) | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
 | synthesized block passes a top-level test | passes | both smoke tests pass on a build with two engines | `make gate` |
 | control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL | `make gate`, `make rtl-reset_x` |
-| line and branch coverage of the RTL, every cover point hit | at least 90% | 99.2% lines, 98.8% branches, all 55 cover points hit | `make coverage` |
-| mutants killed, proved equivalent or waived | every one of the table, at most two waived | 69 killed, 2 equivalent (M53, M71), 2 waived (M31, M60) of 73 | `make mutants` |
+| line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.8% branches, all 104 cover points hit | `make coverage` |
+| mutants killed, proved equivalent or waived | every one of the table, at most two waived | 83 killed, 2 equivalent (M53, M71), 2 waived (M31, M60) of 87 | `make mutants` |
+| formal proofs and planted faults | every task passes, every planted fault caught | 14 tasks pass, 34 of 34 faults caught | `make formal` |
+| CI on eight cores | within 30 minutes | 29 minutes 53 s (`.ci/run`, fresh clone, empty `HOME`) | `.ci/run` |
 
 The soft rows at reduced size in `make test` (12 of 52 PRBs, 48 REs per
 exactness case, 384 REs for the BER) are checks of the same targets, and
