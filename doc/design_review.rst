@@ -300,8 +300,7 @@ were found, and the fixes below are in the specification and the RTL.
        becomes 120, which leaves 80 cycles behind the engine, because the
        densest burst without a stall (31 rank-2 REs that arrive in 34
        cycles) used 70 of the 72 cycles that K = 128 left.
-     - ``test_latency_stall_stamps`` (a known failure for its grant
-       check, README), ``test_latency_densest_burst`` and
+     - ``test_latency_stall_stamps``, ``test_latency_densest_burst`` and
        ``test_latency_cut_burst_sink_stall`` in ``dv/top/test_latency.py``;
        ingest unit tests ``stall_spaces_time_stamps``,
        ``stall_alternating`` and ``random_stall_and_hold``
@@ -402,8 +401,7 @@ The top-level tests named below are in ``dv/top/test_soft.py`` and
      - high
      - Ingest's time base stops while its oldest RE waits for a priori
        bytes alone, and the bound counts from the later beats.
-     - ``test_decoder_stall`` (a known failure for its check that no RE
-       is cut, README)
+     - ``test_decoder_stall``
    * - SI4
      - An erased soft RE left minus the a priori bytes of RE n - 512.
      - medium

@@ -1333,7 +1333,8 @@ Soft input adds these cover points, all in ``test_soft.py`` unless named:
 * A lost and a repeated a priori beat, and a beat index past 255
   (``test_apr_lost_and_repeated_beat``, ``test_apr_index_wrap``).
 * The a priori stream held at the window, and the input stream held at
-  32 REs (``test_apr_ahead_window``, ``test_apr_behind_limit``).
+  nine groups, 36 REs at group 4, by the look-ahead records
+  (``test_apr_ahead_window``, ``test_apr_behind_limit``).
 * Time stopped by an RE that waits for a priori bytes alone, with a hard
   allocation behind it (``test_decoder_stall``).
 * A soft RE erased on the input stream that waits for its bytes
