@@ -1032,9 +1032,11 @@ for. The full block took more than 16 GB in the simulator and was stopped,
 so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``),
 which ``make gate-netlist`` synthesizes before ``make gate`` runs.
 ``test_smoke`` holds a soft test (``test_soft``) beside its two hard ones,
-which sends a priori bytes at every rank in both output modes. It runs on
-the RTL in ``make test``, and the gate-level runs have not been repeated on
-the block with the look-ahead unit.
+which sends a priori bytes at every rank in both output modes. On the final
+RTL the netlist has 2,201,618 cells, and the three smoke tests passed at
+gate level (738, 489 and 474 s). ``test_reset_x`` was stopped by the
+machine for memory when ``make gate`` ran it beside the smoke tests, and it
+passed when run alone (``make gate-reset_x``).
 
 ``test_reset_x`` holds ``rst_n`` low for four cycles, checks that ready,
 ``pready`` and both ``tvalid`` are low in reset and until the block has left

@@ -119,8 +119,8 @@ and soft input has been added.
 
 Soft input is not part of a release. The look-ahead unit is in the block
 and every other target of soft input is met, but its budgeted-accuracy
-target is missed (Known issues), and the layout and gate-level runs have
-not been repeated on the block with the look-ahead unit. Since release 1.0
+target is missed (Known issues), and the layout has not been repeated on
+the block with the look-ahead unit. Since release 1.0
 ingest also admits a group's first RE only after QR has taken every group
 ahead, egress counts its partial-beat hold from the beat's first byte, an
 RE whose grant ends at its first leaf sets up level 0 alone, and the
@@ -294,8 +294,8 @@ RTL before soft input with the oldest-first arbiter to the last digit.
 | whole block at the slow corner, 2.604 ns | slack at least 0 | +69 ps at high effort, 7,243,876 cells, 608,640 flops, 1,227,686 um2 | `make synth` |
 | every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | all 16 met, worst setup +75.9 ps, worst hold +8.6 ps (Layout); QR whole met too | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
 | routed units proved equal to their RTL | every unit | all 16 proved, and QR whole under the same key (Layout) | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
-| synthesized block passes a top-level test | passes | both smoke tests pass on a build with two engines | `make gate` |
-| control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL | `make gate`, `make rtl-reset_x` |
+| synthesized block passes a top-level test | passes | all three smoke tests pass on a build with two engines, the soft one with a priori bytes, on the final RTL | `make gate` |
+| control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL, on the final RTL | `make gate-reset_x`, `make rtl-reset_x` |
 | line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.8% branches, all 104 cover points hit | `make coverage` |
 | mutants killed, proved equivalent or waived | every one of the table, at most two waived | 83 killed, 2 equivalent (M53, M71), 2 waived (M31, M60) of 87 | `make mutants` |
 | formal proofs and planted faults | every task passes, every planted fault caught | 14 tasks pass, 34 of 34 faults caught | `make formal` |
@@ -462,10 +462,11 @@ a probe, with its reason.
   in the engine's run of `make pnr-hsd_engine`, and the LLR unit nearly
   doubles its cells).
 - The gate-level runs use a build with two engines, because the full netlist
-  took more than 16 GB in the simulator. `make gate` now also runs a soft
-  smoke test with a priori bytes (`test_smoke.test_soft`), which passes on
-  the RTL in `make test`, but the gate-level runs have not been repeated on
-  the block with the look-ahead unit.
+  took more than 16 GB in the simulator. On the final RTL (2,201,618 cells)
+  the three smoke tests of `make gate` pass, the soft one with a priori
+  bytes (`test_smoke.test_soft`). `test_reset_x` was stopped by the
+  machine for memory when it ran beside them, and passed when run alone
+  (`make gate-reset_x`).
 - The QR testbench's check of a group that leaves early was not shown on an
   RTL fault. Each fault that moved a group earlier also broke its data or
   delayed later groups, which other checks caught first (verification note,
