@@ -128,9 +128,9 @@ coverage:
 # Unit by unit, largest first so that the long runs overlap. QR is laid out
 # as its rows, tree and selection, each at its real size.
 include tools/pnr.mk
-PNR_UNITS ?= hsd_qr_tree hsd_qr_select hsd_engine hsd_rotate hsd_qr_row.1 hsd_qr_row.2 \
-  hsd_qr_row.3 hsd_qr_row.0 hsd_llr hsd_ingest hsd_dispatch hsd_egress hsd_alloc_ctrl \
-  hsd_rob hsd_rstore hsd_rob_apr
+PNR_UNITS ?= hsd_lookahead hsd_engine hsd_qr_select hsd_qr_tree hsd_rotate hsd_qr_row.1 \
+  hsd_qr_row.2 hsd_qr_row.3 hsd_qr_row.0 hsd_llr hsd_ingest hsd_dispatch hsd_egress \
+  hsd_alloc_ctrl hsd_rob hsd_rstore hsd_rob_apr
 PNR_BUILD := $(BUILD)/pnr
 PNR_JOBS ?= 2
 
