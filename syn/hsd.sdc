@@ -22,12 +22,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # RESET
-# The reset nets get their buffers in placement, so recovery and removal
-# are only timed from there on. Before that the unbuffered fan-out of
-# rst_sync_n would swamp every report, which is why the asynchronous pins
-# are cut unless the layout sets HSD_TIME_RESET to 1.
+# The reset net is not buffered until placement, so its recovery and removal
+# checks are cut in synthesis. The layout's own constraints and hook time
+# them from the clock tree step on.
 set async_pins [all_registers -async_pins]
-if {[llength $async_pins] > 0
-    && (![info exists ::env(HSD_TIME_RESET)] || $::env(HSD_TIME_RESET) != 1)} {
+if {[llength $async_pins] > 0} {
   set_false_path -to $async_pins
 }
