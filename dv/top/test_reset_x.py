@@ -5,11 +5,14 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from hsd_env import CLK_PS
 
 # Low in reset and until the block has left it
-HELD_LOW = ("s_axis_tready", "pready", "m_axis_llr_tvalid", "m_axis_stat_tvalid")
+HELD_LOW = ("s_axis_tready", "s_axis_apr_tready", "pready",
+            "m_axis_llr_tvalid", "m_axis_stat_tvalid")
 CONTROL = HELD_LOW + ("m_axis_llr_tlast", "m_axis_stat_tlast", "irq", "pslverr")
 
 INPUTS_LOW = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
-              "s_axis_tvalid", "s_axis_tdata", "s_axis_tuser", "s_axis_tlast")
+              "s_axis_tvalid", "s_axis_tdata", "s_axis_tuser", "s_axis_tlast",
+              "s_axis_apr_tvalid", "s_axis_apr_tdata", "s_axis_apr_tuser",
+              "s_axis_apr_tlast")
 INPUTS_HIGH = ("m_axis_llr_tready", "m_axis_stat_tready")
 
 RESET_CYCLES = 4
