@@ -140,7 +140,8 @@ Rotation of one RE
   ``LSH = 2 sh + nv_e + bn - F``, where F is the descriptor's LLR fraction
   bits.
 * Fixed clip radius, in metric units:
-  ``RCLIP = max(1, min(2^32 - 1, (clip * nv_m * 2^(nv_e + 2 sh)) >> (16 + F)))``.
+  ``RCLIP = max(1, min(2^32 - 1, (clip * nv_m * 2^(nv_e + 2 sh)) >> (16 + F)))``,
+  with ``nv_m = 0`` taken as 1, as for the LLR scale.
   The floor of 1 keeps a clip level finer than one metric unit from clipping
   every counter distance to D, which would give zero LLRs that are no ties.
 
@@ -559,8 +560,8 @@ Radius in extrinsic mode
    With POST at 0 the clip acts on the extrinsic LLR. A bit whose ML bit
    equals ``p_b`` is clipped to ``D + RCLIP + a_b`` and any other bit to
    ``D + max(0, RCLIP - a_b)``, and each adaptive sphere's ``D + rho`` moves
-   the same way. With POST at 1 the radius is the hard one. Sums saturate
-   at DMAX.
+   the same way. A sphere whose rho is DMAX bounds nothing. With POST at 1
+   the radius is the hard one. Sums saturate at DMAX.
 
 LLRs of a soft RE
    The a posteriori LLR ``L_D`` follows the rule of the section on LLRs
@@ -592,7 +593,7 @@ distance of the system ``Ap + diag(g)`` with right-hand side
 ``z 2^sh + g m`` at that level, with the levels below left to their linear
 MMSE estimate given their a priori means and variances, the level's own
 Gaussian prior taken out and its exact a priori cost put in. Ties go to
-the smaller amplitude.
+the numerically smaller amplitude.
 
 The arithmetic is split in two. The intake runs per RE in layer order as
 soon as the RE and its group's channel part are in, and does not need the
@@ -690,7 +691,7 @@ Chain
    ``beta_k = V_k - sum_{j>k} N[k][j] s_j`` (40-bit signed parts, exact).
    The in-phase amplitude ``t_k`` minimizes
    ``alpha_k t^2 - 2 beta_k.re t + 16 cI_k(t)`` (44-bit signed, exact), ties
-   to the smaller amplitude, and ``u_k`` minimizes the same with
+   to the numerically smaller amplitude, and ``u_k`` minimizes the same with
    ``beta_k.im`` and ``cQ_k``.
 
 Special cases

@@ -52,7 +52,12 @@ port                      dir   width use
 Once the block has left reset, APB accesses complete with no wait state
 (``pready`` high in the access phase). ``pslverr`` is raised on a refused
 write. Reads of undefined addresses return 0 without an error, and writes to
-them are ignored.
+them are ignored. PUSH reads 0, and writes to read-only registers are
+ignored without an error.
+
+The top level has one parameter. ENGINES (1 to 16, default 16) sets the
+engines built. Builds with fewer keep every rule of this note but not the
+rate, accuracy and latency figures, and serve gate-level tests.
 
 Input stream
 ------------
@@ -96,8 +101,9 @@ beat from pairing later data with the wrong descriptor, and lost data never
 holds up the allocations behind it.
 
 ``s_axis_tready`` is low in reset, while CTRL.ENABLE is 0, while no
-descriptor is pending, and while a received vector cannot be admitted. A
-received-vector beat is admitted only when all of these hold:
+allocation is open and no descriptor is pending, and while a received
+vector cannot be admitted. A received-vector beat is admitted only when all
+of these hold:
 
 * fewer than 32 REs are between ingest and dispatch, or fewer than 40 for
   a soft RE at L >= 2;
@@ -149,8 +155,9 @@ erased RE leaves in its place with all-zero LLRs and the ERAS status flag.
   closed by its count.
 * Any other beat that is not the one expected (wrong kind, wrong symbol
   index) sets MISORDER and is dropped, and so is every beat after it until
-  channel column 0 of a later symbol of the allocation, whose REs in between
-  are erased, or a flagged first beat.
+  channel column 0 of a symbol of the allocation after the one that was
+  expected when the misordered beat came, whose REs in between are erased,
+  or a flagged first beat.
 
 A dropped beat is a MISORDER event and nothing else. Its ``tlast`` is
 ignored, so it neither ends a symbol nor sets SHORT or NOTLAST. When the
@@ -327,6 +334,9 @@ bits   name  meaning
 127:97       zero
 ====== ===== ===============================================================
 
+An erased RE's beat carries ERAS, TAG and INDEX, and zero in every other
+field.
+
 The hard bits are the ML bits of the search, so they show the a posteriori
 decision of a soft RE in both output modes.
 
@@ -354,6 +364,8 @@ name        offset type meaning
 ID          0x000  RO   0x48534401
 CTRL        0x004  RW   bit 0 ENABLE (reset 0)
 STATUS      0x008  RO   bit 0 BUSY, 12:8 queue entries held, 20:16 pending
+                        descriptors, pushed and not yet started or skipped
+                        by ingest
 ERR         0x00C  W1C  sticky error bits, table below
 ERR_EN      0x010  RW   interrupt enables, one per ERR bit (reset 0)
 POOL_MAX    0x014  RW   11:0, 512 to 4,095, reset 1,024, written only when idle
@@ -436,10 +448,11 @@ AVG    64    the node rate that sixteen engines sustain at line rate
 CAP    512   the largest cap, which the reorder buffer is sized for
 ====== ===== ==================================================================
 
-A held queue entry is the allocation tag, the slot number 0 to 15. An entry
-is held from its push until the allocation's last RE has left egress. A write
-of POOL_MAX is refused with ``pslverr`` unless the block is idle (no entry
-held and nothing in flight) and its value is in range.
+A held queue entry is the allocation tag, the slot number 0 to 15. A push
+takes tag n mod 16, where n counts the pushes accepted since reset before
+it. An entry is held from its push until the allocation's last RE has left
+egress. A write of POOL_MAX is refused with ``pslverr`` unless the block is
+idle (no entry held and nothing in flight) and its value is in range.
 
 Errors
 ------

@@ -427,8 +427,8 @@ Descent, for k = L-1 down to 1
 
    ``F(t) = alpha_k t^2 - 2 beta_k.re t + 2^16 cI_k(t)``
 
-   (exact, 52-bit signed), ties to the smaller amplitude, and ``u_k`` is
-   the same with ``beta_k.im`` and ``cQ_k``. The factor 2^16 takes the cost
+   (exact, 52-bit signed), ties to the numerically smaller amplitude, and
+   ``u_k`` is the same with ``beta_k.im`` and ``cQ_k``. The factor 2^16 takes the cost
    from metric units to squared ``yh`` units. With ``s_j`` odd and at most
    15, ``N[k][j] s_j`` and ``alpha_k t^2`` need only shifts and adds.
 
@@ -456,8 +456,8 @@ Special cases
      unbiased MMSE estimate of its layer given the levels above and with
      the levels below as Gaussian. This is an MMSE decision-feedback
      descent. It is not the first descent (the Babai point), whose centers
-     leave the levels below out. Ties fall to the smaller amplitude, as in
-     the slice.
+     leave the levels below out. Ties fall to the numerically smaller
+     amplitude, as in the slice.
    * A zero-diagonal level k >= 1 can have ``alpha_k = 0``. F is then
      linear in t apart from the cost, and the choice can be an end of the
      constellation. A zero diagonal at level 0 takes the leaf rule
@@ -529,7 +529,8 @@ the start of the group and with the order once QR has fixed it. The unit
 needs no R and no yh, so we rebuilt the arithmetic on G, and the detection
 algorithm note (Look-ahead) fixes it bit for bit. The metric is the same as
 above, with per-RE variances, the level's own prior taken out and its
-exact cost put in, and ties to the smaller amplitude. What changed:
+exact cost put in, and ties to the numerically smaller amplitude. What
+changed:
 
 * The matrix is ``Ap + diag(g)`` with ``Ap`` taken from G by the order, in
   place of ``R^H R + diag(g)``, and the right-hand side is

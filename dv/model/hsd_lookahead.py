@@ -301,7 +301,7 @@ def _eliminated(column, value, pivot, width, name, record):
 
 
 def _choose(alpha, beta, costs, amps, record):
-    # Amplitude of smallest alpha t^2 - 2 beta t + 2^4 c(t), ties to the smaller amplitude
+    # Amplitude of smallest alpha t^2 - 2 beta t + 2^4 c(t), ties to the lower one
     best = None
     pick = None
     for n, t in enumerate(amps):

@@ -446,8 +446,6 @@ a probe, with its reason.
   reach grows by one every turn, so a top-up served during a stall can run
   past the reach after it, and the RE then ends cut with lent nodes unused
   (design review, Review of the completion order).
-- The engine's extrinsic spheres treat a sphere radius of exactly DMAX as no
-  radius, which only a first leaf at DMAX can give.
 - Layout covers each unit, not the block, and the logic of `hsd_top`
   between the units is not laid out. QR's own logic around its six parts
   (input, Gram products, delay lines and output) is laid out only in the
