@@ -103,6 +103,7 @@ module hsd_ingest
     ST_ARMED,
     ST_ACTIVE,
     ST_DROP,
+    ST_DROP_END,  // dropping after the allocation's last RE
     ST_ERASE
   } state_e;
 
@@ -242,6 +243,7 @@ module hsd_ingest
   logic                   close_drop;
   logic                   close_drop_late_q;
   logic                   misorder;
+  logic                   dropping;
   logic                   resync;
   logic                   drop_fire;
   logic                   short_symbol;
@@ -282,14 +284,15 @@ module hsd_ingest
   assign col_last = col_q == col_last_q;
   assign sym_last_beat = !col_phase_q && sc_q == sc_last_q;
 
-  assign flag_close = in_fire && beat_first && (state_q == ST_ACTIVE || state_q == ST_DROP);
+  assign dropping = state_q == ST_DROP || state_q == ST_DROP_END;
+  assign flag_close = in_fire && beat_first && (state_q == ST_ACTIVE || dropping);
   assign close_event = flag_close && state_q == ST_ACTIVE;
   assign close_drop = flag_close && !close_match;
   assign misorder = in_fire && state_q == ST_ACTIVE && !beat_first && !beat_expected;
   assign resync = in_fire && state_q == ST_DROP && !beat_first && beat_kind == 3'd0
       && beat_sym >= stop_sym_q && beat_sym <= sym_last_q;
   assign drop_fire = in_fire && ((armed && !start && !skip_match)
-      || (state_q == ST_DROP && !beat_first && !resync) || misorder || close_drop);
+      || (dropping && !beat_first && !resync) || misorder || close_drop);
   assign short_symbol = take_beat && in_last && !sym_last_beat;
   assign no_tlast = take_beat && !in_last && sym_last_beat;
 
@@ -361,11 +364,18 @@ module hsd_ingest
             state_q <= ST_DROP;
           end
         end
+        // An erasure that reaches the allocation's end does not end the
+        // drop, because the allocation stays open until a flagged beat.
         ST_DROP: begin
           if (erase_fire && re_last_in_alloc) begin
-            state_q <= ST_IDLE;
+            state_q <= flag_close ? ST_IDLE : ST_DROP_END;
           end else if (resync || flag_close) begin
             state_q <= ST_ERASE;
+          end
+        end
+        ST_DROP_END: begin
+          if (flag_close) begin
+            state_q <= ST_IDLE;
           end
         end
         ST_ERASE: begin
@@ -619,11 +629,11 @@ module hsd_ingest
   // free for writing.
   always_comb begin
     case (state_q)
-      ST_IDLE:   in_ready = 1'b0;
-      ST_ARMED:  in_ready = ctrl_ingest_enable;
+      ST_IDLE: in_ready = 1'b0;
+      ST_ARMED: in_ready = ctrl_ingest_enable;
       ST_ACTIVE: in_ready = ctrl_ingest_enable && (col_phase_q || rx_admit);
-      ST_DROP:   in_ready = ctrl_ingest_enable;
-      default:   in_ready = 1'b0;
+      ST_DROP, ST_DROP_END: in_ready = ctrl_ingest_enable;
+      default: in_ready = 1'b0;
     endcase
   end
 

@@ -87,6 +87,8 @@ module hsd_ingest_chk
     input logic                                     skip_fire,
     input logic                                     close_event,
     input logic                                     close_drop,
+    input logic                                     dropping,
+    input logic                                     drop_end,
     input logic                                     erase_run,
     input logic                                     ingest_ctrl_err_short,
     input logic                                     ingest_ctrl_err_notlast,
@@ -294,6 +296,39 @@ module hsd_ingest_chk
 
   close_drop_cover :
   cover property (close_event && close_drop && !ctrl_ingest_pend_valid);
+
+  // DROP
+  // A drop takes every beat while enabled, also once the erasure has reached
+  // the allocation's last RE, and only a flagged beat ends it there.
+  logic input_fire;
+  logic input_flag;
+
+  assign input_fire = s_axis_tvalid && s_axis_tready;
+  assign input_flag = s_axis_tuser[7];
+
+  drop_ready :
+  assert property (dropping && ctrl_ingest_enable |-> s_axis_tready);
+
+  drop_end_erases_nothing :
+  assert property (drop_end |-> !re_fire && !erase_run);
+
+  drop_end_until_flag :
+  assert property (drop_end && !(input_fire && input_flag) |=> drop_end);
+
+  drop_end_beat_counts :
+  assert property (drop_end && input_fire && !input_flag |=> ingest_ctrl_err_misorder);
+
+  drop_end_close_quiet :
+  assert property (drop_end && input_fire && input_flag |=> !drop_end
+                   && ingest_ctrl_err_misorder == $past(
+      close_drop
+  ));
+
+  drop_end_cover :
+  cover property (drop_end && input_fire && !input_flag && !ctrl_ingest_pend_valid);
+
+  drop_end_close_cover :
+  cover property (drop_end && input_fire && input_flag && !close_drop);
 
   // A PRIORI STREAM
   // Checked outside the disable so that reset itself is covered.
@@ -606,6 +641,8 @@ bind hsd_ingest hsd_ingest_chk u_ingest_chk (
     .skip_fire                (skip_fire),
     .close_event              (close_event),
     .close_drop               (close_drop),
+    .dropping                 (dropping),
+    .drop_end                 (state_q == ST_DROP_END),
     .erase_run                (erase_run),
     .ingest_ctrl_err_short    (ingest_ctrl_err_short),
     .ingest_ctrl_err_notlast  (ingest_ctrl_err_notlast),

@@ -133,11 +133,12 @@ class Model:
             state["sc"] = 0
             state["sym"] += 1
         if last_alloc:
-            self.active = None
+            # A drop that reaches the allocation's end keeps it open until a flagged beat
+            self.active = dict(mode="spent") if state["mode"] == "drop" else None
 
     def erase_until(self, stop_sym):
         """Erases from the current position up to the first RE of symbol `stop_sym`."""
-        while self.active is not None and self.active["sym"] < stop_sym:
+        while self.active is not None and self.active["mode"] != "spent" and self.active["sym"] < stop_sym:
             self.emit(True)
 
     def accept(self, item, now, pend):
@@ -150,7 +151,10 @@ class Model:
             # A flagged beat closes the allocation and is then taken as a first beat
             if state["mode"] == "run":
                 self.drops += 1
-            self.erase_until(state["desc"]["num_sym"])
+            if state["mode"] != "spent":
+                state["mode"] = "close"
+                self.erase_until(state["desc"]["num_sym"])
+            self.active = None
         if self.active is None:
             number = (user >> 8) & 0xFF
             first_beat = first and kind == 0 and sym == 0
@@ -175,6 +179,9 @@ class Model:
                 self.drops += 1
                 return
         state = self.active
+        if state["mode"] == "spent":
+            self.drops += 1
+            return
         desc = state["desc"]
         if state["mode"] == "drop":
             if first or kind != 0 or not state["sym"] <= sym < desc["num_sym"]:
@@ -608,6 +615,9 @@ class Bench:
                   and model.active["col"] is not None and not model.erased):
                 # Channel columns are never held back
                 assert tready == int(enable), f"column tready {tready} at cycle {self.cycle}"
+            elif model.active is not None and model.active["mode"] in ("drop", "spent"):
+                # A drop takes every beat, also past the allocation's last RE
+                assert tready == int(enable), f"tready {tready} while dropping at cycle {self.cycle}"
             elif model.active is None and (not enable or not model_pend):
                 assert tready == 0, f"tready without an allocation at cycle {self.cycle}"
             elif not enable:
@@ -698,6 +708,10 @@ class Bench:
             await ReadOnly()
             assert int(dut.ingest_now.value) == self.now
             assert int(dut.s_axis_tready.value) == 0
+            # Events of the last beats taken leave from flops
+            self.drops += int(dut.ingest_ctrl_err_misorder.value)
+            self.shorts += int(dut.ingest_ctrl_err_short.value)
+            self.notlasts += int(dut.ingest_ctrl_err_notlast.value)
             amisorder = int(dut.ingest_ctrl_err_amisorder.value)
             assert amisorder == int(self.apr_pulse_due), "AMISORDER pulse while idle"
             self.apr_events["amisorder"] += amisorder
@@ -983,6 +997,73 @@ async def surplus_beat(dut):
     assert not any(record["tag"]["last_in_group"] for record in tb.res[20:24])
     assert tb.drops == 8 and tb.takes == 2
     assert not erased_indices(tb, 1)
+
+
+@cocotb.test()
+async def drop_to_allocation_end(dut):
+    """A drop that runs to the end of the last symbol leaves the allocation open. Every later beat is
+    taken and dropped as one event, also with nothing pending, until a flagged beat closes the
+    allocation with no event of its own and is then handled as a first beat."""
+    tb = await bench(dut, 28)
+    # Column 1 is lost, so the first received vector is misordered, and twelve column beats follow
+    lost = make_desc(layers=2, qm=4, group=12, num_prb=1, num_sym=1, alloc_num=30)
+    beats = alloc_stream(lost)
+    del beats[1]
+    surplus = [beat(1 + number % 3, 0) for number in range(12)]
+    await tb.run([lost], beats + surplus)
+    tb.check_complete([lost])
+    assert erased_indices(tb) == list(range(12))
+    assert tb.drops == 24 and tb.takes == 1
+
+    # Still open with nothing pending, and held while ENABLE is 0
+    await tb.run([], [beat(KIND_RX, 0, upper=7, last=True), beat(5, 9), beat(0, 1)], max_cycles=100)
+    assert tb.drops == 27
+    tb.knobs.update(enable=False)
+    rest = await tb.run([], [beat(2, 0)], stop_after=tb.cycle + 20)
+    assert len(rest) == 1 and tb.drops == 27
+    tb.knobs.update(enable=True)
+    after = make_desc(layers=1, qm=2, group=6, num_prb=1, num_sym=1, alloc_num=31)
+    await tb.run([after], list(rest) + alloc_stream(after), first_tag=1)
+    tb.check_complete([lost, after])
+    assert not erased_indices(tb, 1)
+    assert tb.drops == 28 and tb.takes == 2
+
+    # With the next descriptor pending, beats after the erasure are still dropped one event each
+    wide = make_desc(layers=3, qm=6, group=4, num_prb=1, num_sym=2, alloc_num=32)
+    following = make_desc(layers=2, qm=2, group=4, num_prb=1, num_sym=1, alloc_num=33)
+    beats = alloc_stream(wide)
+    bad = find(beats, KIND_RX, 1, 5)
+    beats[bad]["user"] ^= 2
+    start = len(tb.res)
+    rest = await tb.run([wide, following], beats, stop_after=tb.cycle + 150, first_tag=2)
+    assert not rest and len(tb.model.res) == start + 24
+    late = [beat(0, 1), beat(KIND_RX, 1, last=True)]
+    await tb.run([following], late + alloc_stream(following), first_tag=3)
+    tb.check_complete([wide, following], first_tag=2)
+    assert erased_indices(tb, 2) == list(range(17, 24)) and not erased_indices(tb, 3)
+    assert tb.drops == 28 + len(beats) - bad + len(late) and tb.takes == 4
+
+    # A flagged beat that matches nothing closes the allocation as one event, and nothing is open after it
+    cut = make_desc(layers=2, qm=4, group=6, num_prb=1, num_sym=2, alloc_num=34)
+    beats = alloc_stream(cut)
+    bad = find(beats, 1, 1, 1)
+    beats[bad]["user"] ^= 1
+    stray = [beat(0, 0, first=True, upper=99), beat(KIND_RX, 0)]
+    before = tb.drops
+    rest = await tb.run([cut], beats + stray, stop_after=tb.cycle + 300, first_tag=4)
+    assert list(rest) == stray[1:], "a beat was taken with no allocation open and nothing pending"
+    assert tb.drops - before == len(beats) - bad + 1
+    assert erased_indices(tb, 4) == list(range(18, 24))
+
+    # Reset ends a kept drop. The waiting beat is dropped, then the allocation runs to a drop again
+    beats = alloc_stream(cut)
+    bad = find(beats, KIND_RX, 1, 0)
+    beats[bad]["user"] ^= 4
+    rest = await tb.run([cut], list(rest) + beats + [beat(1, 1)], stop_after=tb.cycle + 300, first_tag=5)
+    assert not rest and tb.model.active == dict(mode="spent")
+    await tb.reset(cycles=2)
+    rest = await tb.run([], [beat(2, 0)], stop_after=tb.cycle + 20)
+    assert len(rest) == 1 and tb.drops == 0
 
 
 @cocotb.test()
