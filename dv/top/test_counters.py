@@ -5,7 +5,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from hsd_env import (ERR_BADDESC, ERR_MISORDER, ERR_NOTLAST, ERR_QFULL, ERR_SHORT, QUEUE_DEPTH, REG_CTRL,
                      REG_DESC0, REG_DESC1, REG_DESC2, REG_DESC3, REG_ERR, REG_ERR_COUNT, REG_POOL_MAX, REG_PUSH,
-                     REG_STATUS, Alloc, Beat, Desc, Env, apply_view, bounded, ingest_view, misorder_trial)
+                     REG_STATUS, Alloc, Beat, Desc, Env, apply_view, bounded, ingest_view, misorder_trial, now,
+                     set_arrivals)
 
 
 def position_of(alloc, index):
@@ -210,6 +211,144 @@ async def finish_with_misorder(env, events):
     env.finish()
     await env.check_counters(err_events=events, err_bits=ERR_MISORDER)
 
+
+# DROPPING PAST THE LAST SYMBOL
+def lose_column(alloc, sym, group, layer):
+    """Removes one channel column, so the beat after it is misordered."""
+    desc = alloc.desc
+    first_re = sym * desc.re_per_sym + group * desc.group
+    del alloc.beats[position_of(alloc, first_re) - desc.layers + layer]
+
+
+def surplus_beats(kinds, last_at=None):
+    """Unflagged channel-column beats of the given (kind, symbol) pairs, with tlast on beat last_at."""
+    return [Beat(0x3C3C0000 + index, kind | sym << 3, int(index == last_at))
+            for index, (kind, sym) in enumerate(kinds)]
+
+
+async def take_all(env, beats, limit):
+    """Sends beats back to back and returns the cycle each was taken in. Fails when they are not all taken within
+    limit cycles."""
+    record = Alloc(desc=Desc(), res=[])
+    sender = env.spawn(env.driver.send(beats, record))
+    start = now()
+    while len(record.beat_cycles) < len(beats) and now() - start < limit:
+        await ClockCycles(env.dut.clk, 4)
+    taken = len(record.beat_cycles)
+    if taken < len(beats):
+        ready = int(env.dut.s_axis_tready.value)
+        status = await env.apb.read(REG_STATUS)
+        _, count = await read_errors(env)
+        raise AssertionError(f"{taken} of {len(beats)} beats taken in {limit} cycles, then s_axis_tready {ready}, "
+                             f"STATUS 0x{status:05x}, ERR_COUNT {count}")
+    await sender
+    return list(record.beat_cycles)
+
+
+def check_back_to_back(cycles, first, last, what):
+    """Channel-column beats are never held back, so beats first to last go one a cycle behind the beat before."""
+    late = [(position, cycles[position] - cycles[position - 1]) for position in range(first, last + 1)
+            if cycles[position] != cycles[position - 1] + 1]
+    assert not late, f"{what} held back, (position, cycles after the beat before) {late[:6]}"
+
+
+async def ready_low_cycles(env, cycles):
+    low = 0
+    for _ in range(cycles):
+        await RisingEdge(env.dut.clk)
+        low += not int(env.dut.s_axis_tready.value)
+    return low
+
+
+async def drop_past_end(env, first, second, surplus, dropped, pending):
+    """first loses a beat in its last symbol and is followed by unflagged surplus beats, then second runs in order.
+    With pending, second is pushed before anything is sent and the whole stream goes at once. Otherwise second is
+    pushed only after every surplus beat has been taken."""
+    dut = env.dut
+    allocs = [first, second]
+    head = first.beats + surplus
+    view = apply_view(allocs, head + second.beats)
+    assert view.dropped == dropped, f"ingest view drops {view.dropped} beats, {dropped} expected"
+    assert (view.short, view.notlast, view.closed, view.closed_running) == (0, 0, 1, 0), view
+    assert all(view.started) and not any(view.skipped) and not second.erased
+    events = view.misorder_events
+
+    await env.submit(first)
+    if pending:
+        await env.submit(second)
+        cycles = await take_all(env, head + second.beats, 2000)
+        set_arrivals(allocs, view, cycles)
+        check_back_to_back(cycles, len(first.beats), len(head), "surplus beats and the next flagged beat")
+    else:
+        cycles = await take_all(env, head, 2000)
+        set_arrivals([first], view, cycles)
+        check_back_to_back(cycles, len(first.beats), len(head) - 1, "surplus beats")
+
+        # Still open, so ready with no beat offered
+        low = await ready_low_cycles(env, 32)
+        await expect_errors(env, ERR_MISORDER, events, "after the surplus beats")
+        assert low == 0, f"s_axis_tready low in {low} of 32 cycles after the surplus beats"
+
+        # A push alone drops nothing
+        await env.submit(second)
+        await ClockCycles(dut.clk, 16)
+        await expect_errors(env, ERR_MISORDER, events, "after the push of the next descriptor")
+        await env.send(second)
+    await finish_with_misorder(env, events)
+
+
+@cocotb.test()
+async def test_drop_to_end_of_last_symbol(dut):
+    """Column 1 of a one-symbol allocation is lost, so its twelve received vectors are dropped up to the symbol's
+    tlast and twelve surplus column beats follow with no other descriptor pushed. The allocation stays open: every
+    surplus beat is taken at once and is one MISORDER event, and the next flagged beat closes it with no further
+    event and starts the next allocation."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        first = env.make(Desc(nprb=1, nsym=1, layers=2, qm=4, group=12, avg=16, cap=32, alloc_num=60), snr_db=18)
+        lose_column(first, 0, 0, 1)
+        assert len(first.beats) == 13 and first.beats[1].user & 7 == 4
+        surplus = surplus_beats([(1 + index % 3, 0) for index in range(12)])
+        second = env.make(Desc(nprb=1, layers=2, qm=4, group=4, avg=16, cap=32, alloc_num=61), snr_db=18)
+        await drop_past_end(env, first, second, surplus, dropped=12 + 12, pending=False)
+        assert first.erased == set(range(12))
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_drop_to_end_from_later_symbol(dut):
+    """As above, with the drop starting in symbol 1 of two, so symbol 1's second group is dropped too. Column 0 of
+    the same symbol and of symbol 0, and column 0 with symbol index 2 past NSYM, do not end the drop."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        first = env.make(Desc(nprb=1, nsym=2, layers=2, qm=4, group=6, avg=16, cap=32, alloc_num=62), snr_db=18)
+        lose_column(first, 1, 0, 1)
+        kinds = [(1, 1), (2, 1), (3, 1), (0, 1), (1, 1), (0, 0), (2, 1), (0, 2), (3, 1), (0, 1), (1, 1), (2, 1)]
+        surplus = surplus_beats(kinds, last_at=6)
+        second = env.make(Desc(nprb=1, layers=3, qm=2, group=6, avg=16, cap=32, alloc_num=63), snr_db=18)
+        await drop_past_end(env, first, second, surplus, dropped=6 + 2 + 6 + 12, pending=False)
+        assert first.erased == set(range(12, 24))
+    await bounded(dut, body(), 100_000)
+
+
+@cocotb.test()
+async def test_drop_to_end_with_next_pending(dut):
+    """The one-symbol case with the next descriptor already pending and the whole stream sent at once. Unflagged
+    surplus beats, column 0 of symbol 0 and one with tlast among them, are dropped as MISORDER events and never
+    start the pending allocation, and its flagged beat closes the open one and starts it."""
+    async def body():
+        env = Env(dut)
+        await env.start()
+        first = env.make(Desc(nprb=1, nsym=1, layers=2, qm=4, group=12, avg=16, cap=32, alloc_num=64), snr_db=18)
+        lose_column(first, 0, 0, 1)
+        kinds = [(1, 0), (2, 0), (0, 0), (3, 0), (1, 0), (0, 0), (2, 0), (3, 0), (1, 0), (0, 0), (2, 0), (3, 0)]
+        surplus = surplus_beats(kinds, last_at=7)
+        second = env.make(Desc(nprb=1, layers=2, qm=4, group=4, avg=16, cap=32, alloc_num=65), snr_db=18)
+        await drop_past_end(env, first, second, surplus, dropped=12 + 12, pending=True)
+        assert first.erased == set(range(12))
+    await bounded(dut, body(), 100_000)
 
 def cut_after(alloc, index):
     """Keeps the beats up to the received vector of RE index, so the allocation stays open."""
