@@ -350,6 +350,7 @@ async def test_drop_to_end_with_next_pending(dut):
         assert first.erased == set(range(12))
     await bounded(dut, body(), 100_000)
 
+
 def cut_after(alloc, index):
     """Keeps the beats up to the received vector of RE index, so the allocation stays open."""
     del alloc.beats[position_of(alloc, index) + 1:]
