@@ -448,6 +448,24 @@ Tests
      - dropping runs through the ``tlast`` of an allocation's last symbol,
        and the next flagged beat closes it with no further event
      - close of an allocation that is dropping beats
+   * - ``counters.test_drop_to_end_of_last_symbol``
+     - column 1 of a one-symbol allocation is lost, its twelve received
+       vectors are dropped through the symbol's ``tlast``, and twelve
+       surplus column beats follow with nothing pending. Every surplus
+       beat is taken in the cycle after the one before and is one
+       MISORDER event, ``tready`` stays high, a push alone changes
+       nothing, and the next flagged beat closes the allocation with no
+       further event and starts the next one.
+     - drop that erases the allocation's last RE
+   * - ``counters.test_drop_to_end_from_later_symbol``
+     - as above with the drop starting in the second of two symbols, and
+       column 0 of either symbol and of a symbol past NSYM among the
+       surplus beats
+     - no resynchronization after the last symbol
+   * - ``counters.test_drop_to_end_with_next_pending``
+     - as the first with the next descriptor pending and the whole stream
+       sent at once. No unflagged beat starts the pending allocation.
+     - drop past the end with a descriptor pending
    * - ``counters.test_close_by_later_descriptor``
      - a flagged beat closes an open allocation and skips one descriptor
      - close and skip in one cycle
@@ -1197,9 +1215,16 @@ run says so, and the test fails when a target is missed.
        256-QAM, at 10, 20 and 30 dB and group sizes 4 and 12, with the
        source always valid and the sink always ready. The cycles between
        the first input beats of copies 2 and 4 are divided by the REs of
-       two copies. The single-copy figure is printed beside it. 52 PRBs,
-       reduced 12, because a shorter window holds too few groups of 12
-       for the figure to settle.
+       two copies. The cycles from the first input beat to the last LLR
+       beat of copy 1, with copy 2 behind it, are printed beside it.
+       52 PRBs, reduced 12, because a shorter window holds too few groups
+       of 12 for the figure to settle.
+     - 4.19 cycles per RE
+   * - ``test_throughput_one_allocation``
+     - one allocation as above with nothing before or behind it. The
+       cycles from its first input beat to its last LLR beat are divided
+       by its REs. 52 PRBs, reduced 12, and it runs in ``make measure``
+       only.
      - 4.19 cycles per RE
    * - ``test_latency``
      - every RE of the throughput runs, from its received vector to its
@@ -1214,10 +1239,13 @@ run says so, and the test fails when a target is missed.
        ``ml_exhaustive``, where a zero LLR passes only on an exact tie,
        and LLRs with ``maxlog_float`` scaled by 2^F and clipped.
      - every RE, 99% within one LSB
-   * - ``test_budgeted_ber``
+   * - ``test_budgeted_ber``, ``_group6``, ``_group12``
      - 4 layers, 64-QAM, 20 dB, two symbols of 84 PRBs (2,016 REs),
-       reduced 16 PRBs. Unlimited BER comes from the model on the same
-       REs with the same settings.
+       reduced 16 PRBs, at group size 4, 6 and 12. Unlimited BER comes
+       from the model on the same REs with the same settings, and a draw
+       in which unlimited search makes no bit error fails. Each run is one
+       draw, chosen by the seed, and logs its error counts on a line of
+       its own so that draws can be pooled.
      - within 15% of unlimited
    * - ``test_soft_throughput``
      - the throughput runs with SOFT set, FA 3 and a priori LLRs at mutual
@@ -1240,8 +1268,8 @@ run says so, and the test fails when a target is missed.
        are compared with ``maxlog_apriori_float`` scaled by 2^F and
        clipped.
      - every RE, 99% within one LSB
-   * - ``test_soft_ber``
-     - the budgeted BER run with SOFT set, extrinsic output and a priori
+   * - ``test_soft_ber``, ``_group6``, ``_group12``
+     - the budgeted BER runs with SOFT set, extrinsic output and a priori
        LLRs at mutual information 0.5. The a posteriori BER is taken from
        HARD, the unlimited one from the model with the same a priori
        bytes, and the extrinsic mutual information of both is logged.

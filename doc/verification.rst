@@ -191,6 +191,14 @@ requires that no group waits for QR when a group's first RE is taken, and
 ``columns_bound`` allows one waiting group. ``group_wait_cover`` is hit when a
 first RE is held by the group rule alone.
 
+A drop after a misordered beat that erases the allocation's last RE keeps
+the allocation open. ``drop_to_allocation_end`` sends the surplus beats of a
+broken last symbol with nothing pending, with the next descriptor pending,
+with ENABLE at 0 and across a reset, and expects ``s_axis_tready`` to equal
+ENABLE throughout and one MISORDER per unflagged beat. The checker asserts
+the same in every simulation, and that a flagged beat is the only way out
+of that state.
+
 The egress testbench checks the partial-beat hold against its own packing
 model, written from the LLR stream rules of the interface specification, in
 which a beat leaves when full, at the end of its allocation or 16 cycles

@@ -20,6 +20,7 @@ REDUCED = dict(throughput_prb=12, exact_prb=2, ber_prb=16)
 
 SNRS = (10, 20, 30)
 GROUPS = (4, 12)
+BER_GROUPS = (4, 6, 12)
 EXACT_PLAN = [(4, 4, 8), (2, 6, 14), (2, 8, 20)]  # layers, Qm, SNR
 
 _throughput_cache = {}
@@ -112,10 +113,10 @@ async def throughput_runs(dut, nprb):
                 log_waits(dut, group, snr, monitor.waits(env.sb.records))
             per_copy = copies[0].desc.num_re
             sustained = (copies[3].first_cycle - copies[1].first_cycle) / (2 * per_copy)
-            single = (copies[0].llr_cycles[-1] - copies[0].first_cycle) / per_copy
+            first_copy = (copies[0].llr_cycles[-1] - copies[0].first_cycle) / per_copy
             latencies = [record.latency for record in env.sb.records]
             assert None not in latencies, "an RE without a latency"
-            runs.append(dict(group=group, snr=snr, sustained=sustained, single=single, latency=max(latencies),
+            runs.append(dict(group=group, snr=snr, sustained=sustained, first_copy=first_copy, latency=max(latencies),
                              bound=4 * copies[0].desc.cap + 200))
     _throughput_cache[nprb] = runs
     return runs
@@ -128,10 +129,42 @@ async def check_throughput(dut, nprb):
         met = run["sustained"] <= CYCLES_PER_RE_TARGET
         report(dut, f"cycles per RE, group {run['group']}, {run['snr']} dB", f"{run['sustained']:.3f}",
                f"<= {CYCLES_PER_RE_TARGET}", met, note)
-        dut._log.info(f"single copy: {run['single']:.3f} cycles per RE")
+        dut._log.info(f"first of the four copies, first input beat to last LLR beat: {run['first_copy']:.3f} "
+                      f"cycles per RE, with the next copy's REs behind it")
         if not met:
             missed.append((run["group"], run["snr"], round(run["sustained"], 3)))
     assert not missed, f"throughput target missed at {missed} ({note})"
+
+
+async def one_allocation_runs(dut, nprb):
+    """One two-symbol allocation at 4 layers, 256-QAM and the recommended settings, with nothing before or behind
+    it, for each group size and SNR. The source is always valid and the sinks always ready."""
+    runs = []
+    for group in GROUPS:
+        for snr in SNRS:
+            env = Env(dut)
+            await env.start()
+            env.sb.check_latency = False
+            alloc = env.make(Desc(nprb=nprb, nsym=2, layers=4, qm=8, group=group, alloc_num=0, **RECOMMENDED),
+                             snr_db=snr)
+            await env.run([alloc])
+            env.finish()
+            cycles = alloc.llr_cycles[-1] - alloc.first_cycle
+            runs.append(dict(group=group, snr=snr, cycles=cycles, per_re=cycles / alloc.desc.num_re))
+    return runs
+
+
+async def check_one_allocation(dut, nprb):
+    """Cycles from the first input beat to the last LLR beat of one allocation, per RE."""
+    note = size_note(nprb, FULL["throughput_prb"])
+    missed = []
+    for run in await one_allocation_runs(dut, nprb):
+        met = run["per_re"] <= CYCLES_PER_RE_TARGET
+        report(dut, f"one allocation, cycles per RE, group {run['group']}, {run['snr']} dB",
+               f"{run['per_re']:.3f} ({run['cycles']} cycles)", f"<= {CYCLES_PER_RE_TARGET}", met, note)
+        if not met:
+            missed.append((run["group"], run["snr"], round(run["per_re"], 3)))
+    assert not missed, f"one-allocation throughput target missed at {missed} ({note})"
 
 
 async def check_latency(dut, nprb):
@@ -194,13 +227,29 @@ def ml_found_at(res, layers):
     return found
 
 
-async def check_budgeted_ber(dut, nprb):
+def ber_ratio(budget_errors, unlimited_errors):
+    if unlimited_errors:
+        return budget_errors / unlimited_errors
+    return 0.0 if budget_errors == 0 else float("inf")
+
+
+def log_ber_draw(dut, seed, mode, desc, budget_errors, unlimited_errors, extra=""):
+    """One line per draw, so the draws of many runs can be pooled by their error counts."""
+    bits = desc.num_re * desc.re_bytes
+    ratio = ber_ratio(budget_errors, unlimited_errors)
+    dut._log.info(f"BER DRAW seed={seed} mode={mode} group={desc.group} prb={desc.nprb} "
+                  f"budget_errors={budget_errors} unlimited_errors={unlimited_errors} bits={bits} "
+                  f"ratio={ratio:.4f}{extra}")
+
+
+async def check_budgeted_ber(dut, nprb, group=4):
     """Raw BER at 4 layers, 64-QAM, 20 dB and budget 64 at most 1.15 times that of the same REs searched without
     a limit, which the model gives."""
+    assert group in BER_GROUPS and (12 * nprb) % group == 0, f"no whole groups of {group} in {nprb} PRBs"
     note = size_note(nprb, FULL["ber_prb"])
     env = Env(dut)
     await env.start()
-    desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, alloc_num=1, **RECOMMENDED)
+    desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, group=group, alloc_num=1, **RECOMMENDED)
     alloc = env.make(desc, snr_db=20)
     await env.run([alloc])
     env.finish()
@@ -226,11 +275,15 @@ async def check_budgeted_ber(dut, nprb):
                   f"{np.percentile(ml_nodes, 99):.0f} nodes")
     dut._log.info(f"budgeted hard decisions differ from unlimited on {differ} of {desc.num_re} REs")
     ber_budget, ber_unlimited = budget_errors / bits, unlimited_errors / bits
+    ratio = ber_ratio(budget_errors, unlimited_errors)
     met = budget_errors <= BER_MARGIN * unlimited_errors
-    report(dut, f"budgeted BER over {desc.num_re} REs", f"{ber_budget:.3e}",
+    report(dut, f"budgeted BER, group {group}, seed {env.seed}, over {desc.num_re} REs", f"{ber_budget:.3e}",
            f"<= {BER_MARGIN} x unlimited {ber_unlimited:.3e}", met, note)
-    assert unlimited_errors > 0 or budget_errors == 0, "no bit errors to compare against"
-    assert met, f"budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e} ({note})"
+    report(dut, f"budgeted BER ratio, group {group}, seed {env.seed}", f"{ratio:.3f}", f"<= {BER_MARGIN}", met, note)
+    log_ber_draw(dut, env.seed, "hard", desc, budget_errors, unlimited_errors)
+    assert unlimited_errors > 0, "no bit errors of unlimited search to compare against"
+    assert met, (f"budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e}, {ratio:.3f} x, group "
+                 f"{group}, seed {env.seed} ({note})")
 
 
 # SOFT INPUT
@@ -399,15 +452,16 @@ def status_bits(stat, count):
     return [(stat["hard"] >> bit) & 1 for bit in range(count)]
 
 
-async def check_soft_ber(dut, nprb):
+async def check_soft_ber(dut, nprb, group=4):
     """A posteriori raw BER at 4 layers, 64-QAM, 20 dB and budget 64 with soft input, at most 1.15 times that of the
     same REs and a priori LLRs searched without a limit in the model. The extrinsic mutual information of both is
     reported."""
+    assert group in BER_GROUPS and (12 * nprb) % group == 0, f"no whole groups of {group} in {nprb} PRBs"
     note = size_note(nprb, FULL["ber_prb"])
     env = Env(dut)
     await env.start()
     env.need_apr()
-    desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, alloc_num=1, **RECOMMENDED, **SOFT)
+    desc = Desc(nprb=nprb, nsym=2, layers=4, qm=6, group=group, alloc_num=1, **RECOMMENDED, **SOFT)
     alloc = env.make(desc, snr_db=20, mi=APR_MI)
     await env.run([alloc])
     env.finish()
@@ -427,11 +481,17 @@ async def check_soft_ber(dut, nprb):
     scale = 1 << desc.frac
     mi_budget = soft_model.mutual_information(np.array(budget_llr) / scale, sent)
     mi_unlimited = soft_model.mutual_information(np.array(unlimited_llr) / scale, sent)
-    dut._log.info(f"extrinsic mutual information over {desc.num_re} REs: budgeted {mi_budget:.4f}, "
-                  f"unlimited {mi_unlimited:.4f}, a priori {APR_MI}")
     ber_budget, ber_unlimited = budget_errors / bits, unlimited_errors / bits
+    ratio = ber_ratio(budget_errors, unlimited_errors)
     met = budget_errors <= BER_MARGIN * unlimited_errors
-    report(dut, f"soft input, budgeted a posteriori BER over {desc.num_re} REs", f"{ber_budget:.3e}",
-           f"<= {BER_MARGIN} x unlimited {ber_unlimited:.3e}", met, note)
-    assert unlimited_errors > 0 or budget_errors == 0, "no bit errors to compare against"
-    assert met, f"soft input budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e} ({note})"
+    report(dut, f"soft input, budgeted a posteriori BER, group {group}, seed {env.seed}, over {desc.num_re} REs",
+           f"{ber_budget:.3e}", f"<= {BER_MARGIN} x unlimited {ber_unlimited:.3e}", met, note)
+    report(dut, f"soft input, budgeted a posteriori BER ratio, group {group}, seed {env.seed}", f"{ratio:.3f}",
+           f"<= {BER_MARGIN}", met, note)
+    report(dut, f"soft input, extrinsic mutual information, group {group}, seed {env.seed}",
+           f"{mi_budget:.4f} budgeted, {mi_unlimited:.4f} unlimited", f"reported, a priori {APR_MI}", True, note)
+    log_ber_draw(dut, env.seed, "soft", desc, budget_errors, unlimited_errors,
+                 f" mi_budget={mi_budget:.4f} mi_unlimited={mi_unlimited:.4f}")
+    assert unlimited_errors > 0, "no bit errors of unlimited search to compare against"
+    assert met, (f"soft input budgeted BER {ber_budget:.3e} above {BER_MARGIN} x {ber_unlimited:.3e}, {ratio:.3f} x, "
+                 f"group {group}, seed {env.seed} ({note})")
