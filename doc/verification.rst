@@ -1041,12 +1041,14 @@ so the netlist is a build with two engines (``ENGINES=2`` on ``hsd_top``),
 which ``make gate-netlist`` synthesizes before ``make gate`` runs.
 ``test_smoke`` holds a soft test (``test_soft``) beside its two hard ones,
 which sends a priori bytes at every rank in both output modes. On the final
-RTL the netlist has 2,201,618 cells, and the three smoke tests passed at
-gate level (738, 489 and 474 s). ``test_reset_x`` was stopped by the
-machine for memory when ``make gate`` ran it beside the smoke tests, and it
-passed when run alone (``make gate-reset_x``).
+RTL the netlist has 2,186,559 cells, and every simulation of it takes about
+14.5 GB. ``test_reset_x`` and the three smoke tests passed at gate level,
+each run with the machine otherwise nearly idle. Two earlier runs beside an
+equivalence proof were stopped by the machine for memory, ``test_reset_x``
+at its start and ``test_soft`` after the two hard smoke tests had passed.
 
-``test_reset_x`` holds ``rst_n`` low for four cycles, checks that ready,
+``test_reset_x`` holds ``rst_n`` low for four cycles with every input
+held low, the a priori stream's among them, checks that both ready outputs,
 ``pready`` and both ``tvalid`` are low in reset and until the block has left
 it, and that every control output (ready, valid, ``tlast``, ``irq``,
 ``pready`` and ``pslverr``) is known for 64 cycles after that. It runs on
@@ -1055,23 +1057,27 @@ the RTL too, also from unknown values, with ``make rtl-reset_x``.
 Known failures
 --------------
 
-``dv/known_failures.txt`` lists one test, which is also in the README's
+``dv/known_failures.txt`` lists seven tests, each also in the README's
 known issues. ``make test``, ``make measure``, ``make coverage`` and the
 other targets that run top-level modules read the list, so a listed failure
 does not fail them, and the results check reports a listed test that passes.
-``make unit-NAME`` does not read it.
+``make unit-NAME`` does not read it. All seven run in ``make measure`` and
+fail at full size on most seeds.
 
-============================= ================= ==============================================
-test                          target            reason
-============================= ================= ==============================================
-``test_soft_ber``             ``measure``       With the look-ahead unit the budgeted a
-                                                posteriori BER at full size is 1.47 times
-                                                that of unlimited search against 1.15
-                                                (1.219e-3 against 8.267e-4 over 2,016 REs,
-                                                ``make measure HSD_FULL=1``, README).
-============================= ================= ==============================================
+====================================== ================= ========================================
+test                                   target            reason
+====================================== ================= ========================================
+``test_throughput_one_allocation``     ``measure``       One allocation with nothing behind it
+                                                         takes 4.405 to 5.344 cycles per RE at
+                                                         group 4 and 3.854 to 4.978 at group 12
+                                                         over seeds 1 to 12, against 4.19.
+``test_budgeted_ber``, ``_group6``,    ``measure``       The budgeted BER is above 1.15 times
+``_group12``                                             unlimited on 39 of 60 draws (seeds 1
+                                                         to 20 at each group size), 1.27 pooled.
+``test_soft_ber``, ``_group6``,        ``measure``       The soft a posteriori BER is above 1.15
+``_group12``                                             times unlimited on 35 of 60 draws,
+                                                         1.35 pooled.
+====================================== ================= ========================================
 
-The four tests listed before the look-ahead unit and the set-up skip now
-pass: ``test_reduced_soft_ber`` (1.00 times at reduced size),
-``soft_lookahead_descent`` in the rotation testbench, and the dispatcher's
-grant checks of ``test_latency_stall_stamps`` and ``test_decoder_stall``.
+``test_budgeted_ber`` passes at seed 1 (1.14 times), the draw that the
+target was first read on.

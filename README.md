@@ -117,18 +117,22 @@ block, layout unit by unit with the proofs of the routed netlists, and the
 gate-level tests. Since then finished REs reach the LLR unit oldest first,
 and soft input has been added.
 
+Since release 1.0 two of its targets have been measured as the requirements
+state them and are missed (Known issues): throughput over one allocation
+with nothing behind it, and the budgeted accuracy over many draws and every
+group size, where release 1.0 read one draw at group size 4.
+
 Soft input is not part of a release. The look-ahead unit is in the block
 and every other target of soft input is met, but its budgeted-accuracy
-target is missed (Known issues), and the layout has not been repeated on
-the block with the look-ahead unit. Since release 1.0
-ingest also admits a group's first RE only after QR has taken every group
-ahead, egress counts its partial-beat hold from the beat's first byte, an
+target is missed, and the routed netlist of the look-ahead unit has not
+been proved equal to its RTL (Known issues). Since release 1.0 ingest also
+admits a group's first RE only after QR has taken every group ahead, and
+keeps an allocation open when a drop after a misordered beat erases its
+last RE. Egress counts its partial-beat hold from the beat's first byte, an
 RE whose grant ends at its first leaf sets up level 0 alone, and the
 dispatcher trims each grant a cycle ahead in its load register, counting
-the set-up turns, because directed tests showed REs at the smallest caps
-leaving past their latency bound and grants left untrimmed after a cap
-broadcast. The runs of the figures below are named with each of them, and
-the known issues are listed at the end.
+the set-up turns. The runs of the figures below are named with each of
+them, and the known issues are listed at the end.
 
 ## Use
 
@@ -179,12 +183,8 @@ unit at full size, and the block as a whole is not laid out.
   sixteen copies, with its register-file macros.
 - QR is laid out as its four Cholesky rows, its order tree and its
   selection, each with the parameters it has inside QR, and these six parts
-  stand for QR in the table. QR was also laid out whole, by `make
-  pnr-hsd_qr` on the RTL of release 1.0: 817,251 cells with 25 macros,
-  117,181 um2 at 47.8%, WC setup +230.2 ps and hold +55.7 ps, BC setup
-  +1,376.9 ps and hold +12.5 ps, no DRC violation and every net routed, and
-  its routed netlist was proved equal to the RTL under the key of `make pnr`
-  in 1,508 s (peak about 16 GB in the equivalence checker).
+  stand for QR in the table. QR was laid out whole only on the RTL of
+  release 1.0 (`make pnr-hsd_qr`), not on the final RTL.
 - The memories map to the platform's fake macros and are placed with a 5 um
   halo.
 - Both corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), are timed
@@ -206,46 +206,45 @@ unit at full size, and the block as a whole is not laid out.
   end of an array is unknown in the RTL and no netlist can equal every
   value of it.
 
-The table is `pnr/report.py`'s. The rows of the engine, the LLR unit, the
-dispatcher, allocation control, the reorder buffer and the a priori RAM are
-from `make pnr-NAME` with soft input, and the rows of rotation, ingest and
-egress from `make pnr-NAME PNR_CORES=1`, three at once, each on RTL that
-differs from the final one only in a comment of the package. The rows of
-QR's parts and the R store are from `make pnr PNR_JOBS=3 PNR_CORES=3` on the
-RTL of release 1.0, whose files of these units are the same. The package has
-since gained the types and constants of soft input, which these units do not
-use, and they were not laid out again. Cells leave out taps and fillers and
-count the macros, slack is the worst of every path group at 2.604 ns, and
-times are wall seconds on 8 cores shared with other work.
+The table is `pnr/report.py`'s, from one call of `make pnr PNR_JOBS=2
+PNR_CORES=4` on the final RTL of every unit but ingest, and `make
+pnr-hsd_ingest` on ingest's final RTL. Every unit but the look-ahead unit
+met every figure and was proved. The look-ahead unit met every timing,
+routing and DRC figure, but the equivalence checker found no answer for
+it, so `make pnr` fails (Known issues). Cells leave out taps and fillers
+and count the macros, slack is the worst of every path group at 2.604 ns,
+and times are wall seconds on 8 cores shared with other work.
 
 | unit | cells | macros | area um2 | utilization | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | unrouted | equivalent | synthesis / layout / proof s | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| hsd_qr_tree | 274,714 | 0 | 36,777 | 49.5% | +228.2 | +60.2 | +1226.4 | +22.0 | 0 | 0 | yes | 83 / 1135 / 506 | met |
-| hsd_qr_select | 271,246 | 25 | 41,330 | 51.6% | +127.5 | +24.6 | +1189.5 | +27.0 | 0 | 0 | yes | 77 / 1384 / 781 | met |
-| hsd_engine | 497,653 | 72 | 74,024 | 51.7% | +113.0 | +59.8 | +1185.5 | +17.7 | 0 | 0 | yes | 74 / 3081 / 477 | met |
-| hsd_rotate | 237,399 | 0 | 32,460 | 50.0% | +287.3 | +54.3 | +1196.1 | +20.2 | 0 | 0 | yes | 29 / 867 / 205 | met |
-| hsd_qr_row.1 | 81,821 | 0 | 10,754 | 50.5% | +75.9 | +64.9 | +1140.2 | +32.7 | 0 | 0 | yes | 22 / 501 / 89 | met |
-| hsd_qr_row.2 | 83,068 | 0 | 10,878 | 50.7% | +104.2 | +65.7 | +1152.1 | +28.2 | 0 | 0 | yes | 33 / 387 / 132 | met |
-| hsd_qr_row.3 | 82,934 | 0 | 10,835 | 50.5% | +115.8 | +72.7 | +1150.4 | +32.3 | 0 | 0 | yes | 45 / 408 / 168 | met |
-| hsd_qr_row.0 | 69,047 | 0 | 8,491 | 56.7% | +359.1 | +50.3 | +1248.4 | +26.5 | 0 | 0 | yes | 25 / 319 / 102 | met |
-| hsd_llr | 139,346 | 0 | 15,648 | 24.7% | +345.9 | +74.4 | +1422.0 | +32.9 | 0 | 0 | yes | 36 / 765 / 53 | met |
-| hsd_ingest | 27,170 | 9 | 5,472 | 53.8% | +231.5 | +60.3 | +929.3 | +17.7 | 0 | 0 | yes | 5 / 115 / 9 | met |
-| hsd_dispatch | 30,697 | 0 | 3,568 | 69.5% | +275.6 | +31.6 | +951.9 | +22.6 | 0 | 0 | yes | 7 / 171 / 19 | met |
-| hsd_egress | 18,843 | 0 | 2,574 | 52.4% | +1126.3 | +33.8 | +1354.8 | +25.4 | 0 | 0 | yes | 4 / 103 / 8 | met |
-| hsd_alloc_ctrl | 13,696 | 0 | 1,888 | 51.4% | +745.2 | +59.9 | +1249.2 | +33.9 | 0 | 0 | yes | 3 / 138 / 8 | met |
-| hsd_rob | 4,605 | 6 | 9,085 | 46.6% | +1257.2 | +30.0 | +1692.6 | +8.6 | 0 | 0 | yes | 2 / 83 / 4 | met |
-| hsd_rstore | 2,751 | 6 | 1,654 | 51.8% | +1055.8 | +35.0 | +1318.8 | +12.7 | 0 | 0 | yes | 0 / 59 / 1 | met |
-| hsd_rob_apr | 948 | 2 | 5,723 | 46.0% | +1548.8 | +44.3 | +1770.1 | +22.7 | 0 | 0 | yes | 0 / 79 / 2 | met |
+| hsd_lookahead | 481,450 | 24 | 68,422 | 49.5% | +233.2 | +3.6 | +1209.7 | +18.8 | 0 | 0 | no (exit 2) | 55 / 959 / 2740 | equivalence exit 2 |
+| hsd_engine | 509,768 | 72 | 75,377 | 52.7% | +106.6 | +38.1 | +1202.0 | +14.3 | 0 | 0 | yes | 61 / 1719 / 399 | met |
+| hsd_qr_select | 286,506 | 25 | 42,400 | 53.1% | +49.3 | +10.6 | +1157.6 | +21.1 | 0 | 0 | yes | 32 / 821 / 449 | met |
+| hsd_qr_tree | 274,714 | 0 | 36,777 | 49.5% | +228.2 | +60.2 | +1226.4 | +22.0 | 0 | 0 | yes | 58 / 556 / 281 | met |
+| hsd_rotate | 239,179 | 0 | 32,555 | 50.5% | +302.9 | +51.1 | +1176.4 | +17.0 | 0 | 0 | yes | 31 / 468 / 300 | met |
+| hsd_qr_row.1 | 80,639 | 0 | 10,696 | 50.3% | +95.6 | +54.4 | +1146.4 | +26.6 | 0 | 0 | yes | 13 / 223 / 79 | met |
+| hsd_qr_row.2 | 81,521 | 0 | 10,724 | 50.4% | +116.3 | +69.5 | +1160.0 | +31.7 | 0 | 0 | yes | 14 / 223 / 84 | met |
+| hsd_qr_row.3 | 82,269 | 0 | 10,790 | 50.3% | +83.8 | +54.7 | +1142.6 | +26.0 | 0 | 0 | yes | 13 / 198 / 56 | met |
+| hsd_qr_row.0 | 69,155 | 0 | 8,484 | 56.6% | +286.7 | +26.2 | +1178.4 | +23.9 | 0 | 0 | yes | 8 / 107 / 39 | met |
+| hsd_llr | 139,346 | 0 | 15,648 | 24.7% | +345.9 | +74.4 | +1422.0 | +32.9 | 0 | 0 | yes | 12 / 200 / 25 | met |
+| hsd_ingest | 32,075 | 9 | 6,186 | 53.0% | +236.3 | +60.5 | +967.3 | +16.3 | 0 | 0 | yes | 5 / 120 / 14 | met |
+| hsd_dispatch | 30,386 | 0 | 3,570 | 69.1% | +278.2 | +34.5 | +947.6 | +25.2 | 0 | 0 | yes | 3 / 52 / 5 | met |
+| hsd_egress | 18,843 | 0 | 2,574 | 52.4% | +1126.3 | +33.8 | +1354.8 | +25.4 | 0 | 0 | yes | 2 / 62 / 7 | met |
+| hsd_alloc_ctrl | 13,696 | 0 | 1,888 | 51.4% | +745.2 | +59.9 | +1249.2 | +33.9 | 0 | 0 | yes | 1 / 40 / 3 | met |
+| hsd_rob | 4,605 | 6 | 9,085 | 46.6% | +1257.2 | +30.0 | +1692.6 | +8.6 | 0 | 0 | yes | 1 / 31 / 1 | met |
+| hsd_rstore | 2,751 | 6 | 1,654 | 51.8% | +1055.8 | +35.0 | +1318.8 | +12.7 | 0 | 0 | yes | 0 / 26 / 0 | met |
+| hsd_rob_apr | 948 | 2 | 5,723 | 46.0% | +1548.8 | +44.3 | +1770.1 | +22.7 | 0 | 0 | yes | 0 / 26 / 1 | met |
 
 `make gate-netlist` synthesizes the block for the gate-level tests, and
 `make gate` runs `test_reset_x` and `test_smoke` on that netlist from
-unknown values (`doc/verification.rst`, Gate level). The full netlist
-(3,190,734 cells before soft input) took more than 16 GB in the simulator
-and was stopped, so the netlist is a build with two engines, through the
-top's `ENGINES` parameter. On RTL that differs from the final one only in a
-comment of the package it has 1,794,176 cells, `test_reset_x` passed
-(34 s), and both tests of `test_smoke` passed (943 and 555 s), with a peak
-of 16.1 GB in the simulator. The gate-level tests send no a priori bytes.
+unknown values (`doc/verification.rst`, Gate level). The full netlist took
+more than 16 GB in the simulator and was stopped, so the netlist is a build
+with two engines, through the top's `ENGINES` parameter. On the final RTL
+it has 2,186,559 cells. `test_reset_x`, which holds both input streams
+low and checks both ready outputs, passed (`make gate-reset_x`), and so did
+the three tests of `test_smoke`, the soft one with a priori bytes. Each
+gate-level simulation takes about 14.5 GB, so they pass only with the
+machine otherwise nearly idle.
 
 ## Measured results
 
@@ -265,37 +264,40 @@ with its own `BUILD`, on the final RTL (in four simulations, the last two
 filters split between `test_exactness|test_budgeted_ber` and
 `test_soft_exactness|test_soft_ber`). Its hard figures equal those of the
 RTL before soft input with the oldest-first arbiter to the last digit.
-`make test` checks the same targets at reduced sizes.
+The runs with a `SEED` range were made on the final RTL, and the runs
+without one on the RTL before ingest's mend for a drop that reaches the end
+of an allocation, which changes nothing in a stream without errors. `make
+test` checks the same targets at reduced sizes.
 
 | figure | target | measured | run |
 | --- | --- | --- | --- |
 | sustained cycles per RE, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.143 / 4.161 / 4.000 | `make measure HSD_FULL=1` |
 | sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.100 / 4.154 / 3.699 | `make measure HSD_FULL=1` |
-| single-copy cycles per RE, group 4, 10 / 20 / 30 dB | reported | 4.591 / 4.591 / 4.784 | `make measure HSD_FULL=1` |
-| single-copy cycles per RE, group 12, 10 / 20 / 30 dB | reported | 4.542 / 4.551 / 3.854 | `make measure HSD_FULL=1` |
+| sustained cycles per RE over seeds 1 to 8, group 4 / group 12, every SNR | at most 4.19 | 4.000 to 4.165 / 3.615 to 4.163 | `make measure HSD_FULL=1 SEED=1..8` (`test_throughput`) |
+| one allocation with nothing behind it, first input beat to last LLR beat, cycles per RE over seeds 1 to 12, group 4 / group 12, every SNR | at most 4.19 | 4.405 to 5.344 / 3.854 to 4.978, missed on 70 of 72 points | `make measure HSD_FULL=1 SEED=1..12` (`test_throughput_one_allocation`) |
 | worst RE latency from its last input beat, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 850 / 987 / 1,937 cycles | `make measure HSD_FULL=1` |
 | worst RE latency from its last input beat, cap 512, group 12, 10 / 20 / 30 dB | at most 2,248 cycles | 804 / 1,192 / 2,188 cycles | `make measure HSD_FULL=1` |
 | every RE within 4 C + 200 cycles of its last input beat, random and directed traffic | no RE later | no RE later: the soak on seeds 1 to 3, the 18 cases of `make top-latency`, every soft RE of the soft modules of `make test` and the full-size soak at seed 7 (worst 2,210 cycles, each RE within the bound of its own cap), on the final RTL | `make test`, `make top-latency`, `make top-soak HSD_FULL=1 SEED=7` |
 | hard decisions off the exhaustive ML point, unlimited, radius none (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | LLRs within one LSB of floating-point max-log, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
-| raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 9.094e-3 against 7.957e-3 (1.14 x), 8 REs differ | `make measure HSD_FULL=1` |
+| raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search, seeds 1 to 20 at group 4 / 6 / 12 | at most 1.15 x unlimited on every draw | 1.00 to 1.51 x / 1.02 to 1.66 x / 1.11 to 1.63 x, 1.27 x pooled, missed on 39 of 60 draws | `make measure HSD_FULL=1 SEED=1..20` (`test_budgeted_ber`, `_group6`, `_group12`) |
 | soft input, sustained cycles per RE, group 4, 10 / 20 / 30 dB | at most 4.19 | 4.125 / 4.126 / 4.000 | `make measure HSD_FULL=1` |
 | soft input, sustained cycles per RE, group 12, 10 / 20 / 30 dB | at most 4.19 | 4.125 / 4.125 / 3.119 | `make measure HSD_FULL=1` |
 | soft input, worst RE latency from the later of its last beats on the two streams, cap 512, group 4, 10 / 20 / 30 dB | at most 2,248 cycles | 581 / 684 / 2,189 cycles | `make measure HSD_FULL=1` |
 | soft input, worst RE latency, same, group 12 | at most 2,248 cycles | 590 / 660 / 1,906 cycles | `make measure HSD_FULL=1` |
 | soft input, hard decisions off the exhaustive a posteriori point of the quantized inputs and costs, unlimited, radius none, no clipping (4 layers 16-QAM, 2 layers 64- and 256-QAM, 480 REs each) | 0 | 0 / 0 / 0 | `make measure HSD_FULL=1` |
 | soft input, a posteriori LLRs within one LSB of floating-point max-log with a priori, same runs | at least 99% | 100% / 100% / 100% | `make measure HSD_FULL=1` |
-| soft input, a posteriori raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search | at most 1.15 x unlimited | 1.219e-3 against 8.267e-4 (1.47 x), missed; extrinsic MI 0.9857 budgeted, 0.9901 unlimited | `make measure HSD_FULL=1` (`test_soft_ber`) |
+| soft input, a posteriori raw BER, 4 layers, 64-QAM, 20 dB, budget 64, 2,016 REs, against unlimited search, seeds 1 to 20 at group 4 / 6 / 12 | at most 1.15 x unlimited on every draw | 1.00 to 1.57 x / 1.00 to 2.61 x / 1.00 to 2.79 x, 1.35 x pooled, missed on 35 of 60 draws; extrinsic MI 0.972 to 0.993 budgeted, 0.988 to 0.993 unlimited | `make measure HSD_FULL=1 SEED=1..20` (`test_soft_ber`, `_group6`, `_group12`) |
 | soft input, every RE within 4 C + 200 cycles at the smallest caps, cap = L at L = 2, 3 and 4, groups 4, 6 and 12, every order mode | no RE later | no RE later in the 27 cases | `make top-latency_soft` |
 | QR rate, 4 layers, every order mode | one group per 16 cycles | one group per 16 cycles | `make unit-qr` |
 | QR latency from the pilot beat, natural and sorted / minimum residual | as stated in `doc/architecture.rst` | 64 / 97 cycles | `make unit-qr` |
 | rotation latency and rate | 16 cycles, one RE per 2 cycles | 16 cycles, one RE per 2 cycles | `make unit-rotate` |
 | every unit alone at the slow corner, 2.604 ns (table below) | slack at least 130 ps | +136 to +1,073 ps | `make synth-unit UNIT=name` |
 | whole block at the slow corner, 2.604 ns | slack at least 0 | +69 ps at high effort, 7,243,876 cells, 608,640 flops, 1,227,686 um2 | `make synth` |
-| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | all 16 met, worst setup +75.9 ps, worst hold +8.6 ps (Layout); QR whole met too | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
-| routed units proved equal to their RTL | every unit | all 16 proved, and QR whole under the same key (Layout) | `make pnr-NAME`, `make pnr`, `make pnr-hsd_qr` |
-| synthesized block passes a top-level test | passes | all three smoke tests pass on a build with two engines, the soft one with a priori bytes, on the final RTL | `make gate` |
-| control outputs known after reset from unknown values | every control output | known on the two-engine netlist and on the RTL, on the final RTL | `make gate-reset_x`, `make rtl-reset_x` |
+| every unit laid out at WC and BC, 2.604 ns | no negative setup or hold slack, no DRC violation, every net routed | all 17 met, worst setup +49.3 ps, worst hold +3.6 ps (Layout) | `make pnr`, `make pnr-hsd_ingest` |
+| routed units proved equal to their RTL | every unit | 16 of 17 proved; no answer for the look-ahead unit, missed (Layout) | `make pnr`, `make pnr-hsd_ingest` |
+| synthesized block passes a top-level test | passes | all three smoke tests pass on a build with two engines, the soft one with a priori bytes, on the final RTL | `make gate-smoke` |
+| control outputs known after reset from unknown values | every control output, both ready outputs low until the block has left reset | known on the two-engine netlist and on the RTL, on the final RTL | `make gate-reset_x`, `make rtl-reset_x` |
 | line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.8% branches, all 104 cover points hit | `make coverage` |
 | mutants killed, proved equivalent or waived | every one of the table, at most two waived | 83 killed, 2 equivalent (M53, M71), 2 waived (M31, M60) of 87 | `make mutants` |
 | formal proofs and planted faults | every task passes, every planted fault caught | 14 tasks pass, 34 of 34 faults caught | `make formal` |
@@ -318,7 +320,7 @@ memory macros).
 | unit | cells | flops | area um2 | slack | worst path |
 | --- | --- | --- | --- | --- | --- |
 | `hsd_alloc_ctrl` | 11,204 | 3,004 | 1,665 | +291 ps | `re_valid_q1` to `nodes_total_q` |
-| `hsd_ingest` | 22,244 | 4,687 | 5,229 | +172 ps | `open_bytes_q` to `s_axis_apr_tready` |
+| `hsd_ingest` | 22,283 | 4,687 | 5,230 | +194 ps | `open_bytes_q` to `s_axis_apr_tready` |
 | `hsd_qr` | 738,604 | 92,177 | 110,600 | +173 ps | `u_tree.g_sib[1].u_level2.g_cols.sq_q` to `u_tree.g_sib[1].u_level2.s_out` |
 | `hsd_lookahead` | 412,370 | 52,959 | 62,086 | +156 ps | a delay register file's read to `u_chain.g_level[2].g_below.metric_i_q` |
 | `hsd_rotate` | 202,175 | 32,565 | 29,073 | +180 ps | `y_q0` to `prod_q1`, the product of W and y |
@@ -331,10 +333,11 @@ memory macros).
 | `hsd_egress` | 15,040 | 3,888 | 2,222 | +150 ps | `stage_count_q[3]` to `stage_data_q[161]` |
 | whole block, high effort | 7,243,876 | 608,640 | 1,227,686 | +69 ps | an engine's `u_topup.topup_req_q` to its output port `engine_dispatch_topup_req` |
 
-The rows of ingest, QR, the look-ahead unit, rotation, the dispatcher, the
-engine and the whole block are from runs on the final RTL. The other rows
-are from earlier runs of units that have not changed since; "see note"
-marks a figure that the run's summary did not give. The whole block took
+The rows of ingest, QR, the look-ahead unit, rotation, the dispatcher and
+the engine are from runs on the final RTL. The whole block's row is from
+the RTL before ingest's last mend, a few gates of ingest's state machine.
+The other rows are from earlier runs of units that have not changed since;
+"see note" marks a figure that the run's summary did not give. The whole block took
 16 minutes on a machine shared with other runs.
 Its worst path ends at an output port of the engine, which synthesis builds
 once and gives an estimated share of the period, and the next paths inside
@@ -350,34 +353,53 @@ moved into register files, one engine took 137,738 cells, 15,669 flops and
 Each line is a missed target, a feature not built yet or a weakness found by
 a probe, with its reason.
 
-- The soft budgeted-accuracy target is missed. With the look-ahead unit a
-  soft RE's budgeted a posteriori BER is 1.219e-3 against 8.267e-4
-  unlimited, 1.47 x against 1.15 x (extrinsic MI 0.9857 budgeted, 0.9901
-  unlimited, `make measure HSD_FULL=1`, `test_soft_ber`, listed in
-  `dv/known_failures.txt`). This is the best figure of three designs: the
-  slice descent gave 4.87 x and a first descent on the full metric 1.80 x,
-  and a look-ahead built inside rotation did not fit its rate and latency
-  (study note). The model's approximate schedule of the engines and the
-  pool puts the same look-ahead at 1.00 x on this draw and 1.07 x pooled
-  over eight draws (`python soft_study.py` in `dv/model`), so the RTL's own
-  distribution of nodes costs the rest, and it has not been traced to its
-  REs. At reduced size `test_reduced_soft_ber` (`make test`) meets the
-  target at 1.00 x.
-- The budgeted-accuracy target is met on its measurement (1.14 x, `make
-  measure HSD_FULL=1`) with little room, and it depends on the stimulus. The
-  model's approximate schedule of the engines and the pool (`python
-  topup_study.py` in `dv/model`, seeds 2 to 9 by default) puts the same
-  allocation drawn from eight other seeds at 1.03 to 1.50 x, 1.19 x on
-  average, because the four REs of a group share a bad channel and need long
-  tails at once while P + B <= POOL_MAX holds the pool at 1,024 nodes. With
-  an unbounded pool the model reaches 1.07 x. A larger POOL_MAX or a smaller
-  top-up did not help clearly on the other seeds and is not recommended.
-- The throughput target is read as the sustained rate between the second and
-  fourth of four back-to-back copies of the allocation (design review DR11).
-  Over one copy alone, from its first input beat to its last LLR beat, the
-  block takes 3.854 to 4.784 cycles per RE, above 4.19 in five of the six
-  runs (`make measure HSD_FULL=1`), because the pipeline's fill and drain
-  count in full.
+- The throughput target is missed as the requirements measure it, over one
+  52-PRB, two-symbol allocation at 4 layers and 256-QAM with nothing before
+  or behind it, from its first input beat to its last LLR beat with the
+  sink always ready. Over seeds 1 to 12 at 10, 20 and 30 dB the block takes
+  4.405 to 5.344 cycles per RE at group size 4 and 3.854 to 4.978 at group
+  size 12, above 4.19 on 70 of the 72 points (`make measure HSD_FULL=1
+  SEED=n`, `test_throughput_one_allocation`, a listed known failure). The
+  sustained rate meets 4.19 on every draw run (4.000 to 4.165 at group 4
+  and 3.615 to 4.163 at group 12, seeds 1 to 8), so the miss is the
+  pipeline's fill and drain, several hundred cycles that one allocation
+  cannot hide while the sixteen engines supply only about 4.1 cycles per
+  RE of search.
+- The budgeted-accuracy target is missed. Over seeds 1 to 20 at each group
+  size (`make measure HSD_FULL=1 SEED=n`, `test_budgeted_ber`,
+  `test_budgeted_ber_group6` and `test_budgeted_ber_group12`, listed known
+  failures) the raw BER is 1.00 to 1.51 times that of unlimited search at
+  group size 4, 1.02 to 1.66 at group 6 and 1.11 to 1.63 at group 12, 1.27
+  pooled over the 60 draws, and 39 draws are above 1.15. Larger groups
+  fare worse, because the REs of a group share a bad channel and need long
+  tails at once while P + B <= POOL_MAX holds the pool at 1,024 nodes. A
+  larger POOL_MAX or a smaller top-up did not help clearly in the model
+  (`python topup_study.py` in `dv/model`).
+- The soft budgeted-accuracy target is missed. With a priori LLRs at a
+  mutual information of 0.5, the same runs (`test_soft_ber`,
+  `test_soft_ber_group6` and `test_soft_ber_group12`, listed known failures)
+  give an a posteriori BER of 1.00 to 1.57 times unlimited at group size 4,
+  1.00 to 2.61 at group 6 and 1.00 to 2.79 at group 12, 1.35 pooled over the
+  60 draws, and 35 draws are above 1.15 (extrinsic MI 0.972 to 0.993
+  budgeted, 0.988 to 0.993 unlimited). A draw has only 28 to 73 unlimited
+  bit errors, so the pooled figure is the steadier one. This is the best of
+  three designs: the slice descent gave 4.87 times and a first descent on
+  the full metric 1.80 times on seed 1 at group 4 (1.47 times with the
+  look-ahead), and a look-ahead built inside rotation did not fit its rate
+  and latency (study note). The model's approximate schedule of the engines
+  and the pool puts the look-ahead at 1.07 times pooled over eight draws
+  (`python soft_study.py` in `dv/model`), so the RTL's own distribution of
+  nodes costs the rest, and it has not been traced to its REs. At reduced
+  size `test_reduced_soft_ber` (`make test`) meets the target.
+- The routed netlist of the look-ahead unit is not proved equal to its RTL,
+  so `make pnr` fails on it although its layout meets every timing, routing
+  and DRC figure. Under the key of `make pnr` the equivalence checker gave
+  no answer after 2,740 s and found no relation between the registers of
+  the two netlists, 10,668 of whose registers had no partner. With the
+  reset named as well it gave no answer within 4,859 s. Synthesis turns
+  6,350 register bits of the unit's small delay memories into constants,
+  which is the likely reason, and the next attempt is to keep those
+  registers in the unit's synthesis.
 - At 30 dB the worst RE latency of `make measure HSD_FULL=1` comes within
   60 cycles of the bound (2,188 against 2,248 cycles at group 12, and 2,189
   with soft input at group 4). A few hard REs draw the pool up to their
@@ -448,23 +470,20 @@ a probe, with its reason.
   (design review, Review of the completion order).
 - Layout covers each unit, not the block, and the logic of `hsd_top`
   between the units is not laid out. QR's own logic around its six parts
-  (input, Gram products, delay lines and output) is laid out only in the
-  whole-unit run of `make pnr-hsd_qr`, which is not part of `make pnr`.
-  QR's parts and the R store were laid out on the RTL of release 1.0 and
-  not again with soft input (Layout). The look-ahead unit has not been laid
-  out, and QR, ingest, rotation, the engine and the dispatcher changed with
-  it and were not laid out again. The flow stops before the GDS merge.
+  (input, Gram products, delay lines and output) was laid out only in the
+  whole-unit run of `make pnr-hsd_qr` on the RTL of release 1.0, which is
+  not part of `make pnr`. The flow stops before the GDS merge.
 - The layout constraints give every input port a minimum delay that leaves
   out the clock-tree latency a neighbour's register would also see, so the
   router pads every port-capturing register with hold buffers (about 38,400
   in the engine's run of `make pnr-hsd_engine`, and the LLR unit nearly
   doubles its cells).
 - The gate-level runs use a build with two engines, because the full netlist
-  took more than 16 GB in the simulator. On the final RTL (2,201,618 cells)
-  the three smoke tests of `make gate` pass, the soft one with a priori
-  bytes (`test_smoke.test_soft`). `test_reset_x` was stopped by the
-  machine for memory when it ran beside them, and passed when run alone
-  (`make gate-reset_x`).
+  took more than 16 GB in the simulator. Even so each simulation of the
+  two-engine netlist (2,186,559 cells) takes about 14.5 GB, and the machine
+  stopped `test_reset_x` and `test_smoke.test_soft` for memory when they
+  ran beside other work. Run alone, all four gate-level tests passed on the
+  final RTL.
 - The QR testbench's check of a group that leaves early was not shown on an
   RTL fault. Each fault that moved a group earlier also broke its data or
   delayed later groups, which other checks caught first (verification note,
