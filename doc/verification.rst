@@ -123,6 +123,15 @@ beside it.
   as expected, and coverage 99.0% of lines and 98.8% of branches with all
   104 cover points hit. The steps used 163 minutes of processor time, so
   two idle cores need at least 82 minutes.
+* On the final RTL with ingest's mend for a drop that reaches the end of an
+  allocation (commit 88d586b), ``.ci/run`` in a fresh clone with an empty
+  ``HOME`` passed in 2,136 s (35 minutes 36 s), with test 872 s, mutants
+  91 s and coverage 1,147 s, and lint 309 s and formal 832 s beside, on an
+  otherwise idle machine. ``make test`` gave 659 passed and none failed, the
+  mutants 87 of 87 as expected, every formal task and all 34 planted faults
+  as expected, and coverage 99.0% of lines and 98.7% of branches with all
+  105 cover points hit. The steps used 194 minutes of processor time, so
+  two idle cores need at least 97 minutes.
 
 Unit testbenches
 ----------------

@@ -298,10 +298,10 @@ test` checks the same targets at reduced sizes.
 | routed units proved equal to their RTL | every unit | 16 of 17 proved; no answer for the look-ahead unit, missed (Layout) | `make pnr`, `make pnr-hsd_ingest` |
 | synthesized block passes a top-level test | passes | all three smoke tests pass on a build with two engines, the soft one with a priori bytes, on the final RTL | `make gate-smoke` |
 | control outputs known after reset from unknown values | every control output, both ready outputs low until the block has left reset | known on the two-engine netlist and on the RTL, on the final RTL | `make gate-reset_x`, `make rtl-reset_x` |
-| line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.8% branches, all 104 cover points hit | `make coverage` |
+| line and branch coverage of the RTL, every cover point hit | at least 90% | 99.0% lines, 98.7% branches, all 105 cover points hit | `make coverage` |
 | mutants killed, proved equivalent or waived | every one of the table, at most two waived | 83 killed, 2 equivalent (M53, M71), 2 waived (M31, M60) of 87 | `make mutants` |
 | formal proofs and planted faults | every task passes, every planted fault caught | 14 tasks pass, 34 of 34 faults caught | `make formal` |
-| CI on eight cores | within 30 minutes | 29 minutes 53 s (`.ci/run`, fresh clone, empty `HOME`) | `.ci/run` |
+| CI on eight cores | within 30 minutes | 35 minutes 36 s, missed (`.ci/run`, fresh clone, empty `HOME`) | `.ci/run` |
 
 The soft rows at reduced size in `make test` (12 of 52 PRBs, 48 REs per
 exactness case, 384 REs for the BER) are checks of the same targets, and
@@ -484,6 +484,10 @@ a probe, with its reason.
   stopped `test_reset_x` and `test_smoke.test_soft` for memory when they
   ran beside other work. Run alone, all four gate-level tests passed on the
   final RTL.
+- CI took 35 minutes 36 s on eight cores, above the aim of half an hour,
+  with the coverage step the longest at 1,147 s. Its steps used 194 minutes
+  of processor time, so two idle cores need at least 97 minutes of the 120
+  (`doc/verification.rst`, CI).
 - The QR testbench's check of a group that leaves early was not shown on an
   RTL fault. Each fault that moved a group earlier also broke its data or
   delayed later groups, which other checks caught first (verification note,
