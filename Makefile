@@ -18,7 +18,7 @@ SOAK_SEEDS := 1 2 3
 SOAK_RANDOM := test_soak_(random_mix|sink_stalls|idle_restart|reset_mid_traffic|stream_errors)$$
 TEST_TOP := $(filter-out soak,$(TOP_TESTS))
 
-.PHONY: all lint lint-verilator lint-verilator-macros lint-slang lint-format test soak-seeds elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
+.PHONY: FORCE all lint lint-verilator lint-verilator-macros lint-slang lint-format test soak-seeds elab measure model-test formal coverage synth synth-unit mutants clean pnr gate gate-list gate-netlist rtl-reset_x
 
 all: lint test elab
 
@@ -103,6 +103,8 @@ formal:
 # SYNTHESIS
 include tools/synth.mk
 UNIT ?= hsd_engine
+# The clock of both constraint files
+CLOCK_PERIOD_PS := 2604
 
 # The whole block is built with high effort, because at the default effort
 # it missed the clock by 26 ps on a squaring path inside an engine that its
@@ -110,11 +112,11 @@ UNIT ?= hsd_engine
 synth: SYNTH_EFFORT = high
 synth:
 	$(call synth_run,$(RTL_F),hsd_top,$(BUILD)/synth/hsd_top,syn/hsd.sdc,hsd_engine)
-	$(call synth_check,$(BUILD)/synth/hsd_top)
+	$(call synth_check,$(BUILD)/synth/hsd_top,$(CLOCK_PERIOD_PS))
 
 synth-unit:
 	$(call synth_run,$(RTL_F),$(UNIT),$(BUILD)/synth/$(UNIT),syn/hsd.sdc,)
-	$(call synth_check,$(BUILD)/synth/$(UNIT))
+	$(call synth_check,$(BUILD)/synth/$(UNIT),$(CLOCK_PERIOD_PS))
 
 # MUTANTS
 mutants:
@@ -130,14 +132,15 @@ coverage:
 include tools/pnr.mk
 PNR_UNITS ?= hsd_lookahead hsd_engine hsd_qr_select hsd_qr_tree hsd_rotate hsd_qr_row.1 \
   hsd_qr_row.2 hsd_qr_row.3 hsd_qr_row.0 hsd_llr hsd_ingest hsd_dispatch hsd_egress \
-  hsd_alloc_ctrl hsd_rob hsd_rstore hsd_rob_apr
+  hsd_alloc_ctrl hsd_rob hsd_rstore hsd_rob_apr hsd_reset_sync
 PNR_BUILD := $(BUILD)/pnr
 PNR_JOBS ?= 2
 
-# A unit's run is redone when one of its RTL files or a layout input is newer
-# than its stamp, so one call of make pnr lays out only what is out of date.
-# The RTL files of each unit come from a rule file that is written anew
-# whenever the RTL changes.
+# A unit's run is redone when one of its RTL files, its parameters or a layout
+# input is newer than its stamp, so one call of make pnr lays out only what is
+# out of date. The RTL files of each unit come from a rule file that is
+# written anew whenever the RTL changes, and its parameters from a file that
+# is rewritten only when they change.
 PNR_INPUTS := syn/asap7_macros.sv \
   $(addprefix pnr/,config.mk constraints.sdc time_reset.tcl corner_report.tcl) \
   tools/pnr.mk tools/pnr_synth.tcl tools/synth.tcl tools/synth.mk
@@ -147,6 +150,14 @@ PNR_RULES := $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/rtl.mk)
 $(PNR_BUILD)/%/rtl.mk: $(RTL_F) $(addprefix rtl/,$(shell cat $(RTL_F))) pnr/rtl_files.py
 	mkdir -p $(dir $@) && $(PYTHON) pnr/rtl_files.py --list $(RTL_F) \
 	  --target $(PNR_BUILD)/$*/done $(call pnr_top,$*) > $@.new && mv $@.new $@
+
+$(PNR_BUILD)/%/parameters.txt: FORCE
+	mkdir -p $(dir $@) && echo '$(PNR_PARAMETERS_$*)' > $@.new && \
+	{ cmp -s $@.new $@ && rm $@.new || mv $@.new $@; }
+
+FORCE:
+
+.PRECIOUS: $(PNR_BUILD)/%/parameters.txt
 
 ifneq ($(filter pnr pnr-% $(PNR_BUILD)/%,$(MAKECMDGOALS)),)
 include $(PNR_RULES)
@@ -169,12 +180,12 @@ PNR_PARAMETERS_hsd_qr_select := STEPS=95 CTX=6
 pnr_top = $(firstword $(subst ., ,$(1)))
 
 pnr-%: $(PNR_BUILD)/%/done
-	@cat $(PNR_BUILD)/$*/eq/result.txt
+	$(PYTHON) pnr/report.py --build $(PNR_BUILD) --out $(PNR_BUILD)/$*/table.md $*
 
-$(PNR_BUILD)/%/done: $(PNR_INPUTS)
+$(PNR_BUILD)/%/done: $(PNR_INPUTS) $(PNR_BUILD)/%/parameters.txt
 	rm -f $@ && mkdir -p $(PNR_BUILD)/$* && echo "synthesis start $$(date +%s)" > $(PNR_BUILD)/$*/times.txt
 	$(call pnr_synth,$(RTL_F),$(call pnr_top,$*),$(PNR_BUILD)/$*/synth,pnr/constraints.sdc,$(PNR_PARAMETERS_$*))
-	$(call synth_check,$(PNR_BUILD)/$*/synth)
+	$(call synth_check,$(PNR_BUILD)/$*/synth,$(CLOCK_PERIOD_PS))
 	echo "layout start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt
 	$(call pnr_flow,$*,$(PNR_BUILD)/$*/synth/$(call pnr_top,$*).v,$(PNR_BUILD)/$*/flow,$(call pnr_top,$*))
 	echo "equivalence start $$(date +%s)" >> $(PNR_BUILD)/$*/times.txt

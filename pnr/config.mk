@@ -37,6 +37,14 @@ ifeq ($(PNR_UNIT),hsd_llr)
 export CORE_UTILIZATION = 16
 endif
 
+# The reset synchronizer is two flops, and a die sized by utilization would
+# be too small for the power grid, so its die is given.
+ifeq ($(PNR_UNIT),hsd_reset_sync)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+endif
+
 # REPAIR
 # The engine's input paths carry long hold chains, because every register
 # that captures a port waits for the tree's latency, and detailed routing

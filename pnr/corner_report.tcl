@@ -18,7 +18,8 @@ foreach net [[ord::get_db_block] getNets] {
 puts $channel "unrouted nets $unrouted"
 
 # RECOVERY AND REMOVAL
-puts $channel "async pins [llength [all_registers -async_pins]]"
+set async_pins [all_registers -async_pins]
+puts $channel "async pins [llength $async_pins]"
 close $channel
 
 # SLACK BY CORNER
@@ -29,5 +30,19 @@ foreach corner $::env(CORNERS) {
     close $channel
     report_checks -path_delay $delay -scenes $corner -digits 1 \
       -format full_clock_expanded >> $report
+  }
+}
+
+# RESET CHECKS BY CORNER
+# Reported apart, so that a reset check left cut shows as a missing section.
+if {[llength $async_pins] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {recovery max removal min} {
+      set channel [open $report a]
+      puts $channel "corner $corner $check"
+      close $channel
+      report_checks -path_delay $delay -scenes $corner -digits 1 -to $async_pins \
+        -format full_clock_expanded >> $report
+    }
   }
 }

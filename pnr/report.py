@@ -30,6 +30,7 @@ def corner_slacks(path):
     if not path.is_file():
         raise Unreadable(f"missing {path}")
     unrouted = None
+    async_pins = None
     sections = {}
     current = None
     for line in path.read_text().splitlines():
@@ -37,7 +38,11 @@ def corner_slacks(path):
         if match:
             unrouted = int(match.group(1))
             continue
-        match = re.fullmatch(r"corner (\w+) (setup|hold)", line)
+        match = re.fullmatch(r"async pins (\d+)", line)
+        if match:
+            async_pins = int(match.group(1))
+            continue
+        match = re.fullmatch(r"corner (\w+) (setup|hold|recovery|removal)", line)
         if match:
             current = (match.group(1), match.group(2))
             sections[current] = []
@@ -46,19 +51,29 @@ def corner_slacks(path):
         if match:
             if current is None:
                 raise Unreadable(f"slack outside a corner section in {path}")
-            sections[current].append(float(match.group(1)))
+            sections[current].append((float(match.group(1)), match.group(2) == "VIOLATED"))
             continue
         if "ERROR" in line or "No paths found" in line:
             raise Unreadable(f"{path}: {line.strip()}")
-    if unrouted is None:
-        raise Unreadable(f"no unrouted net count in {path}")
+    if unrouted is None or async_pins is None:
+        raise Unreadable(f"no unrouted net or async pin count in {path}")
+
+    # Recovery counts with setup and removal with hold. A unit with
+    # asynchronous pins must show both checks at every corner.
+    checks = {"setup": ["setup"], "hold": ["hold"]}
+    if async_pins > 0:
+        checks = {"setup": ["setup", "recovery"], "hold": ["hold", "removal"]}
     slacks = {}
     for corner in CORNERS:
-        for check in CHECKS:
-            values = sections.get((corner, check))
-            if not values:
-                raise Unreadable(f"no {check} slack for corner {corner} in {path}")
-            slacks[corner, check] = min(values)
+        for check, kinds in checks.items():
+            values = []
+            for kind in kinds:
+                if not sections.get((corner, kind)):
+                    raise Unreadable(f"no {kind} slack for corner {corner} in {path}")
+                values += sections[corner, kind]
+            # The lowest slack, and of equal ones a VIOLATED one
+            worst = min(values, key=lambda value: (value[0], not value[1]))
+            slacks[corner, check] = worst
     return unrouted, slacks
 
 
@@ -108,8 +123,9 @@ def unit_row(build, unit):
     }
     row["equivalence exit"], proof_seconds = equivalence(build / unit / "eq" / "result.txt")
     row["seconds"] = run_times(build / unit / "times.txt") + (proof_seconds,)
-    for (corner, check), slack in slacks.items():
+    for (corner, check), (slack, violated) in slacks.items():
         row[f"{corner} {check}"] = slack
+        row[f"{corner} {check} violated"] = violated
     return row
 
 
@@ -123,7 +139,8 @@ def misses(row):
         found.append(f"{row['unrouted']} unrouted nets")
     for corner in CORNERS:
         for check in CHECKS:
-            if row[f"{corner} {check}"] < 0:
+            # A slack that rounds to -0.0 still reads VIOLATED
+            if row[f"{corner} {check}"] < 0 or row[f"{corner} {check} violated"]:
                 found.append(f"{check} slack {row[f'{corner} {check}']} ps at {corner}")
     return found
 
