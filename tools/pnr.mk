@@ -50,7 +50,7 @@ define pnr_equivalence
 	  echo "log_file: eq.log"; \
 	  echo "threads: $(PNR_EQ_THREADS)"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $(3)/job.yaml && \
-	cd $(3) && start=$$(date +%s); eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
+	cd $(3) || exit 1; start=$$(date +%s); eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
 	echo "equivalence exit $$status seconds $$(( $$(date +%s) - start ))" > result.txt; \
 	grep 'Verdict:' run.log | tail -1 | sed 's/.*Verdict: //' >> result.txt; cat result.txt; \
 	test $$status -eq 0

@@ -33,11 +33,12 @@ define synth_run
 	  > $(3)/synth.log 2>&1 || (tail -30 $(3)/synth.log; exit 1)
 endef
 
-# $(call synth_check,BUILD_DIR)
+# $(call synth_check,BUILD_DIR,PERIOD_PS)
 # Writes summary.txt from the FLOW-040 and FLOW-046 notes and results.rpt, and
-# fails on a missed clock or on any figure that cannot be read.
+# fails on a missed clock, on a clock other than PERIOD_PS or on any figure
+# that cannot be read.
 define synth_check
-	awk -v log_file=$(1)/synth.log -v results_file=$(1)/results.rpt ' \
+	awk -v log_file=$(1)/synth.log -v results_file=$(1)/results.rpt -v period=$(2) ' \
 	  BEGIN { \
 	    while ((getline line < log_file) > 0) { \
 	      if (line ~ /\[FLOW-040\]/) flow040 = line; \
@@ -47,6 +48,7 @@ define synth_check
 	      if (line ~ /^worst slack /) { split(line, word, " "); ideal = word[3]; } \
 	    } \
 	    if (flow040 == "" || ideal == "") { print "synthesis summary: missing FLOW-040 or worst slack"; exit 1; } \
+	    if (index(flow040, "clock of " period " ps ") == 0) { print "synthesis summary: no clock of " period " ps in " flow040; exit 1; } \
 	    if (match(flow040, /\] [0-9]+ cells/)) cells = substr(flow040, RSTART + 2, RLENGTH - 8); \
 	    if (match(flow040, /[0-9]+ of them registers/)) registers = substr(flow040, RSTART, RLENGTH - 18); \
 	    if (match(flow040, /area [0-9.]+/)) area = substr(flow040, RSTART + 5, RLENGTH - 5); \
