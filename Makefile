@@ -128,11 +128,11 @@ coverage:
 
 # LAYOUT
 # Unit by unit, largest first so that the long runs overlap. QR is laid out
-# as its rows, tree and selection, each at its real size.
+# as its rows, tree, selection and control, each at its real size.
 include tools/pnr.mk
 PNR_UNITS ?= hsd_lookahead hsd_engine hsd_qr_select hsd_qr_tree hsd_rotate hsd_qr_row.1 \
-  hsd_qr_row.2 hsd_qr_row.3 hsd_qr_row.0 hsd_llr hsd_ingest hsd_dispatch hsd_egress \
-  hsd_alloc_ctrl hsd_rob hsd_rstore hsd_rob_apr hsd_reset_sync
+  hsd_qr_row.2 hsd_qr_row.3 hsd_qr_row.0 hsd_qr_ctrl hsd_llr hsd_ingest hsd_dispatch \
+  hsd_egress hsd_alloc_ctrl hsd_rob hsd_rstore hsd_rob_apr hsd_reset_sync
 PNR_BUILD := $(BUILD)/pnr
 PNR_JOBS ?= 2
 

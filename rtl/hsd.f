@@ -17,6 +17,7 @@ hsd_qr_babai.sv
 hsd_qr_wchain.sv
 hsd_qr_tree.sv
 hsd_qr_select.sv
+hsd_qr_ctrl.sv
 hsd_qr.sv
 hsd_rotate_pkg.sv
 hsd_rotate_slice.sv

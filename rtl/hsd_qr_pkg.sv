@@ -46,6 +46,33 @@ package hsd_qr_pkg;
   localparam int unsigned MR_CHAIN_STAGES = 11;  // best order to the last W row
   localparam int unsigned MR_STEP_OUT = MR_CHAIN_STEP + MR_CHAIN_STAGES;
 
+  // QR SCHEDULE
+  // Row k of the natural and sorted orders starts at step row_base(k).
+  // Results wait in rings until the output step. A group leaves at most
+  // QR_STEPS steps after it was accepted, also behind a minimum-residual
+  // group, and the group that takes its slot again comes QR_CTX accepts later.
+  localparam int unsigned QR_SPACING = 16;  // cycles between accepted groups
+  localparam int unsigned QR_GRAM_STEPS = 2;  // input to the first diagonal
+  localparam int unsigned QR_LEAD_STEPS = 2;  // Schur diagonal update ahead of each later row
+  localparam int unsigned QR_CORE_STEPS = 13;  // selection to the next row's start
+
+  function automatic int unsigned row_lead(int unsigned k);
+    return (k == 0) ? 0 : QR_LEAD_STEPS;
+  endfunction
+
+  function automatic int unsigned row_base(int unsigned k);
+    int unsigned base;
+    base = QR_GRAM_STEPS;
+    for (int unsigned i = 0; i < k; i++) begin
+      base += row_lead(i) + QR_CORE_STEPS;
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned QR_STEPS = MR_STEP_OUT + 1;
+  localparam int unsigned QR_CTX = QR_STEPS / QR_SPACING + 1;
+  localparam int unsigned QR_CTX_W = $clog2(QR_CTX);
+
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [VU_W-1:0] vu_t;

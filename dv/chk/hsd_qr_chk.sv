@@ -168,8 +168,8 @@ module hsd_qr_chk
 endmodule
 
 bind hsd_qr hsd_qr_chk #(
-    .STEPS  (STEPS),
-    .SPACING(SPACING)
+    .STEPS  (hsd_qr_pkg::QR_STEPS),
+    .SPACING(hsd_qr_pkg::QR_SPACING)
 ) u_hsd_qr_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -184,14 +184,14 @@ bind hsd_qr hsd_qr_chk #(
     .qr_rotate_group(qr_rotate_group),
     .step_q         (step_q),
     .adv            (adv),
-    .out_due        (out_due_q),
+    .out_due        (u_ctrl.out_due_q),
     .mr_start       (u_select.u_wchain.start),
     .mr_best_valid  (u_select.best_valid_q),
     .la_qr_free     (la_qr_free),
     .qr_la_take     (qr_la_take),
-    .la_sorted_now  (la_sorted_now),
-    .la_natural_now (la_natural_now),
-    .la_mr_now      (la_mr_now),
-    .la_sorted_pend (la_sorted_pend_q),
-    .la_natural_pend(la_natural_pend_q)
+    .la_sorted_now  (u_ctrl.la_sorted_now),
+    .la_natural_now (u_ctrl.la_natural_now),
+    .la_mr_now      (u_ctrl.la_mr_now),
+    .la_sorted_pend (u_ctrl.la_sorted_pend_q),
+    .la_natural_pend(u_ctrl.la_natural_pend_q)
 );

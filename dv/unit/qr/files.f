@@ -13,5 +13,6 @@ rtl/hsd_qr_babai.sv
 rtl/hsd_qr_wchain.sv
 rtl/hsd_qr_tree.sv
 rtl/hsd_qr_select.sv
+rtl/hsd_qr_ctrl.sv
 rtl/hsd_qr.sv
 dv/chk/hsd_qr_chk.sv

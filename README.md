@@ -181,10 +181,12 @@ unit at full size, and the block as a whole is not laid out.
 - Every unit of `rtl/hsd.f` but QR is laid out whole, and the a priori RAM
   (`hsd_rob_apr`) as a unit of its own. The engine is laid out once for its
   sixteen copies, with its register-file macros.
-- QR is laid out as its four Cholesky rows, its order tree and its
-  selection, each with the parameters it has inside QR, and these six parts
-  stand for QR in the table. QR was laid out whole only on the RTL of
-  release 1.0 (`make pnr-hsd_qr`), not on the final RTL.
+- QR is laid out as its four Cholesky rows, its order tree, its selection
+  and its control (`hsd_qr_ctrl`, which holds the intake, the Gram products,
+  the group context, the output and the step schedule), each with the
+  parameters it has inside QR, and these seven parts stand for QR in the
+  table. QR was laid out whole only on the RTL of release 1.0 (`make
+  pnr-hsd_qr`), not on the final RTL.
 - The memories map to the platform's fake macros and are placed with a 5 um
   halo.
 - Both corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), are timed
@@ -207,9 +209,10 @@ unit at full size, and the block as a whole is not laid out.
   value of it.
 
 The table is `pnr/report.py`'s, from one call of `make pnr PNR_JOBS=2
-PNR_CORES=4` on the final RTL of every unit but ingest, and `make
-pnr-hsd_ingest` on ingest's final RTL. Every unit but the look-ahead unit
-met every figure and was proved. The look-ahead unit met every timing,
+PNR_CORES=4` on the final RTL of every unit but ingest and QR's control,
+and from `make pnr-hsd_ingest` and `make pnr-hsd_qr_ctrl PNR_CORES=4` on the
+final RTL of these two. Every unit but the look-ahead unit met every figure
+and was proved. The look-ahead unit met every timing,
 routing and DRC figure, but the equivalence checker found no answer for
 it, so `make pnr` fails (Known issues). Cells leave out taps and fillers
 and count the macros, slack is the worst of every path group at 2.604 ns,
@@ -226,6 +229,7 @@ and times are wall seconds on 8 cores shared with other work.
 | hsd_qr_row.2 | 81,521 | 0 | 10,724 | 50.4% | +116.3 | +69.5 | +1160.0 | +31.7 | 0 | 0 | yes | 14 / 223 / 84 | met |
 | hsd_qr_row.3 | 82,269 | 0 | 10,790 | 50.3% | +83.8 | +54.7 | +1142.6 | +26.0 | 0 | 0 | yes | 13 / 198 / 56 | met |
 | hsd_qr_row.0 | 69,155 | 0 | 8,484 | 56.6% | +286.7 | +26.2 | +1178.4 | +23.9 | 0 | 0 | yes | 8 / 107 / 39 | met |
+| hsd_qr_ctrl | 67,087 | 0 | 7,764 | 57.7% | +326.6 | +31.8 | +1305.2 | +24.7 | 0 | 0 | yes | 10 / 147 / 25 | met |
 | hsd_llr | 139,346 | 0 | 15,648 | 24.7% | +345.9 | +74.4 | +1422.0 | +32.9 | 0 | 0 | yes | 12 / 200 / 25 | met |
 | hsd_ingest | 32,075 | 9 | 6,186 | 53.0% | +236.3 | +60.5 | +967.3 | +16.3 | 0 | 0 | yes | 5 / 120 / 14 | met |
 | hsd_dispatch | 30,386 | 0 | 3,570 | 69.1% | +278.2 | +34.5 | +947.6 | +25.2 | 0 | 0 | yes | 3 / 52 / 5 | met |
