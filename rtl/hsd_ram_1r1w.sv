@@ -60,9 +60,15 @@ module hsd_ram_1r1w #(
       end
     end
 
+    // An address past the last entry reads entry 0, so that every address
+    // reads a defined value and a netlist can be proved equal to the RTL.
+    logic [ADDR_W-1:0] read_entry;
+
+    assign read_entry = (2 ** ADDR_W == DEPTH || raddr < ADDR_W'(DEPTH)) ? raddr : '0;
+
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata <= mem[raddr];
+        rdata <= mem[read_entry];
       end
     end
   end
